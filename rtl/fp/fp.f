@@ -1,0 +1,5 @@
+rtl/fp/bhr_fp_add.sv
+rtl/fp/bhr_fp_mul.sv
+rtl/fp/bhr_fp_rcp.sv
+rtl/fp/bhr_fp_to_fixed.sv
+rtl/fp/bhr_fp_widen.sv
