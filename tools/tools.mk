@@ -1,0 +1,20 @@
+# Simulator and synthesis commands, included by the Makefile
+
+# Commands that the checks need on PATH
+TOOL_COMMANDS := poppy gatesyn
+
+# Simulation of one seed, with assertions on:
+# $(call sim_cmd,FILE_LIST,TOP,SEED,RANDOM_INIT_MODULES,PLUSARGS)
+sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) \
+  $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
+
+# Latch, loop, undriven and multiply-driven checks of synthesis:
+# $(call elab_cmd,FILE_LIST,TOP,PARAMETERS,BLACK_BOXES)
+elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches -f $(1) \
+  $(addprefix -G,$(3)) $(addprefix --blackbox ,$(4))
+
+# Lines of an elaboration log that report a warning
+ELAB_WARNING_PATTERN := ^Warning:
+
+# Versions of the in-house tools
+TOOL_VERSION_COMMANDS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
