@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_age_matrix_bench.sv
+dv/common/bhr_age_matrix_tb.sv

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_fifo_bench.sv
+dv/common/bhr_fifo_tb.sv

@@ -1,0 +1,93 @@
+// FIFO testbench
+module bhr_fifo_tb;
+
+  typedef struct packed {
+    logic [3:0]  kind;
+    logic [15:0] tag;
+    logic [43:0] payload;
+  } item_t;
+
+  localparam int NUM_BENCHES = 4;
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  logic clk;
+  int cycles;
+  logic [NUM_BENCHES-1:0] done;
+  int errors[NUM_BENCHES];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 20_000;
+    end
+  end
+
+  bhr_fifo_bench #(
+      .T(item_t),
+      .DEPTH(4),
+      .NAME("fifo depth 4")
+  ) u_depth4 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[0]),
+      .errors(errors[0])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [7:0]),
+      .DEPTH(1),
+      .NAME("fifo depth 1")
+  ) u_depth1 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[1]),
+      .errors(errors[1])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [31:0]),
+      .DEPTH(3),
+      .NAME("fifo depth 3")
+  ) u_depth3 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[2]),
+      .errors(errors[2])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [9:0]),
+      .DEPTH(16),
+      .NAME("fifo depth 16")
+  ) u_depth16 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
+  // Wait for every bench, or stop at the watchdog
+  initial begin
+    int total;
+    fork
+      wait (&done);
+      begin
+        repeat (WATCHDOG_CYCLES) @(posedge clk);
+        $error("watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+      end
+    join_any
+    total = 0;
+    foreach (errors[bench]) total += errors[bench];
+    if (&done && total == 0) begin
+      $display("PASS bhr_fifo_tb");
+    end else begin
+      $display("FAIL bhr_fifo_tb: %0d errors, done %b", total, done);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_pipe_bench.sv
+dv/common/bhr_pipe_tb.sv

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_ram_1p_bench.sv
+dv/common/bhr_ram_1p_tb.sv

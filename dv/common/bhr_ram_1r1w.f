@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_ram_1r1w_bench.sv
+dv/common/bhr_ram_1r1w_tb.sv

@@ -1,0 +1,188 @@
+// One-read one-write RAM bench for one shape
+module bhr_ram_1r1w_bench #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 64,
+    parameter int MACRO = -1,
+    parameter int COLUMNS = 0,
+    parameter int ROWS = 0
+) (
+    input  logic clk,
+    input  int   cycles,
+    output logic done,
+    output int   errors
+);
+
+  localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  // A read that meets a write returns the old data, except on macros, which leave it undefined
+`ifdef BHR_USE_MACROS
+  localparam bit OLD_DATA_ON_COLLISION = (WIDTH * DEPTH <= 4096);
+`else
+  localparam bit OLD_DATA_ON_COLLISION = 1'b1;
+`endif
+
+  logic              re;
+  logic [ADDR_W-1:0] raddr;
+  logic [ WIDTH-1:0] rdata;
+  logic              we;
+  logic [ADDR_W-1:0] waddr;
+  logic [ WIDTH-1:0] wdata;
+
+  // Reference contents and the read in flight
+  logic [ WIDTH-1:0] model              [int];
+  logic              pending;
+  logic [ WIDTH-1:0] pending_data;
+  int                pending_addr;
+  int                read_percent;
+  int                write_percent;
+  int                hot_base;
+  int                reads_checked;
+  int                collisions_checked;
+  int                collisions_skipped;
+  int                writes;
+
+  bhr_ram_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk  (clk),
+      .re   (re),
+      .raddr(raddr),
+      .rdata(rdata),
+      .we   (we),
+      .waddr(waddr),
+      .wdata(wdata)
+  );
+
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH+31:0] bits;
+    for (int word = 0; word * 32 < WIDTH; word++) begin
+      bits[word*32+:32] = $urandom;
+    end
+    return bits[WIDTH-1:0];
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] random_addr();
+    if ($urandom_range(3) == 0) begin
+      return ADDR_W'($urandom_range(DEPTH - 1));
+    end
+    return ADDR_W'((hot_base + $urandom_range(7)) % DEPTH);
+  endfunction
+
+`ifdef BHR_USE_MACROS
+  // Compare the tiling with the one expected from the macro sizes
+  if (MACRO >= 0) begin : g_tiling_check
+    initial begin
+      #1;
+      $display("%0dx%0d: macro %0d in %0d columns and %0d rows", DEPTH, WIDTH, u_dut.g_macro.MACRO,
+               u_dut.g_macro.COLUMNS, u_dut.g_macro.ROWS);
+      if (u_dut.g_macro.MACRO != MACRO || u_dut.g_macro.COLUMNS != COLUMNS ||
+          u_dut.g_macro.ROWS != ROWS) begin
+        errors++;
+        $error("%0dx%0d: tiling differs from macro %0d in %0d by %0d", DEPTH, WIDTH, MACRO,
+               COLUMNS, ROWS);
+      end
+    end
+  end
+`endif
+
+  // Check the read of the previous cycle, then apply this cycle to the reference
+  always @(posedge clk) begin
+    if (pending) begin
+      reads_checked++;
+      if (rdata !== pending_data) begin
+        errors++;
+        $error("%0dx%0d: read of %0d gave %h, expected %h", DEPTH, WIDTH, pending_addr, rdata,
+               pending_data);
+      end
+    end
+    pending = 1'b0;
+    if (re && model.exists(int'(raddr))) begin
+      if (we && waddr == raddr && !OLD_DATA_ON_COLLISION) begin
+        collisions_skipped++;
+      end else begin
+        pending = 1'b1;
+        pending_addr = int'(raddr);
+        pending_data = model[int'(raddr)];
+        if (we && waddr == raddr) begin
+          collisions_checked++;
+        end
+      end
+    end
+    if (we) begin
+      model[int'(waddr)] = wdata;
+      writes++;
+    end
+  end
+
+  task automatic drive_cycle(int collision_percent);
+    @(negedge clk);
+    re = ($urandom_range(99) < read_percent);
+    we = ($urandom_range(99) < write_percent);
+    raddr = random_addr();
+    waddr = ($urandom_range(99) < collision_percent) ? raddr : random_addr();
+    wdata = random_word();
+    if ($urandom_range(99) == 0) begin
+      hot_base = $urandom_range(DEPTH - 1);
+    end
+  endtask
+
+  task automatic run_phase(int percent_read, int percent_write, int percent_collision, int length);
+    read_percent  = percent_read;
+    write_percent = percent_write;
+    repeat (length) drive_cycle(percent_collision);
+  endtask
+
+  task automatic access (logic read, int read_index, logic write, int write_index);
+    @(negedge clk);
+    re = read;
+    raddr = ADDR_W'(read_index);
+    we = write;
+    waddr = ADDR_W'(write_index);
+    wdata = random_word();
+  endtask
+
+  initial begin
+    done = 1'b0;
+    errors = 0;
+    reads_checked = 0;
+    collisions_checked = 0;
+    collisions_skipped = 0;
+    writes = 0;
+    pending = 1'b0;
+    hot_base = 0;
+    re = 1'b0;
+    we = 1'b0;
+    raddr = '0;
+    waddr = '0;
+    wdata = '0;
+
+    // Write every word, then read each while writing it, then read the new data behind
+    for (int index = 0; index < DEPTH; index++) begin
+      access (1'b0, 0, 1'b1, index);
+    end
+    for (int index = 0; index < DEPTH; index++) begin
+      access (1'b1, index, 1'b1, index);
+    end
+    for (int index = 0; index < DEPTH; index++) begin
+      access (1'b1, index, 1'b1, (index + 1) % DEPTH);
+    end
+
+    // Random traffic, with reads often meeting writes
+    run_phase(70, 70, 20, cycles / 3);
+    run_phase(100, 100, 50, cycles / 3);
+    run_phase($urandom_range(100), $urandom_range(100), $urandom_range(50), cycles / 3);
+    @(negedge clk);
+    re = 1'b0;
+    we = 1'b0;
+    @(posedge clk);
+    #1;
+
+    $display("%0dx%0d: %0d writes, %0d reads checked, %0d errors", DEPTH, WIDTH, writes,
+             reads_checked, errors);
+    $display("%0dx%0d: %0d reads met a write to their address and were checked, %0d were not",
+             DEPTH, WIDTH, collisions_checked, collisions_skipped);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+dv/common/bhr_rr_arb_bench.sv
+dv/common/bhr_rr_arb_tb.sv

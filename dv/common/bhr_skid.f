@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/common/bhr_skid_tb.sv

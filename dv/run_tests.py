@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Test runner behind make test."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+VERDICT = re.compile(r"\b(PASS|FAIL)")
+
+
+def read_manifest(path):
+    tests = {}
+    runs = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        # Make puts a space between the items of a foreach
+        fields = line.lstrip(" ").split("\t")
+        if fields[0] == "test" and len(fields) == 6:
+            name, file_list, top, timeout, pre = fields[1:]
+            tests[name] = {
+                "file_list": file_list.strip(),
+                "top": top.strip(),
+                "timeout": float(timeout or 0),
+                "pre": pre.strip(),
+            }
+        elif fields[0] == "run" and len(fields) == 4:
+            runs.append((fields[1], fields[2].strip(), fields[3]))
+        else:
+            sys.exit(f"test: cannot read line {number} of {path}")
+    return tests, runs
+
+
+def read_known_issues(path):
+    known = {}
+    if not Path(path).exists():
+        return known
+    for line in Path(path).read_text().splitlines():
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        name, _, reason = text.partition("#")
+        known[name.strip()] = reason.strip() or "no reason given"
+    return known
+
+
+def run_command(command, log_path, timeout, slots):
+    """Run one shell command in its own process group and log everything it prints."""
+    with slots:
+        return run_logged(command, log_path, timeout)
+
+
+def run_logged(command, log_path, timeout):
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            ["bash", "-c", command],
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=timeout if timeout > 0 else None)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            timed_out = True
+    return code, timed_out, time.monotonic() - start
+
+
+def judge(log_path, code, timed_out, timeout):
+    if timed_out:
+        return f"timed out after {timeout:.0f} s"
+    if code != 0:
+        return f"exit code {code}"
+    verdict = None
+    for line in Path(log_path).read_text(errors="replace").splitlines():
+        match = VERDICT.search(line)
+        if match:
+            verdict = match.group(1)
+    if verdict is None:
+        return "no PASS line"
+    if verdict == "FAIL":
+        return "testbench reported FAIL"
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--manifest", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    options = parser.parse_args()
+
+    tests, runs = read_manifest(options.manifest)
+    known = read_known_issues(options.known)
+    out = Path(options.out)
+    if not tests:
+        print("test: no tests declared")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Refuse tests whose declaration is incomplete
+    problems = {}
+    seeds = {name: [seed for test, seed, _ in runs if test == name] for name in tests}
+    for name, test in tests.items():
+        missing = [field for field in ("file_list", "top") if not test[field]]
+        if missing or not seeds[name]:
+            problems[name] = f"{name}_F, {name}_TOP and {name}_SEEDS must all be set"
+        elif not Path(test["file_list"]).is_file():
+            problems[name] = f"file list {test['file_list']} does not exist"
+
+    total_runs = sum(max(1, len(seeds[name])) for name in tests)
+    print(f"test: {total_runs} runs of {len(tests)} tests on {options.jobs} jobs, logs in {out}")
+
+    lock = threading.Lock()
+    slots = threading.Semaphore(max(1, options.jobs))
+    results = {name: [] for name in tests}
+    finished = [0]
+
+    def report(name, seed, failure, seconds):
+        with lock:
+            finished[0] += 1
+            results[name].append((seed, failure))
+            if failure is None:
+                word = "PASS"
+            elif name in known:
+                word = "KNOWN"
+            else:
+                word = "FAIL"
+            detail = f" ({failure})" if failure else ""
+            print(f"[{finished[0]:3d}/{total_runs}] {word} {name} seed {seed}"
+                  f" {seconds:.1f} s{detail}", flush=True)
+            if len(results[name]) == max(1, len(seeds[name])):
+                passed = sum(1 for _, result in results[name] if result is None)
+                print(f"test {name}: {passed} of {len(results[name])} seeds passed", flush=True)
+
+    def run_test(name):
+        test = tests[name]
+        test_dir = out / name
+        test_dir.mkdir(parents=True, exist_ok=True)
+        if name in problems:
+            for seed in seeds[name] or ["-"]:
+                report(name, seed, problems[name], 0.0)
+            return
+        if test["pre"]:
+            code, timed_out, seconds = run_command(
+                test["pre"], test_dir / "pre.log", test["timeout"], slots)
+            if timed_out or code != 0:
+                failure = "pre-step " + (judge(test_dir / "pre.log", code, timed_out,
+                                               test["timeout"]) or "failed")
+                for seed in seeds[name]:
+                    report(name, seed, failure, seconds)
+                return
+        commands = [(seed, command) for test_name, seed, command in runs if test_name == name]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=len(commands)) as pool:
+            futures = {}
+            for seed, command in commands:
+                log_path = test_dir / f"seed_{seed}.log"
+                futures[pool.submit(run_command, command, log_path, test["timeout"], slots)] = (
+                    seed, log_path)
+            for future in concurrent.futures.as_completed(futures):
+                seed, log_path = futures[future]
+                code, timed_out, seconds = future.result()
+                report(name, seed, judge(log_path, code, timed_out, test["timeout"]), seconds)
+
+    # Start every test at once and let the job slots pace the simulations
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as pool:
+        list(pool.map(run_test, tests))
+
+    # Summary
+    passed = failed = known_failures = 0
+    for name, outcomes in results.items():
+        test_failures = [(seed, failure) for seed, failure in outcomes if failure]
+        passed += len(outcomes) - len(test_failures)
+        if name in known:
+            known_failures += len(test_failures)
+            if test_failures:
+                print(f"known issue {name}: {len(test_failures)} runs failed ({known[name]})")
+            else:
+                print(f"known issue {name}: every run passed, so its entry in "
+                      f"{options.known} can go")
+        else:
+            failed += len(test_failures)
+            for seed, failure in test_failures:
+                print(f"failed {name} seed {seed}: {failure}, log {out / name}")
+    if known_failures:
+        print(f"{known_failures} runs of known issues failed and are not counted")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
