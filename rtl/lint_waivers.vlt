@@ -12,3 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bhr_pkg.sv" -match "*Bits of func
 
 // The simulation shells of the ASAP7 macros carry the macro names and share one file
 lint_off -rule DECLFILENAME -file "*dv/common/macros/asap7_macros.sv"
+
+// The abort command of the configuration interface keeps its register name, which C++ also reserves
+lint_off -rule SYMRSVDWORD -file "*rtl/common/bhr_cfg_if.sv" -match "*abort*"

@@ -26,6 +26,7 @@ module bhr_ram_1r1w_chk #(
 
   initial begin
     written = '0;
+    read_checked = 1'b0;
   end
 
   always @(posedge clk) begin
