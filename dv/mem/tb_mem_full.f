@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/mem/mem.f
+dv/mem/mem_tb_pkg.sv
+dv/mem/mem_axi_model.sv
+dv/mem/tb_mem_full.sv
