@@ -1,0 +1,612 @@
+// Reference model self-test
+// verilator lint_off UNUSEDSIGNAL
+// Records are read whole and used in part.
+module tb_model_selftest;
+
+  import bhr_pkg::*;
+  import bhr_model_pkg::*;
+
+  localparam real T_TOLERANCE = 1.0e-4;
+  localparam real SAME_PRIM_MIN = 0.99;
+  localparam int KIND_EDGE = 2;
+  localparam int KIND_VERTEX = 3;
+
+  typedef struct {
+    logic hit;
+    logic [31:0] prim_id;
+    logic [31:0] inst_id;
+    real t;
+    logic front;
+    int kind;
+  } ref_hit_t;
+
+  int errors;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  function automatic real abs_real(real x);
+    return (x < 0.0) ? -x : x;
+  endfunction
+
+  // Brute-force list written by the scene generator
+  function automatic void load_hits(string path, ref ref_hit_t hits[$]);
+    int fd;
+    int index;
+    string text;
+    ref_hit_t hit;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "hit list %s cannot be opened", path);
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      if ((text.len() < 2) || (text[0] == "#")) continue;
+      if ($sscanf(
+              text,
+              "%d %d %d %d %f %d %d",
+              index,
+              hit.hit,
+              hit.prim_id,
+              hit.inst_id,
+              hit.t,
+              hit.front,
+              hit.kind
+          ) != 7) begin
+        $fatal(1, "bad line in %s: %s", path, text);
+      end
+      if (index != hits.size()) $fatal(1, "hit list %s is out of order at ray %0d", path, index);
+      hits.push_back(hit);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Float64 slab test and the walk that compares it with the model's box test
+
+  function automatic logic slab64(box_node_t node, int child, vec3_t org, vec3_t dir, fp32_t tmin,
+                                  fp32_t tmax);
+    real entry;
+    real exit;
+    real lo;
+    real hi;
+    real o;
+    real d;
+    real t1;
+    real t2;
+    entry = sf_to_real(tmin);
+    exit  = sf_to_real(tmax);
+    for (int axis = 0; axis < 3; axis++) begin
+      lo = sf_to_real(box_plane(node, child, axis, 1'b0));
+      hi = sf_to_real(box_plane(node, child, axis, 1'b1));
+      o  = sf_to_real(vec_get(org, axis));
+      d  = sf_to_real(vec_get(dir, axis));
+      if (d == 0.0) begin
+        if ((o < lo) || (o > hi)) return 1'b0;
+        continue;
+      end
+      t1 = (lo - o) / d;
+      t2 = (hi - o) / d;
+      if (t1 > t2) begin
+        entry = (t2 > entry) ? t2 : entry;
+        exit  = (t1 < exit) ? t1 : exit;
+      end else begin
+        entry = (t1 > entry) ? t1 : entry;
+        exit  = (t2 < exit) ? t2 : exit;
+      end
+    end
+    return entry <= exit;
+  endfunction
+
+  typedef struct {
+    line_ptr_t ptr;
+    vec3_t org;
+    vec3_t dir;
+  } walk_t;
+
+  // Children of every node reached that float64 hits and the model culls
+  function automatic int f64_culls(bhr_mem_image mem, ray_t ray, line_ptr_t root,
+                                   ref int unsigned tested);
+    walk_t work[$];
+    walk_t visit;
+    box_ray_t box_ray;
+    tri_ray_t tri_ray;
+    box_node_t node;
+    box_hits_t hits;
+    logic model_hit[CHILDREN];
+    inst_rec_t inst;
+    world_ray_t world;
+    vec3_t inst_org;
+    vec3_t inst_dir;
+    int culled;
+
+    culled = 0;
+    world = '0;
+    world.org = ray.org;
+    world.dir = ray.dir;
+    world.mask = ray.mask;
+    work.push_back('{ptr: root, org: ray.org, dir: ray.dir});
+    while (work.size() > 0) begin
+      visit = work.pop_back();
+      node  = box_node_t'(mem.read_ptr(visit.ptr));
+      ray_setup(visit.org, visit.dir, ray.tmin, ray.flags, INST_NONE, 8'h00, box_ray, tri_ray);
+      hits = box_test(node, box_ray, ray.tmax);
+      model_hit = '{default: 1'b0};
+      for (int h = 0; h < int'(hits.count); h++) model_hit[hits.index[h]] = 1'b1;
+
+      // compare every testable child
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (!child_is_testable(node.child[c].kind)) continue;
+        tested++;
+        if (slab64(node, c, visit.org, visit.dir, ray.tmin, ray.tmax) && !model_hit[c]) begin
+          culled++;
+          if (culled <= 3) begin
+            $display("tb_model_selftest: ray tag %h, node %h child %0d hit in float64 but culled",
+                     ray.tag, visit.ptr, c);
+          end
+        end
+      end
+
+      // descend as the model does
+      for (int h = 0; h < int'(hits.count); h++) begin
+        case (hits.child[h].kind)
+          CHILD_BOX: work.push_back('{ptr: hits.child[h].ptr, org: visit.org, dir: visit.dir});
+          CHILD_INST: begin
+            for (int r = 0; r <= int'(hits.child[h].count_m1); r++) begin
+              inst = inst_rec_t'(mem.read_ptr(hits.child[h].ptr + line_ptr_t'(r)));
+              if (!inst_transform(inst, world, inst_org, inst_dir)) continue;
+              work.push_back('{ptr: inst.blas_root, org: inst_org, dir: inst_dir});
+            end
+          end
+          default:   ;
+        endcase
+      end
+    end
+    return culled;
+  endfunction
+
+  // Scenes against the float64 brute force
+
+  task automatic run_scene(string dir, int max_rays, int f64_rays, logic use_policy);
+    bhr_scene scene;
+    bhr_verdict_policy policy;
+    bhr_model_tracer tracer;
+    bhr_model_result res;
+    ref_hit_t hits[$];
+    int unsigned count;
+    int unsigned both_hit;
+    int unsigned both_miss;
+    int unsigned model_only;
+    int unsigned ref_only;
+    int unsigned same_prim;
+    int unsigned compared;
+    int unsigned t_outside;
+    logic aimed;
+    real t_worst;
+    real t_model;
+    real t_error;
+    int unsigned edge_rays;
+    int unsigned edge_hits;
+    int unsigned front_total;
+    int unsigned front_agree;
+    int unsigned front_count;
+    int unsigned unsafe;
+    int unsigned unsupported;
+    longint unsigned nodes;
+    longint unsigned triangles;
+    int unsigned culled;
+    int unsigned tested;
+    int unsigned offered;
+    cand_t cand;
+    real fraction;
+
+    scene = new();
+    scene.load(dir);
+    load_hits({dir, "/hits.txt"}, hits);
+    if (hits.size() != scene.rays.size()) begin
+      $fatal(1, "%s: %0d rays but %0d brute-force hits", dir, scene.rays.size(), hits.size());
+    end
+    if (use_policy) policy = new(scene.policy_seed, scene.accept_percent, 0);
+    else policy = new();
+    tracer = new(scene.mem, policy);
+    count  = ((max_rays > 0) && (max_rays < scene.rays.size())) ? max_rays : scene.rays.size();
+    $display("tb_model_selftest: %s, %0d lines, tracing %0d of %0d rays", dir, scene.lines, count,
+             scene.rays.size());
+
+    {both_hit, both_miss, model_only, ref_only, same_prim, compared, t_outside} = '0;
+    {edge_rays, edge_hits, front_total, front_agree, front_count, unsafe, unsupported, culled, tested} = '0;
+    {nodes, triangles, offered} = '0;
+    t_worst = 0.0;
+    for (int i = 0; i < int'(count); i++) begin
+      res = tracer.trace(scene.rays[i], scene.tlas_root[ADDR_W-1:LINE_OFFSET_W]);
+      nodes += longint'(res.nodes);
+      triangles += longint'(res.triangles);
+      unsupported += res.unsupported;
+      if (!res.order_safe) unsafe++;
+
+      // hit or miss against the brute force
+      if ((res.status == ST_HIT) && hits[i].hit) both_hit++;
+      else if ((res.status == ST_MISS) && !hits[i].hit) both_miss++;
+      else if (res.status == ST_HIT) model_only++;
+      else ref_only++;
+      if (res.status == ST_INVALID) fail($sformatf("%s ray %0d is invalid", dir, i));
+
+      // primitive, distance and facing; a ray aimed at an edge or vertex may take either side
+      aimed = (hits[i].kind == KIND_EDGE) || (hits[i].kind == KIND_VERTEX);
+      if (!aimed) compared++;
+      if ((res.status == ST_HIT) && hits[i].hit && (res.closest.inst_id == hits[i].inst_id) &&
+          (aimed || (res.closest.prim_id == hits[i].prim_id))) begin
+        if (!aimed) same_prim++;
+        t_model = sf_to_real(res.closest.t);
+        t_error = abs_real(t_model - hits[i].t) /
+            ((abs_real(hits[i].t) > 1.0e-30) ? abs_real(hits[i].t) : 1.0e-30);
+        if (t_error > t_worst) t_worst = t_error;
+        if (t_error > T_TOLERANCE) begin
+          t_outside++;
+          if (t_outside <= 3) begin
+            $display("tb_model_selftest: ray %0d t %g against %g", i, t_model, hits[i].t);
+          end
+        end
+        if (!aimed) begin
+          front_total++;
+          front_count += res.closest.front_face;
+          if (res.closest.front_face == hits[i].front) front_agree++;
+        end
+      end else if (!aimed && (hits[i].hit || (res.status == ST_HIT))) begin
+        if (compared - same_prim <= 3) begin
+          $display(
+              "tb_model_selftest: ray %0d model %s prim %0d inst %0d t %g, float64 prim %0d inst %0d t %g",
+              i, res.status.name(), res.closest.prim_id, res.closest.inst_id, sf_to_real(
+              res.closest.t), hits[i].prim_id, hits[i].inst_id, hits[i].t);
+        end
+      end
+
+      // watertight edges and vertices
+      if (aimed) begin
+        edge_rays++;
+        if (res.status == ST_HIT) edge_hits++;
+        else if (edge_rays - edge_hits <= 3)
+          $display("tb_model_selftest: edge or vertex ray %0d missed", i);
+      end
+
+      // every candidate the ray may present passes the candidate check, and a changed one fails
+      foreach (res.offered[k]) begin
+        cand = '0;
+        cand.t = res.offered[k].t;
+        cand.u = res.offered[k].u;
+        cand.v = res.offered[k].v;
+        cand.prim_id = res.offered[k].prim_id;
+        cand.inst_id = res.offered[k].inst_id;
+        cand.tag = scene.rays[i].tag;
+        cand.ctx = scene.rays[i].ctx;
+        cand.kind = res.offered[k].procedural ? CAND_PROCEDURAL : CAND_TRIANGLE;
+        cand.front_face = res.offered[k].front_face;
+        cand.slot = SLOT_W'(k);
+        offered++;
+        if (!res.allows_candidate(cand))
+          fail($sformatf("%s ray %0d: own candidate %0d refused", dir, i, k));
+        cand.prim_id = cand.prim_id ^ 32'h4000_0000;
+        if (res.allows_candidate(cand))
+          fail($sformatf("%s ray %0d: changed candidate allowed", dir, i));
+      end
+
+      // no child that float64 hits is culled
+      if (i < f64_rays)
+        culled += f64_culls(scene.mem, scene.rays[i], scene.tlas_root[ADDR_W-1:6], tested);
+      if ((i + 1) % 500 == 0) $display("tb_model_selftest: %0d rays", i + 1);
+    end
+
+    // report
+    fraction = real'(same_prim + both_miss) / real'((compared > 0) ? compared : 1);
+    $display("tb_model_selftest: %s results", dir);
+    $display("  both hit %0d, both miss %0d, model only %0d, brute force only %0d", both_hit,
+             both_miss, model_only, ref_only);
+    $display(
+        "  same result (primitive and instance, or miss) %0d of %0d rays not aimed at edges (%.2f%%), limit %.0f%%",
+        same_prim + both_miss, compared, 100.0 * fraction, 100.0 * SAME_PRIM_MIN);
+    $display("  t within %g relative: %0d of %0d, worst %g", T_TOLERANCE,
+             same_prim + edge_hits - t_outside, same_prim + edge_hits, t_worst);
+    $display(
+        "  front_face equals (geometric normal faces the ray origin): %0d of %0d (%0d front, %0d back)",
+        front_agree, front_total, front_count, front_total - front_count);
+    $display("  edge and vertex rays hit: %0d of %0d", edge_hits, edge_rays);
+    $display("  float64 box hits culled by the model: %0d of %0d children of %0d rays", culled,
+             tested, (f64_rays < int'(count)) ? f64_rays : count);
+    $display("  rays whose closest hit depends on traversal order: %0d", unsafe);
+    $display("  nodes %0d, triangles %0d, candidates %0d, unsupported children %0d", nodes,
+             triangles, offered, unsupported);
+
+    // verdicts
+    if (fraction < SAME_PRIM_MIN) begin
+      fail($sformatf("%s: same primitive in %.2f%% of rays", dir, 100.0 * fraction));
+    end
+    if (t_outside != 0) fail($sformatf("%s: %0d distances outside the tolerance", dir, t_outside));
+    if (edge_hits != edge_rays)
+      fail($sformatf("%s: %0d edge or vertex rays missed", dir, edge_rays - edge_hits));
+    if (culled != 0) fail($sformatf("%s: %0d children hit in float64 were culled", dir, culled));
+    if ((front_agree != front_total) && (front_agree != 0)) begin
+      fail($sformatf(
+           "%s: front_face follows the geometric facing in %0d of %0d hits",
+           dir,
+           front_agree,
+           front_total
+           ));
+    end
+    if (unsupported != 0) fail($sformatf("%s: %0d unsupported children", dir, unsupported));
+  endtask
+
+  // Results that end early, and the check of a returned result
+
+  task automatic check_allows(string dir);
+    bhr_scene scene;
+    bhr_model_tracer tracer;
+    bhr_model_result res;
+    ray_t ray;
+    hit_t hit;
+    string why;
+    int unsigned early;
+    int unsigned checked;
+
+    scene = new();
+    scene.load(dir);
+    tracer = new(scene.mem);
+    {early, checked} = '0;
+    for (int i = 0; i < 200; i++) begin
+      ray = scene.rays[i];
+
+      // the exact result passes, a changed one fails
+      res = tracer.trace(ray, scene.tlas_root[ADDR_W-1:LINE_OFFSET_W]);
+      hit = res.expected(1'b0);
+      if (!res.allows(hit, why)) fail($sformatf("ray %0d: own result refused: %s", i, why));
+      hit.t = hit.t + 1;
+      if (res.allows(hit, why) && res.order_safe) fail($sformatf("ray %0d: changed t allowed", i));
+
+      // with TERMINATE_ON_FIRST_HIT every accepted hit is allowed, and no other
+      ray.flags[RAY_FLAG_TERMINATE_FIRST] = 1'b1;
+      res = tracer.trace(ray, scene.tlas_root[ADDR_W-1:LINE_OFFSET_W]);
+      if (res.ends_early) early++;
+      foreach (res.accepted[k]) begin
+        hit = res.expected(1'b0);
+        hit.t = res.accepted[k].t;
+        hit.u = res.accepted[k].u;
+        hit.v = res.accepted[k].v;
+        hit.prim_id = res.accepted[k].prim_id;
+        hit.inst_id = res.accepted[k].inst_id;
+        hit.front_face = res.accepted[k].front_face;
+        checked++;
+        if (!res.allows(hit, why))
+          fail($sformatf("ray %0d: accepted hit %0d refused: %s", i, k, why));
+      end
+      hit.prim_id = hit.prim_id ^ 32'h8000_0000;
+      if (res.allows(hit, why)) fail($sformatf("ray %0d: invented hit allowed", i));
+      hit = res.expected(1'b0);
+      hit.status = ST_MISS;
+      if ((res.accepted.size() > 0) && res.allows(hit, why))
+        fail($sformatf("ray %0d: miss allowed", i));
+    end
+    $display("tb_model_selftest: result check, %0d rays ending early, %0d accepted hits allowed",
+             early, checked);
+    if (early == 0) fail("no ray of the edge scene has more than one accepted hit");
+  endtask
+
+  // A closer hit that may be culled makes the farther hit a legal result
+  function automatic hit_t hit_of(bhr_model_result res, model_hit_t found);
+    hit_t hit;
+    hit = res.expected(1'b0);
+    hit.t = found.t;
+    hit.u = found.u;
+    hit.v = found.v;
+    hit.prim_id = found.prim_id;
+    hit.inst_id = found.inst_id;
+    hit.front_face = found.front_face;
+    return hit;
+  endfunction
+
+  task automatic check_culled_hits();
+    bhr_model_result res;
+    model_hit_t near;
+    model_hit_t far;
+    model_hit_t other;
+    string why;
+
+    res = new();
+    res.ray = '0;
+    res.ray.tag = 16'h0042;
+    res.status = ST_HIT;
+    near = '{
+        t: FP_ONE,
+        u: FP_POS_ZERO,
+        v: FP_POS_ZERO,
+        prim_id: 1,
+        inst_id: INST_NONE,
+        front_face: 1'b1,
+        procedural: 1'b1,
+        terminate: 1'b0,
+        path_entry: sf_from_real(0.5)
+    };
+    far = near;
+    far.t = FP_TWO;
+    far.prim_id = 2;
+    other = far;
+    other.prim_id = 3;
+    res.accepted = '{near, far};
+    res.closest = near;
+    res.ends_early = 1'b0;
+
+    // the closer hit sits in a box entered at 0.5, so it is always found
+    res.order_safe = 1'b1;
+    if (res.allows(hit_of(res, far), why))
+      fail("farther hit allowed when the closer one is always found");
+    if (!res.allows(hit_of(res, near), why)) fail($sformatf("closest hit refused: %s", why));
+
+    // entered at 3.0, the closer hit is culled once the farther one at 2.0 is found
+    near.path_entry = sf_from_real(3.0);
+    res.accepted = '{near, far};
+    res.closest = near;
+    res.order_safe = 1'b0;
+    if (!res.allows(hit_of(res, far), why)) fail($sformatf("farther hit refused: %s", why));
+    if (!res.allows(hit_of(res, near), why)) fail($sformatf("closest hit refused: %s", why));
+    if (res.allows(hit_of(res, other), why)) fail("hit that was never accepted allowed");
+  endtask
+
+  // Packet membership
+
+  function automatic ray_t random_ray(logic [CTX_W-1:0] ctx, logic [TAG_W-1:0] tag);
+    ray_t ray;
+    ray = '0;
+    ray.org = vec_make(
+        sf_from_real(
+            ($urandom % 1000) / 1000.0
+        ),
+        sf_from_real(
+            ($urandom % 1000) / 1000.0
+        ),
+        sf_from_real(
+            ($urandom % 1000) / 1000.0)
+    );
+    ray.dir = vec_make(sf_from_real(($urandom % 2001) / 1000.0 - 1.0), sf_from_real(-0.5), FP_ONE);
+    ray.tmax = FP_POS_INF;
+    ray.tag = tag;
+    ray.ctx = ctx;
+    ray.user = RAY_USER_W'({$urandom, $urandom, $urandom});
+    return ray;
+  endfunction
+
+  task automatic check_packets();
+    bhr_packet_checker packets;
+    ctx_cfg_t cfg;
+    ray_t rays[$];
+    ray_t packet_rays[$];
+    ray_t bad[$];
+    ray_t bin_rays[int][$];
+    int bin;
+    int busiest;
+    string why;
+    int unsigned legal;
+
+    packets = new(BUILD_FULL);
+    cfg = cfg_reset();
+
+    // arrivals of two contexts under epoch 0, one invalid ray
+    for (int i = 0; i < 300; i++) begin
+      rays.push_back(random_ray(CTX_W'(i % 2), TAG_W'(i)));
+      bin = packets.arrive(rays[i], 1'b0, cfg);
+      if ((bin < 0) || (bin >= NUM_BINS_FULL)) fail($sformatf("ray %0d got bin %0d", i, bin));
+      if (rays[i].ctx == 0) bin_rays[bin].push_back(rays[i]);
+    end
+    rays[0].dir = '0;
+    if (packets.arrive(rays[0], 1'b0, cfg) != -1) fail("invalid ray given a bin");
+
+    // busiest bin of context 0
+    busiest = -1;
+    foreach (bin_rays[b])
+      if ((busiest < 0) || (bin_rays[b].size() > bin_rays[busiest].size())) busiest = b;
+    if (bin_rays[busiest].size() < 4) $fatal(1, "bins too sparse for the packet check");
+
+    // illegal packets are refused and leave the lists as they were
+    bad = '{bin_rays[busiest][1], bin_rays[busiest][0]};
+    if (packets.check(0, 1'b0, busiest, bad, why)) fail("packet out of arrival order accepted");
+    bad = '{bin_rays[busiest][0], random_ray(1, 16'hffff)};
+    if (packets.check(0, 1'b0, busiest, bad, why)) fail("packet mixing contexts accepted");
+    bad = '{bin_rays[busiest][0]};
+    if (packets.check(0, 1'b1, busiest, bad, why)) fail("packet of the wrong epoch accepted");
+    if (packets.check(0, 1'b0, (busiest + 1) % NUM_BINS_FULL, bad, why))
+      fail("packet of the wrong bin accepted");
+    bad.delete();
+    if (packets.check(0, 1'b0, busiest, bad, why)) fail("empty packet accepted");
+    bad = '{bin_rays[busiest][1]};
+    if (packets.check(0, 1'b0, busiest, bad, why)) fail("packet skipping a ray accepted");
+    bad = '{bin_rays[busiest][0], bin_rays[busiest][1]};
+    if (packets.check(0, 1'b0, busiest, bad, why, 3)) fail("packet of the wrong size accepted");
+
+    // an aborted ray leaves its list without a packet
+    if (!packets.drop(0, bin_rays[busiest][0].tag)) fail("drop did not find the ray");
+    void'(bin_rays[busiest].pop_front());
+
+    // legal packets of at most 16 rays empty every list of context 0
+    legal = 0;
+    foreach (bin_rays[b]) begin
+      while (bin_rays[b].size() > 0) begin
+        packet_rays.delete();
+        while ((packet_rays.size() < 5) && (bin_rays[b].size() > 0)) begin
+          packet_rays.push_back(bin_rays[b].pop_front());
+        end
+        if (!packets.check(0, 1'b0, b, packet_rays, why))
+          fail($sformatf("legal packet refused: %s", why));
+        legal++;
+      end
+    end
+    if (packets.waiting() != 150)
+      fail($sformatf("%0d rays left, expected the 150 of context 1", packets.waiting()));
+    $display("tb_model_selftest: packet check, %0d legal packets passed, 7 illegal ones refused",
+             legal);
+  endtask
+
+  // Queue occupancy against a simulation of the same queue
+
+  task automatic check_markov();
+    int unsigned sizes[4] = '{8, 16, 4, 32};
+    real arrivals[4] = '{0.3, 0.5, 0.9, 0.6};
+    real blockings[4] = '{0.5, 0.45, 0.2, 0.5};
+    queue_estimate_t estimate;
+    int unsigned depth;
+    longint unsigned sum;
+    int unsigned cycles;
+    logic arrive;
+    logic serve;
+    real measured;
+
+    cycles = 400000;
+    for (int c = 0; c < 4; c++) begin
+      estimate = markov_queue(sizes[c], arrivals[c], blockings[c]);
+
+      // arrivals are refused at a full queue, and a cell that finds it empty may leave at once
+      depth = 0;
+      sum = 0;
+      for (int cycle = 0; cycle < int'(cycles); cycle++) begin
+        arrive = ($urandom % 1000000) < int'(arrivals[c] * 1000000.0);
+        serve  = ($urandom % 1000000) >= int'(blockings[c] * 1000000.0);
+        if (depth == sizes[c]) arrive = 1'b0;
+        if (depth == 0) depth = (arrive && !serve) ? 1 : 0;
+        else depth = depth + int'(arrive) - int'(serve);
+        sum += longint'(depth);
+      end
+      measured = real'(sum) / real'(cycles);
+      $display(
+          "tb_model_selftest: queue of %0d, p %.2f, q %.2f: predicted mean %.3f, simulated %.3f, loss %.4f",
+          sizes[c], arrivals[c], blockings[c], estimate.mean, measured, estimate.loss);
+      if (abs_real(measured - estimate.mean) > 0.05 + 0.05 * estimate.mean) begin
+        fail($sformatf(
+             "queue of %0d: predicted %.3f, simulated %.3f", sizes[c], estimate.mean, measured));
+      end
+    end
+  endtask
+
+  initial begin
+    string scenes;
+    string cases;
+    int max_rays;
+    int f64_rays;
+
+    errors = 0;
+    if (!$value$plusargs("scenes=%s", scenes)) $fatal(1, "no +scenes=DIR given");
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "no +cases=DIR given");
+    if (!$value$plusargs("max_rays=%d", max_rays)) max_rays = 0;
+    if (!$value$plusargs("f64_rays=%d", f64_rays)) f64_rays = 100000;
+
+    check_markov();
+    check_packets();
+    run_scene({scenes, "/edges"}, max_rays, 100000, 1'b0);
+    check_allows({scenes, "/edges"});
+    run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
+    run_scene({scenes, "/mixed"}, max_rays, f64_rays, 1'b1);
+    run_scene({scenes, "/team"}, max_rays, f64_rays, 1'b0);
+    run_scene({cases, "/scene_edges"}, max_rays, 100000, 1'b0);
+    run_scene({cases, "/scene_mixed"}, max_rays, 100000, 1'b1);
+
+    if (errors != 0) $fatal(1, "tb_model_selftest: FAIL, %0d errors", errors);
+    $display("tb_model_selftest: PASS");
+    $finish;
+  end
+
+endmodule
