@@ -387,10 +387,12 @@ origin, with one power-of-two scale per axis.
      - count + 1 consecutive instance records
    * - 4
      - PROCEDURAL
-     - nothing; the pointer field is the primitive index of a procedural leaf (count is ignored)
+     - nothing; bits 31:0 of the pointer field are the primitive index of a procedural leaf (bits 33:32 and
+       the count are ignored)
 
 A node is built correctly when, for every non-empty child, ``lo`` is not greater than ``hi`` on every axis and
-every dequantized plane is exact (see Box test). Kinds 5 to 7 are treated as EMPTY.
+every dequantized plane is exact (see Box test). Kinds 5 to 7 are treated as EMPTY, and so is an INSTANCE
+child in a node of a BLAS, because instances do not nest.
 
 Triangle record
 ~~~~~~~~~~~~~~~
@@ -438,7 +440,7 @@ Instance record
    * - 61
      - ``flags``
      - Bit 0 TRIANGLE_CULL_DISABLE, bit 1 FLIP_FACING, bit 2 FORCE_OPAQUE, bit 3 FORCE_NON_OPAQUE
-   * - 53 to 55, 62, 63
+   * - 52 (bits 7:2), 53 to 55, 62, 63
      - reserved
      -
 
@@ -906,7 +908,9 @@ unchanged.
 
 The widening covers the rounding of the subtraction (half an ulp), the multiplication (half an ulp) and the
 reciprocal (one ulp), a relative error below 2^-22, which is at most four ulps of the result at any
-magnitude. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
+magnitude. Where ``|d_a|`` is at least 2^126 the reciprocal is denormal and its error can reach 2^-21
+relative. That range is covered only by the slack of rounding ``tc`` and the planes, not by this bound, and is
+listed as a known weakness. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
 the box containing the float64 box otherwise. A zero direction component gives an infinite reciprocal, so the
 slab is either everything or nothing, and a zero times infinity on a plane counts as inside. A denormal
 component whose reciprocal overflows is bracketed by the largest finite value and infinity. So a child that a
@@ -933,7 +937,9 @@ fallback to higher precision. For a triangle ``v0``, ``v1``, ``v2`` and ray orig
 
 Because every edge function is computed from the two vertices of its edge alone, and ``add(x, -y)`` is
 exactly the negation of ``add(y, -x)``, the triangles that share an edge see that edge's function with
-opposite signs, so a ray through a shared edge hits at least one of them.
+opposite signs, so a ray through a shared edge hits at least one of them. This holds for triangles that share
+the edge with opposite winding and are tested in the same ray frame, that is in the same BLAS and instance or
+both outside instances.
 
 A triangle is opaque if the ray has FORCE_OPAQUE; otherwise non-opaque if the ray has FORCE_NON_OPAQUE;
 otherwise opaque if the instance has FORCE_OPAQUE; otherwise non-opaque if the instance has FORCE_NON_OPAQUE;
@@ -956,14 +962,21 @@ Closest hit
 
 A hit (``t``, ``prim_id``, ``inst_id``) becomes the closest hit if the ray has none yet, if ``t`` is below
 the closest ``t``, or if ``t`` is equal and ``prim_id`` is lower, or ``t`` and ``prim_id`` are equal and
-``inst_id`` is lower (unsigned). The closest hit therefore does not depend on the order of traversal.
-``tc`` is ``tmax`` until the first accepted hit and the closest ``t`` afterwards.
+``inst_id`` is lower (unsigned). ``tc`` is ``tmax`` until the first accepted hit and the closest ``t``
+afterwards.
+
+The closest hit does not depend on the order of traversal as long as every accepted hit lies at or beyond the
+entry distance of the boxes that lead to it. That holds for triangles whenever the box test's widening covers
+the triangle test's rounding, and for procedural hits whenever the shader returns a ``t`` inside the leaf's
+box. Otherwise a box can be culled against a ``tc`` that another hit lowered, and the result is the closest of
+the hits whose boxes were not culled.
 
 An opaque triangle hit is accepted at once. A hit on a non-opaque triangle, or a procedural leaf that the ray
 reaches (unless the ray has SKIP_PROCEDURAL), is presented on the candidate port and the ray waits for its
 verdict. ACCEPT accepts the candidate, with the verdict's ``t`` for a procedural leaf, which is accepted only if
-``tmin <= t <= tc`` (``u``, ``v`` and ``front_face`` are zero). TERMINATE accepts it the same way and ends the
-ray. IGNORE drops it. A ray with TERMINATE_ON_FIRST_HIT ends at its first accepted hit, so its result is a hit
+``tmin <= t <= tc`` (``u``, ``v`` and ``front_face`` are zero). TERMINATE accepts it the same way and, if it
+was accepted, ends the ray. A procedural TERMINATE whose ``t`` is refused acts as IGNORE. IGNORE drops the
+candidate. A ray with TERMINATE_ON_FIRST_HIT ends at its first accepted hit, so its result is a hit
 the ray can have, not necessarily the closest.
 
 Traversal
