@@ -1,0 +1,105 @@
+Intake and key generator
+========================
+
+The key generator (``bhr_key``) takes one ray per cycle from the ray intake, stamps it with its context's
+epoch, checks it and computes its bin as the Sort key section of the interface specification describes. A
+valid ray enters the intake queue toward the bin manager with its bin and epoch. An invalid ray becomes an
+INVALID result in a small queue of its own toward the return arbiter. The pipeline never stalls, because a
+ray is accepted only while both queues have room for it and for every ray ahead of it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``ray_in``
+     - ``bhr_vr_if.dst`` of ``ray_t``
+     - The ray intake of the block
+   * - ``keyed_out``
+     - ``bhr_vr_if.src`` of ``keyed_ray_t``
+     - Valid rays with bin and epoch, to the bin manager
+   * - ``invalid_out``
+     - ``bhr_vr_if.src`` of ``hit_t``
+     - INVALID results, to the return arbiter
+   * - ``cfg``
+     - ``bhr_cfg_if.unit``
+     - Active banks, epochs and ``init_done``
+   * - ``evt``
+     - ``bhr_evt_if.key``
+     - ``accept_*`` in the acceptance cycle, ``perf_intake_stall``
+
+Acceptance and credits
+----------------------
+
+``ray_ready`` is high while ``rst_n`` is high, every bit of ``cfg.init_done`` is set, fewer than 16 rays hold
+an intake credit and fewer than 4 hold an invalid credit. It depends on flops and on ``rst_n`` only. An
+accepted ray takes one credit of each queue. One cycle later its check decides which queue it goes to, and
+the other credit returns. A credit of the intake queue returns when the bin manager takes the ray, and one
+of the invalid queue when the return arbiter takes the result.
+
+The intake queue is the queue in front of the ray store and holds 16 rays. A ray holds its credit from
+acceptance until the bin manager pops it, 12 cycles when nothing waits, so 12 entries are needed for one ray
+per cycle and the other four absorb short stalls of the store. The invalid queue holds 4 results, enough
+for one per cycle with a ready return arbiter.
+
+The epoch is ``cfg.epoch`` of the ray's context in the acceptance cycle, so a ray accepted in the cycle a
+commit fires keeps the old epoch. Every later stage reads ``cfg.bank`` of the ray's own context and epoch.
+That bank cannot change while the ray is in the pipeline, because the ray is already counted in flight under
+its epoch and a commit only writes a bank with no ray in flight. The abort level is ignored here, and the
+bin manager returns the rays of an aborted context.
+
+Pipeline
+--------
+
+Stages are counted in cycles after acceptance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Accept the ray, stamp the epoch, report ``accept_*``
+   * - 1
+     - NaN in any of the eight FP32 fields, ``tmin`` above ``tmax``, zero direction, octant and dominant
+       axis, read of the scene minimum. An invalid ray is written to the invalid queue.
+   * - 2 to 4
+     - Origin minus scene minimum, three adders in round to nearest even
+   * - 4
+     - Read of the reciprocal extents
+   * - 5 to 7
+     - Times the reciprocal extent, three multipliers
+   * - 7
+     - Read of the grid bits, limited to 2 to 4
+   * - 8
+     - Conversion to fixed point, read of the hash mask, bin range and bypass bit
+   * - 9
+     - Alignment to four bits, Morton interleave, key, hash mask or bypass
+   * - 10
+     - XOR fold to the range width, base plus fold modulo the bin count, write to the intake queue
+
+An INVALID result is visible on ``invalid_out`` in cycle 2 and a keyed ray on ``keyed_out`` in cycle 11. The
+ray itself travels in a delay line beside the arithmetic, and only the context, epoch, octant and dominant
+axis move with the stages. With bypass set the masked key is zero, so the bin is the base modulo the bin
+count.
+
+Verification
+------------
+
+The testbench ``bhr_key_tb`` computes the expected outcome of every accepted ray with a reference written
+from the specification, including its own exact FP32 add and multiply with one rounding to nearest even and
+its own conversion to fixed point, and compares every keyed ray and every INVALID result in order. Directed
+sections cover signed zeros, denormals, infinities and NaNs (quiet and signaling, both signs) in every field,
+reversed and equal intervals with signed zeros, zero directions of every sign, origins outside the scene,
+every GRID value on every axis, every fold width, bases at and above the bin count, bypass and partial hash
+masks. Random sections use random banks, gaps and backpressure on both outputs, flip epochs while rays are in
+flight, and reset the unit in mid-traffic. The checker ``bhr_key_chk`` holds the credit accounting, the
+acceptance events and the stability of both outputs.
+
+``make test TESTS="key_full key_sort"`` runs both builds. Its throughput section sends 400 rays with both
+outputs always ready and requires 400 acceptances in 400 consecutive cycles with no stall cycle, and then the same of 100
+invalid rays.

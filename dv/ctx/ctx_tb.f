@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/ctx/ctx.f
+dv/ctx/bhr_ctx_tb.sv
