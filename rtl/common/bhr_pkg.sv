@@ -109,6 +109,7 @@ package bhr_pkg;
   localparam int FP_MUL_LAT = 3;
   localparam int FP_RCP_LAT = 12;
   localparam int FP_FIX_LAT = 1;
+  localparam int RAY_SETUP_LAT = 1 + FP_RCP_LAT + 1 + FP_MUL_LAT;
 
   // Reciprocal table index width and outward widening of slab distances
   localparam int RCP_TABLE_BITS = 7;
