@@ -910,7 +910,9 @@ The widening covers the rounding of the subtraction (half an ulp), the multiplic
 reciprocal (one ulp), a relative error below 2^-22, which is at most four ulps of the result at any
 magnitude. Where ``|d_a|`` is at least 2^126 the reciprocal is denormal and its error can reach 2^-21
 relative. That range is covered only by the slack of rounding ``tc`` and the planes, not by this bound, and is
-listed as a known weakness. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
+listed as a known weakness. The guarantee also needs every scaled plane offset and every slab distance to stay
+within the finite FP32 range. A lower plane whose offset rounds to infinity, or a near distance that rounds to
+infinity, can cull a child that float64 hits, and this too is a known weakness. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
 the box containing the float64 box otherwise. A zero direction component gives an infinite reciprocal, so the
 slab is either everything or nothing, and a zero times infinity on a plane counts as inside. A denormal
 component whose reciprocal overflows is bracketed by the largest finite value and infinity. So a child that a

@@ -1,0 +1,165 @@
+Box tester
+==========
+
+The box tester (``bhr_box``) tests one ray against the four children of a box node every cycle and
+returns the children it hits, nearest first. It follows the Box test of the interface specification
+operation by operation, so its results match a reference model bit for bit. The pipeline never stalls.
+A node that enters it leaves exactly 17 cycles after it was taken from the input queue.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``node_in``
+     - ``bhr_credit_if.dst`` of ``box_in_t``
+     - Nodes from the node cache, with the slot and level of the ray
+   * - ``world_ray_wr``
+     - ``bhr_pipe_if.dst`` of ``ray_setup_wr_t``
+     - Box rays of world space, from the ray setup of the scheduler
+   * - ``inst_ray_wr``
+     - ``bhr_pipe_if.dst`` of ``ray_setup_wr_t``
+     - Box rays of instance space, from the ray setup of the instance unit
+   * - ``closest_t``
+     - ``fp32_t [NUM_SLOTS]``
+     - Closest hit distance of every slot, from the hit unit
+   * - ``result``
+     - ``bhr_pipe_if.src`` of ``box_res_t``
+     - Hit children in order of entry distance
+   * - ``evt``
+     - ``bhr_evt_if.box_tester``
+     - ``perf_box_node``, one pulse per node taken
+
+Flow control
+------------
+
+The tester owns an input queue of 16 entries (``TESTER_QUEUE_DEPTH``). You start with 16 credits,
+send a node only while you hold one, and get a credit back (``node_in.credit``) in every cycle in which
+the tester takes a node from the queue. The tester takes a node in every cycle in which the queue is
+not empty, so back-to-back nodes run at one per cycle. The result port has no ready, so the receiver
+must take every result.
+
+Ray RAMs
+--------
+
+Each slot has a world box ray and an instance box ray (``box_ray_t``: origin, ``tmin``, reciprocal
+direction and the overflow flag of each axis), held in two 256-entry RAMs. A write on ``world_ray_wr``
+or ``inst_ray_wr`` stores the ``box_ray`` part of the beat at its slot in the cycle it arrives. The
+node's ``level`` picks the RAM that is read (0 world, 1 instance).
+
+A ray must be written before its first node reaches the queue. A node may enter the queue from the
+cycle after the write. A slot is never written in the cycle in which a node of the same slot is taken
+from the queue, because the RAM macros do not define that read. The scheduler meets both rules,
+because a slot has one operation in flight at a time.
+
+The closest hit distance of the node's slot is read in stage 13 and used in stage 14. It must stay
+constant while the node is in the pipeline, which again holds because a slot has at most one
+operation in flight.
+
+Pipeline
+--------
+
+Stages are counted in cycles after the node leaves the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Take the node from the queue, return its credit, read the ray RAM of its level
+   * - 1
+     - Scale the 24 quantized planes by their power of two
+   * - 2 to 4
+     - Add the node origin, rounding lower planes down and upper planes up (24 adders)
+   * - 5 to 7
+     - Subtract the ray origin (24 adders)
+   * - 8 to 10
+     - Multiply by the reciprocal direction (24 multipliers)
+   * - 11
+     - Form each plane's interval and take the near and far distance of each axis
+   * - 12
+     - Widen the near distances down and the far distances up by four ulps
+   * - 13
+     - Take the largest near and the smallest far distance of the three axes, read ``closest_t``
+   * - 14
+     - Clip with ``tmin`` and the closest hit distance, decide which children are hit, first layer of
+       the sorting network
+   * - 15, 16
+     - Second and third layer of the sorting network
+   * - 17
+     - Result, with the places behind the hit children cleared
+
+The scaled plane of stage 1 is computed by bit manipulation rather than by a multiplier. An 8-bit
+integer times a normal power of two is exact, so only an overflow to infinity remains, and the result
+equals the multiply of the specification.
+
+Only one multiplier is used per plane. On an axis whose reciprocal overflowed, the reciprocal is an
+infinity and its product with the difference is an infinity of known sign or a NaN, found from the
+signs alone. The multiplier then takes the largest finite value with the sign of the direction, which
+gives the second bound of the bracket.
+
+Each of stages 11, 13 and 14 holds at most two FP32 compares in series. In stage 14 the compare of the
+first sorting layer runs beside the hit decision. The sorting network has one layer of
+compare-and-swap per stage. A swap is made when the later item is a hit and the earlier one a
+miss, or both are hits and the later entry is smaller, or the entries are equal and the later child has
+the lower index. Equal entries therefore keep the order of the child indices, and a +0 entry and a -0
+entry count as equal.
+
+Results
+-------
+
+``box_res_t`` holds the slot and level of the node, ``num_hit`` (0 to 4), and the hit children with
+their entry distances in places 0 to ``num_hit`` - 1. The places behind them are zero. Children of
+kind EMPTY and of kinds 5 to 7 are never hit.
+
+Ray setup
+---------
+
+The ray setup (``bhr_ray_setup``) turns a ray into the box ray and the triangle ray of the Ray setup
+in the interface specification. The scheduler uses one at admission and the instance unit one on
+instance entry, and each drives the ray RAMs of both testers with its output. It takes one ray per
+cycle and returns it 17 cycles later (``LATENCY`` of the module).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - Register the ray
+   * - 1
+     - Pick ``kz``, ``kx`` and ``ky``, start the three reciprocals
+   * - 13
+     - Select the reciprocal of the dominant axis, set the overflow flags of nonzero components
+   * - 14 to 16
+     - Multiply the other two components by it (shear constants), output in cycle 17
+
+Checks
+------
+
+A bound checker (``bhr_box_chk``) asserts that no node arrives at a full queue, that the sender never
+holds more than 16 nodes without credits, that every pop returns one credit and one event, that each
+result appears exactly 17 cycles after its pop, that a slot is never read while it is written, and
+that the hit children of a result are in order with the places behind them cleared. The ray setup has
+its own checker for its fixed latency.
+
+Tests
+-----
+
+``make test TESTS=box`` generates vectors with ``dv/box/gen_box_vectors.py`` and runs them in the
+testbench ``bhr_box_tb``, which feeds the rays through two ray setups into the tester. The script holds
+its own model of the Reciprocal, Ray setup and Box test sections of the specification, built on the
+Berkeley SoftFloat library (softfloatpy), and compares every ray setup and every result bit for bit.
+It also runs a float64 slab test and the testbench fails if a child hit by it is culled. The vectors
+hold directed cases (signed zeros, denormal and infinite direction components, zero times infinity,
+origins on planes, equal entries, clamped exponents, ``tc`` below ``tmin``) and random nodes with random
+exponents. The seeds vary the pace of the nodes, the credit return and the noise written into idle
+slots' closest distances.
+
+``make test TESTS=box_limits`` runs the cases at the top of the FP32 range where a float64 hit is
+culled by the algorithm of the specification. It is a known issue.

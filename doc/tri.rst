@@ -1,0 +1,117 @@
+Triangle tester
+===============
+
+The triangle tester (``bhr_tri``) runs one watertight ray-triangle test per cycle. It follows the
+Triangle test of the interface specification operation by operation, with the ray's shear constants
+and round to nearest even throughout, so its results match a reference model bit for bit. The pipeline
+never stalls. A triangle taken from the input queue leaves exactly 39 cycles later.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``tri_in``
+     - ``bhr_credit_if.dst`` of ``tri_in_t``
+     - Triangle records from the node cache, with the slot and level of the ray
+   * - ``world_ray_wr``
+     - ``bhr_pipe_if.dst`` of ``ray_setup_wr_t``
+     - Triangle rays of world space, from the ray setup of the scheduler
+   * - ``inst_ray_wr``
+     - ``bhr_pipe_if.dst`` of ``ray_setup_wr_t``
+     - Triangle rays of instance space, from the ray setup of the instance unit
+   * - ``closest_t``
+     - ``fp32_t [NUM_SLOTS]``
+     - Closest hit distance of every slot, from the hit unit
+   * - ``result``
+     - ``bhr_pipe_if.src`` of ``tri_res_t``
+     - One result per triangle, to the hit unit
+   * - ``evt``
+     - ``bhr_evt_if.tri_tester``
+     - ``perf_tri_test``, one pulse per triangle taken
+
+The input queue, credits and ray RAMs work as in the box tester (see Box tester, Flow control and Ray
+RAMs). The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
+the ray flags and the instance index and flags. A world ray carries the instance index 0xFFFFFFFF and
+no instance flags.
+
+Pipeline
+--------
+
+Stages are counted in cycles after the triangle leaves the queue. The vertices are permuted into the
+ray's axes first, so every later stage works on the ``kx``, ``ky`` and ``kz`` components.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Take the triangle from the queue, return its credit, read the ray RAM of its level
+   * - 1
+     - Permute vertices and origin into the ray's axes, resolve opacity and the cull mode
+   * - 2 to 4
+     - ``A``, ``B``, ``C`` = vertex minus origin (9 adders)
+   * - 5 to 7
+     - Shear products ``Sx`` and ``Sy`` times the ``kz`` components, and the depths ``Sz`` times them
+   * - 8 to 10
+     - Sheared coordinates ``Ax``, ``Ay`` and so on (6 adders)
+   * - 11 to 13
+     - The six products of the edge functions
+   * - 14 to 16
+     - Edge functions ``U``, ``V``, ``W``
+   * - 17 to 19
+     - Sign test, ``add(U, V)``, and ``U``, ``V``, ``W`` times the depths
+   * - 20 to 22
+     - ``det``, and the first sum of the distance numerator ``T``
+   * - 23 to 34
+     - Facing, culling and the zero test of ``det``, the reciprocal of ``det`` and the second sum of
+       ``T``
+   * - 35 to 37
+     - ``t``, ``u``, ``v`` = ``T``, ``V``, ``W`` times the reciprocal, and the read of ``closest_t``
+   * - 38
+     - Range check ``tmin <= t <= tc``, result register, result in stage 39
+
+Each edge function is computed from the two vertices of its edge alone (``U`` from ``C`` and ``B``,
+``V`` from ``A`` and ``C``, ``W`` from ``B`` and ``A``), which is what makes the test watertight.
+
+A triangle is hit when the edge functions do not have both signs, ``det`` is not zero, the triangle
+is not culled and ``tmin <= t <= tc``. The facing is the sign of ``det``, inverted by the instance's
+FLIP_FACING. CULL_BACK and CULL_FRONT of the ray apply unless the instance has TRIANGLE_CULL_DISABLE.
+The opacity comes from the ray's FORCE_OPAQUE and FORCE_NON_OPAQUE, then the instance's, then the
+record's OPAQUE flag, in that order of precedence.
+
+Results
+-------
+
+``tri_res_t`` holds the slot, ``hit``, ``opaque``, ``front_face``, ``prim_id``, ``inst_id``, ``t``, ``u``
+and ``v``. A miss still returns ``slot``, ``prim_id`` and ``inst_id`` so that the hit unit can finish the
+leaf step, and its ``opaque``, ``front_face``, ``t``, ``u`` and ``v`` are zero.
+
+Checks
+------
+
+A bound checker (``bhr_tri_chk``) asserts the credit and queue rules of the box tester, a result
+exactly 39 cycles after each pop, no read of a slot while it is written, known result fields, cleared
+fields on a miss and a defined distance on a hit.
+
+Tests
+-----
+
+``make test TESTS=tri`` generates vectors with ``dv/tri/gen_tri_vectors.py`` and runs them in the
+testbench ``bhr_tri_tb``. The script models the Reciprocal, Ray setup and Triangle test sections of
+the specification on the Berkeley SoftFloat library (softfloatpy), and the testbench compares every
+ray setup and every result bit for bit. The vectors hold:
+
+- every combination of the ray's culling and opacity flags with every instance flag, on a triangle and
+  its mirror image;
+- hit distances exactly at ``tmin`` and ``tc`` and one ulp outside;
+- degenerate triangles, rays in a triangle's plane, infinite, NaN and denormal coordinates;
+- closed meshes (octahedra and subdivided cubes, rotated, scaled and moved, their vertices rounded to
+  FP32 once) with rays from inside and outside aimed at shared vertices and edges, where the
+  testbench fails if a ray hits none of the mesh's triangles;
+- random rays and triangles.

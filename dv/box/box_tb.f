@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/fp/fp.f
+-f rtl/setup/setup.f
+-f rtl/box/box.f
+dv/box/bhr_box_tb.sv

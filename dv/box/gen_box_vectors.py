@@ -1,0 +1,364 @@
+#!/usr/bin/env python3
+# Box tester vectors
+
+import argparse
+import os
+import random
+import sys
+
+import ray_model as rm
+from vector_stream import LEVELS, Stream, f32, f32_value, hex_line, rand_exp_float
+
+
+def progress(msg):
+    print(f"gen_box_vectors: {msg}", flush=True)
+
+
+def pack_child(kind, count, ptr):
+    return (count << 37) | (kind << 34) | ptr
+
+
+class BoxCase:
+    def __init__(self, stream, stats, all_planes=False):
+        self.stream = stream
+        self.stats = stats
+        self.all_planes = all_planes
+
+    def emit(self, level, slot, ray, node, tc, check64):
+        num_hit, hits, _ = rm.box_test(node, ray, tc)
+        mask64 = 0
+        if check64:
+            ray_in = ray["ray_in"]
+            mask = rm.box_float64(node, ray_in["org"], ray_in["direction"], ray_in["tmin"], tc)
+            for child, hit in enumerate(mask):
+                if hit and (self.all_planes or planes_finite(node, child)):
+                    mask64 |= 1 << child
+                elif hit:
+                    self.stats["f64_skipped"] += 1
+            hit_set = {child for child, _ in hits}
+            for child in range(4):
+                if (mask64 >> child) & 1 and child not in hit_set:
+                    progress(f"reference culls child {child} that float64 hits: "
+                             f"org {node['org']} exp {node['exp']} ray {ray_in} tc {tc:08x}")
+                    self.stats["f64_fail"] += 1
+            self.stats["f64_checked"] += 1
+        wait_wr, wait_res = self.stream.request(level, slot, tc)
+        children = [pack_child(node["kind"][c], node["count"][c], node["ptr"][c]) for c in range(4)]
+        out_child = [0] * 4
+        out_entry = [0] * 4
+        for place, (child, entry) in enumerate(hits):
+            out_child[place] = children[child]
+            out_entry[place] = entry
+        plane_bytes = [q for child in node["planes"] for axis in child for q in axis]
+        fields = [
+            "B", level, slot, wait_wr, wait_res, tc,
+            *node["org"], *[e & 0xFF for e in node["exp"]], *plane_bytes, *children,
+            num_hit, *out_child, *out_entry, mask64,
+        ]
+        self.stream.lines.append(hex_line(fields))
+        self.stats["nodes"] += 1
+        self.stats["hits"] += num_hit
+
+
+def planes_finite(node, child):
+    for axis in range(3):
+        exp = min(max(node["exp"][axis], -126), 127)
+        base = rm.bits_to_fraction(node["org"][axis]) if not rm.is_inf(node["org"][axis]) else None
+        if base is None:
+            return False
+        for q in node["planes"][child][axis]:
+            value = base + q * rm.Fraction(2) ** exp
+            if abs(value) > rm.bits_to_fraction(rm.FP_MAX):
+                return False
+    return True
+
+
+def make_node(rng, org, exp, planes, kinds=None):
+    assert all(-128 <= e <= 127 for e in exp), "scale exponents are signed 8-bit"
+    if kinds is None:
+        kinds = [rm.KIND_BOX, rm.KIND_TRI, rm.KIND_INST, rm.KIND_PROC]
+    return {
+        "org": list(org),
+        "exp": list(exp),
+        "planes": planes,
+        "kind": list(kinds),
+        "count": [rng.getrandbits(3) for _ in range(4)],
+        "ptr": [(rng.getrandbits(32) << 2) | c for c in range(4)],
+    }
+
+
+def random_planes(rng, lo_range=(0, 255)):
+    planes = []
+    for _ in range(4):
+        axes = []
+        for _ in range(3):
+            a = rng.randint(*lo_range)
+            b = rng.randint(*lo_range)
+            axes.append((min(a, b), max(a, b)))
+        planes.append(axes)
+    return planes
+
+
+def random_direction(rng):
+    mode = rng.random()
+    comps = []
+    for _ in range(3):
+        pick = rng.random()
+        if mode < 0.6:
+            comps.append(f32(rng.uniform(-1.0, 1.0)))
+        elif pick < 0.15:
+            comps.append(rng.choice([rm.POS_ZERO, rm.NEG_ZERO]))
+        elif pick < 0.3:
+            comps.append(rand_exp_float(rng, -149, -120))
+        elif pick < 0.35:
+            comps.append(rng.choice([rm.POS_INF, rm.NEG_INF]))
+        else:
+            comps.append(rand_exp_float(rng, -40, 40))
+    if all(rm.is_zero(c) for c in comps):
+        comps[rng.randrange(3)] = rm.POS_ZERO | f32(1.0)
+    return comps
+
+
+def finite_ray(ray_in):
+    values = list(ray_in["org"]) + list(ray_in["direction"]) + [ray_in["tmin"]]
+    return not any(rm.is_inf(v) or rm.is_nan(v) for v in values)
+
+
+def aimed_node(rng, ray_in, spread):
+    """A node whose children sit around a point of the ray."""
+    t0 = rng.uniform(0.0, 20.0)
+    org = []
+    exps = []
+    for axis in range(3):
+        o = f32_value(ray_in["org"][axis])
+        d = f32_value(ray_in["direction"][axis])
+        point = o + t0 * d if abs(d) < 1e30 else o
+        if abs(point) > 1e30:
+            point = 0.0
+        exp = rng.randint(-6, 3) + spread
+        exps.append(exp)
+        org.append(f32(point - 128.0 * 2.0 ** exp + rng.uniform(-4, 4) * 2.0 ** exp))
+    planes = []
+    for _ in range(4):
+        around = rng.random() < 0.6
+        axes = []
+        for _ in range(3):
+            if around:
+                lo = rng.randint(0, 123)
+                hi = rng.randint(133, 255)
+            else:
+                lo = rng.randint(60, 140)
+                hi = rng.randint(lo, min(255, lo + rng.randint(0, 120)))
+            axes.append((lo, hi))
+        planes.append(axes)
+    return make_node(rng, org, exps, planes, random_kinds(rng))
+
+
+def random_kinds(rng):
+    kinds = []
+    for _ in range(4):
+        if rng.random() < 0.85:
+            kinds.append(rng.choice([rm.KIND_BOX, rm.KIND_TRI, rm.KIND_INST, rm.KIND_PROC]))
+        else:
+            kinds.append(rng.choice([rm.KIND_EMPTY, 5, 6, 7]))
+    return kinds
+
+
+def random_tc(rng, tmin):
+    pick = rng.random()
+    if pick < 0.5:
+        return f32(rng.uniform(1.0, 40.0))
+    if pick < 0.7:
+        return rm.POS_INF
+    if pick < 0.8:
+        return tmin
+    if pick < 0.9:
+        return f32(rng.uniform(0.0, 5.0))
+    return rand_exp_float(rng, -30, 30, sign=0)
+
+
+def random_ray(rng):
+    pick = rng.random()
+    if pick < 0.7:
+        org = [f32(rng.uniform(-10.0, 10.0)) for _ in range(3)]
+    elif pick < 0.95:
+        org = [rand_exp_float(rng, -140, 60) for _ in range(3)]
+    else:
+        org = [rng.choice([rm.POS_INF, rm.NEG_INF, f32(1.0)]) for _ in range(3)]
+    tmin = rng.choice([rm.POS_ZERO, rm.POS_ZERO, rm.NEG_ZERO, f32(rng.uniform(0.0, 2.0)),
+                       f32(rng.uniform(-2.0, 0.0))])
+    return {"org": org, "direction": random_direction(rng), "tmin": tmin}
+
+
+def directed(rng):
+    """Hand-picked rays and nodes at the edges of the arithmetic."""
+    cases = []
+    one = f32(1.0)
+
+    # Denormal direction whose reciprocal overflows, the ray must hit z 2..3
+    ray = {"org": [f32(-(2.0 ** -130)), f32(0.5), rm.POS_ZERO],
+           "direction": [f32(2.0 ** -130), rm.POS_ZERO, one], "tmin": rm.POS_ZERO}
+    node = make_node(rng, [rm.POS_ZERO, rm.POS_ZERO, f32(2.0)], [0, 0, 0],
+                     [[(0, 1), (0, 1), (0, 1)]] * 4)
+    cases.append((ray, node, f32(10.0)))
+
+    # The same ray with the other signs of the denormal
+    for sx in (1.0, -1.0):
+        for ox in (-(2.0 ** -130), 2.0 ** -130, 0.5):
+            ray = {"org": [f32(ox), f32(0.5), rm.POS_ZERO],
+                   "direction": [f32(sx * 2.0 ** -130), rm.NEG_ZERO, one], "tmin": rm.POS_ZERO}
+            cases.append((ray, node, f32(10.0)))
+
+    # Signed zero directions, origin inside, outside and exactly on the planes
+    for dz in (rm.POS_ZERO, rm.NEG_ZERO):
+        for ox in (0.0, 1.0, 0.5, -0.0, 1.5, -0.5):
+            ray = {"org": [f32(ox), f32(0.25), f32(-1.0)],
+                   "direction": [dz, dz ^ rm.SIGN_BIT, one], "tmin": rm.POS_ZERO}
+            cases.append((ray, node, f32(10.0)))
+
+    # Planes at signed zeros and the origin on them
+    zero_node = make_node(rng, [rm.NEG_ZERO, rm.NEG_ZERO, rm.NEG_ZERO], [0, -3, 5],
+                          [[(0, 0), (0, 4), (0, 1)], [(0, 1), (0, 0), (0, 1)],
+                           [(0, 2), (0, 2), (0, 0)], [(0, 0), (0, 0), (0, 0)]])
+    for d in ([one, one, one], [rm.NEG_ZERO, one, f32(-1.0)], [one, rm.POS_ZERO, rm.NEG_ZERO]):
+        for o in ([rm.POS_ZERO] * 3, [rm.NEG_ZERO] * 3, [f32(-1.0)] * 3):
+            ray = {"org": o, "direction": d, "tmin": rm.NEG_ZERO}
+            cases.append((ray, zero_node, rm.POS_INF))
+
+    # Infinite directions and origins, zero times infinity
+    for d in ([rm.POS_INF, one, one], [rm.NEG_INF, rm.POS_ZERO, one], [rm.POS_INF] * 3):
+        for o in ([f32(0.5), f32(0.5), f32(-1.0)], [rm.POS_INF, f32(0.5), f32(0.5)],
+                  [f32(1.0), f32(1.0), f32(2.0)]):
+            ray = {"org": o, "direction": d, "tmin": rm.POS_ZERO}
+            cases.append((ray, node, rm.POS_INF))
+
+    # Equal entries: identical children, ties broken by index
+    tie_node = make_node(rng, [rm.POS_ZERO] * 3, [0, 0, 0], [[(2, 5), (2, 5), (2, 5)]] * 4)
+    for tmin in (rm.POS_ZERO, rm.NEG_ZERO, f32(3.0), f32(10.0)):
+        ray = {"org": [f32(-1.0), f32(3.0), f32(3.0)], "direction": [one, rm.POS_ZERO,
+                                                                      rm.NEG_ZERO], "tmin": tmin}
+        cases.append((ray, tie_node, f32(20.0)))
+
+    # Origin exactly on a plane with a nonzero direction: entry of zero
+    for sign in (1.0, -1.0):
+        ray = {"org": [f32(2.0), f32(3.0), f32(3.0)], "direction": [f32(sign), f32(0.25),
+                                                                     f32(-0.5)],
+               "tmin": rm.NEG_ZERO}
+        cases.append((ray, tie_node, f32(20.0)))
+
+    # Clamped exponents and overflowing planes
+    for exps in ([-128, -127, -126], [127, 120, -128], [100, 0, -100]):
+        big = make_node(rng, [f32(1.0), f32(-3.0e30), f32(2.0 ** -140)], exps,
+                        random_planes(rng))
+        ray = {"org": [f32(0.5), f32(-1.0), f32(0.0)], "direction": [one, f32(1.0e20), f32(0.5)],
+               "tmin": rm.POS_ZERO}
+        cases.append((ray, big, rm.POS_INF))
+
+    # Dominant axis ties, negative dominant components and equal magnitudes of both signs
+    m_one = f32(-1.0)
+    for d in ([one, one, one], [m_one, one, m_one], [one, m_one, m_one], [rm.POS_ZERO, m_one, one],
+              [f32(2.0), f32(-2.0), f32(-2.0)], [rm.POS_INF, rm.NEG_INF, one],
+              [f32(2.0 ** -140), f32(-(2.0 ** -140)), rm.NEG_ZERO], [m_one, rm.NEG_ZERO, rm.POS_ZERO],
+              [rm.NEG_ZERO, rm.NEG_ZERO, f32(-3.0)]):
+        ray = {"org": [f32(0.5), f32(0.5), f32(-1.0)], "direction": d, "tmin": rm.POS_ZERO,
+               "ray_flags": rng.getrandbits(8), "inst_id": rng.getrandbits(32),
+               "inst_flags": rng.getrandbits(8)}
+        cases.append((ray, node, rm.POS_INF))
+
+    # Interval edges: tc below tmin, equal, and negative tmin
+    for tmin, tc in ((f32(5.0), f32(4.0)), (f32(2.0), f32(2.0)), (f32(-3.0), rm.POS_ZERO)):
+        ray = {"org": [f32(-1.0), f32(3.0), f32(3.0)], "direction": [one, f32(0.001), one],
+               "tmin": tmin}
+        cases.append((ray, tie_node, tc))
+    return cases
+
+
+def limit_cases(rng):
+    """Boxes and distances at the top of the FP32 range."""
+    cases = []
+    zero = rm.POS_ZERO
+
+    # A lower plane whose scaled offset overflows although the plane itself is finite
+    for lo_q, hi_q in ((2, 3), (2, 2), (3, 255)):
+        node = make_node(rng, [rm.FP_MAX | rm.SIGN_BIT, f32(-1.0), f32(-1.0)], [127, 0, 0],
+                         [[(lo_q, hi_q), (0, 2), (0, 2)]] * 4)
+        ray = {"org": [zero, zero, zero], "direction": [f32(1.0), zero, zero], "tmin": zero}
+        cases.append((ray, node, rm.FP_MAX))
+
+    # A near distance just below the largest finite value that rounds up to infinity
+    for d, plane in ((0x3EE39789, 0x7EE39788), (0x3F6D9B53, 0x7F6D9B52),
+                     (0x3F6DB39E, 0x7F6DB39D)):
+        node = make_node(rng, [plane, f32(-1.0), f32(-1.0)], [100, 0, 0],
+                         [[(0, 1), (0, 2), (0, 2)]] * 4)
+        ray = {"org": [zero, zero, zero], "direction": [d, zero, zero], "tmin": zero}
+        cases.append((ray, node, rm.FP_MAX))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--nodes", type=int, default=2000)
+    parser.add_argument("--limits", action="store_true",
+                        help="only the cases at the top of the FP32 range")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    stream = Stream()
+    stats = {"nodes": 0, "hits": 0, "f64_checked": 0, "f64_fail": 0, "f64_skipped": 0}
+    box = BoxCase(stream, stats, all_planes=args.limits)
+
+    if args.limits:
+        for ray_in, node, tc in limit_cases(rng):
+            slot = stream.new_slot()
+            ray = stream.write(0, slot, ray_in)
+            box.emit(0, slot, ray, node, tc, True)
+        args.nodes = 0
+
+    progress(f"seed {args.seed}, {args.nodes} random nodes")
+    for ray_in, node, tc in ([] if args.limits else directed(rng)):
+        level = rng.randrange(LEVELS)
+        slot = stream.new_slot()
+        ray = stream.write(level, slot, ray_in)
+        stream.write(1 - level, slot, random_ray(rng))
+        box.emit(level, slot, ray, node, tc, finite_ray(ray_in))
+    progress(f"{stats['nodes']} directed nodes")
+
+    for index in range(args.nodes):
+        slot = stream.new_slot()
+        level = rng.randrange(LEVELS)
+        ray_in = random_ray(rng)
+        ray = stream.write(level, slot, ray_in)
+        if rng.random() < 0.5:
+            stream.write(1 - level, slot, random_ray(rng))
+        repeats = 1 if rng.random() < 0.7 else rng.randint(2, 12)
+        shared_tc = random_tc(rng, ray_in["tmin"]) if rng.random() < 0.7 else None
+        for _ in range(repeats):
+            pick = rng.random()
+            if pick < 0.6:
+                node = aimed_node(rng, ray_in, 0)
+            elif pick < 0.8:
+                node = aimed_node(rng, ray_in, rng.randint(-20, 20))
+            else:
+                org = [rand_exp_float(rng, -130, 40) for _ in range(3)]
+                exps = [rng.randint(-128, 127) if rng.random() < 0.3 else rng.randint(-10, 10)
+                        for _ in range(3)]
+                node = make_node(rng, org, exps, random_planes(rng), random_kinds(rng))
+            tc = shared_tc if shared_tc is not None else random_tc(rng, ray_in["tmin"])
+            box.emit(level, slot, ray, node, tc, finite_ray(ray_in))
+        if (index + 1) % 500 == 0:
+            progress(f"{index + 1} random rays")
+
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as out:
+        out.write("\n".join(stream.lines) + "\n")
+    progress(f"{stats['nodes']} nodes, {stats['hits']} child hits, {stream.writes} ray writes")
+    progress(f"float64 check on {stats['f64_checked']} nodes, {stats['f64_fail']} culled hits, "
+             f"{stats['f64_skipped']} hits past the largest finite plane not checked")
+    if stats["f64_fail"]:
+        progress("the reference culls children that float64 hits; the testbench reports them")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

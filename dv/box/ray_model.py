@@ -1,0 +1,420 @@
+# Ray setup, box and triangle test model
+
+import functools
+from fractions import Fraction
+
+import softfloatpy as sf
+
+QNAN = 0x7FC00000
+POS_INF = 0x7F800000
+NEG_INF = 0xFF800000
+POS_ZERO = 0x00000000
+NEG_ZERO = 0x80000000
+FP_MAX = 0x7F7FFFFF
+MAG_MASK = 0x7FFFFFFF
+SIGN_BIT = 0x80000000
+
+WIDEN_ULPS = 4
+
+RAY_FLAG_CULL_BACK = 1
+RAY_FLAG_CULL_FRONT = 2
+RAY_FLAG_FORCE_OPAQUE = 3
+RAY_FLAG_FORCE_NON_OPAQUE = 4
+INST_FLAG_CULL_DISABLE = 0
+INST_FLAG_FLIP_FACING = 1
+INST_FLAG_FORCE_OPAQUE = 2
+INST_FLAG_FORCE_NON_OPAQUE = 3
+TRI_FLAG_OPAQUE = 0
+
+KIND_EMPTY = 0
+KIND_BOX = 1
+KIND_TRI = 2
+KIND_INST = 3
+KIND_PROC = 4
+
+ROUNDING = {
+    "rne": sf.RoundingMode.NEAR_EVEN,
+    "rd": sf.RoundingMode.MIN,
+    "ru": sf.RoundingMode.MAX,
+}
+
+
+# Bit-level helpers
+
+
+def to_sf(bits):
+    return sf.Float32.from_bytes(bits.to_bytes(4, "big"))
+
+
+def from_sf(value):
+    return int.from_bytes(value.to_bytes(), "big")
+
+
+def is_nan(a):
+    return (a & 0x7F800000) == 0x7F800000 and (a & 0x007FFFFF) != 0
+
+
+def is_inf(a):
+    return (a & MAG_MASK) == POS_INF
+
+
+def is_zero(a):
+    return (a & MAG_MASK) == 0
+
+
+def sign_of(a):
+    return a >> 31
+
+
+def neg(a):
+    return a ^ SIGN_BIT
+
+
+def canon(a):
+    return QNAN if is_nan(a) else a
+
+
+def bits_to_fraction(a):
+    """Exact value of a finite FP32 pattern."""
+    exp = (a >> 23) & 0xFF
+    man = a & 0x7FFFFF
+    if exp == 0:
+        value = Fraction(man, 1 << 149)
+    else:
+        value = Fraction(man | (1 << 23)) * Fraction(2) ** (exp - 150)
+    return -value if sign_of(a) else value
+
+
+# Arithmetic of the specification: IEEE binary32, canonical quiet NaN
+
+
+def add(a, b, mode="rne"):
+    sf.set_rounding_mode(ROUNDING[mode])
+    result = from_sf(sf.f32_add(to_sf(a), to_sf(b)))
+    sf.set_rounding_mode(ROUNDING["rne"])
+    return canon(result)
+
+
+def sub(a, b):
+    return add(a, neg(b))
+
+
+def mul(a, b):
+    sf.set_rounding_mode(ROUNDING["rne"])
+    return canon(from_sf(sf.f32_mul(to_sf(a), to_sf(b))))
+
+
+def ordered(a):
+    mag = a & MAG_MASK
+    return -mag if sign_of(a) else mag
+
+
+def lt(a, b):
+    if is_nan(a) or is_nan(b):
+        return False
+    return ordered(a) < ordered(b)
+
+
+def le(a, b):
+    if is_nan(a) or is_nan(b):
+        return False
+    return ordered(a) <= ordered(b)
+
+
+def fmin(a, b):
+    return b if lt(b, a) else a
+
+
+def fmax(a, b):
+    return b if lt(a, b) else a
+
+
+def widen(x, ulps, down):
+    if is_nan(x) or is_inf(x):
+        return x
+    value = ordered(x) + (-ulps if down else ulps)
+    if value == 0:
+        return POS_ZERO
+    sign = SIGN_BIT if value < 0 else 0
+    mag = abs(value)
+    if mag >= POS_INF:
+        return sign | POS_INF
+    return sign | mag
+
+
+def round_rne(negative, num, exp2):
+    """Round num * 2^exp2 (num > 0) to FP32 with round to nearest even."""
+    sign = SIGN_BIT if negative else 0
+    top = num.bit_length() - 1 + exp2
+    quantum = max(top, -126) - 23
+    shift = quantum - exp2
+    if shift > 0:
+        sig = num >> shift
+        rest = num - (sig << shift)
+        half = 1 << (shift - 1)
+        if rest > half or (rest == half and (sig & 1)):
+            sig += 1
+    else:
+        sig = num << (-shift)
+    if sig == 1 << 24:
+        sig >>= 1
+        quantum += 1
+    if sig >= 1 << 23:
+        biased = quantum + 23 + 127
+        if biased >= 255:
+            return sign | POS_INF, True
+        return sign | (biased << 23) | (sig & 0x7FFFFF), False
+    return sign | sig, False
+
+
+def rcp(a):
+    """Table and two Newton-Raphson steps; returns (result, overflow)."""
+    if is_nan(a):
+        return QNAN, False
+    sign = a & SIGN_BIT
+    if is_zero(a):
+        return sign | POS_INF, False
+    if is_inf(a):
+        return sign, False
+    exp = (a >> 23) & 0xFF
+    man = a & 0x7FFFFF
+    if exp == 0:
+        shift = 24 - man.bit_length()
+        m = man << shift
+        e = -126 - shift
+    else:
+        m = man | (1 << 23)
+        e = exp - 127
+    i = (m >> 16) & 0x7F
+    table = (2**25 + 257 + 2 * i) // (2 * (257 + 2 * i))
+    y = table << 16
+    for _ in range(2):
+        p = (m * y) >> 23
+        err = 2**33 - p
+        assert err > 0
+        y = (y * err) >> 32
+    return round_rne(sign != 0, y, -32 - e)
+
+
+# Ray setup
+
+
+def setup(org, direction, tmin, ray_flags=0, inst_id=0xFFFFFFFF, inst_flags=0):
+    rcps = []
+    overflow = []
+    for axis in range(3):
+        value, ovf = rcp(direction[axis])
+        rcps.append(value)
+        overflow.append(ovf and not is_zero(direction[axis]))
+    mags = [d & MAG_MASK for d in direction]
+    kz = 0
+    for axis in (1, 2):
+        if mags[axis] > mags[kz]:
+            kz = axis
+    kx = (kz + 1) % 3
+    ky = (kx + 1) % 3
+    if sign_of(direction[kz]):
+        kx, ky = ky, kx
+    rz = rcps[kz]
+    return {
+        "org": list(org),
+        "tmin": tmin,
+        "rcp": rcps,
+        "ovf": overflow,
+        "dir": list(direction),
+        "kx": kx,
+        "ky": ky,
+        "kz": kz,
+        "sx": mul(direction[kx], rz),
+        "sy": mul(direction[ky], rz),
+        "sz": rz,
+        "ray_flags": ray_flags,
+        "inst_id": inst_id,
+        "inst_flags": inst_flags,
+    }
+
+
+# Box test
+
+
+def plane_scale(exp):
+    clamped = min(max(exp, -126), 127)
+    return (clamped + 127) << 23
+
+
+def int_to_f32(q):
+    sf.set_rounding_mode(ROUNDING["rne"])
+    return from_sf(sf.ui32_to_f32(sf.UInt32.from_int(q)))
+
+
+def dequantize(node):
+    """Planes of every child: [child][axis] = (lo, hi)."""
+    planes = []
+    for child in range(4):
+        axes = []
+        for axis in range(3):
+            scale = plane_scale(node["exp"][axis])
+            lo_q, hi_q = node["planes"][child][axis]
+            lo = add(node["org"][axis], mul(int_to_f32(lo_q), scale), "rd")
+            hi = add(node["org"][axis], mul(int_to_f32(hi_q), scale), "ru")
+            axes.append((lo, hi))
+        planes.append(axes)
+    return planes
+
+
+def plane_interval(plane, ray, axis):
+    diff = add(plane, neg(ray["org"][axis]))
+    t1 = mul(diff, ray["rcp"][axis])
+    if ray["ovf"][axis]:
+        t2 = mul(diff, FP_MAX | (ray["dir"][axis] & SIGN_BIT))
+    else:
+        t2 = t1
+    if is_nan(t1) or is_nan(t2):
+        return NEG_INF, POS_INF
+    return fmin(t1, t2), fmax(t1, t2)
+
+
+def box_child(planes, ray, tc):
+    near = []
+    far = []
+    for axis in range(3):
+        lo, hi = planes[axis]
+        lo_near, lo_far = plane_interval(lo, ray, axis)
+        hi_near, hi_far = plane_interval(hi, ray, axis)
+        near.append(widen(fmin(lo_near, hi_near), WIDEN_ULPS, True))
+        far.append(widen(fmax(lo_far, hi_far), WIDEN_ULPS, False))
+    entry = fmax(fmax(fmax(near[0], near[1]), near[2]), ray["tmin"])
+    exit_ = fmin(fmin(fmin(far[0], far[1]), far[2]), tc)
+    return entry, exit_
+
+
+def box_test(node, ray, tc):
+    """Returns (num_hit, [(child index, entry)] in order, per-child hit list)."""
+    planes = dequantize(node)
+    hits = []
+    hit_mask = []
+    for child in range(4):
+        kind = node["kind"][child]
+        if kind not in (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC):
+            hit_mask.append(False)
+            continue
+        entry, exit_ = box_child(planes[child], ray, tc)
+        hit = le(entry, exit_)
+        hit_mask.append(hit)
+        if hit:
+            hits.append((child, entry))
+
+    def order(left, right):
+        if lt(left[1], right[1]):
+            return -1
+        if lt(right[1], left[1]):
+            return 1
+        return 0
+
+    hits.sort(key=functools.cmp_to_key(order))
+    return len(hits), hits, hit_mask
+
+
+# Float64 slab test, the accuracy oracle
+
+
+def f32_to_f64(a):
+    return float(bits_to_fraction(a)) if not is_inf(a) else (
+        float("-inf") if sign_of(a) else float("inf"))
+
+
+def box_float64(node, org, direction, tmin, tc):
+    """Children that a float64 slab test hits; inputs must be finite except tc."""
+    hit_mask = []
+    for child in range(4):
+        kind = node["kind"][child]
+        if kind not in (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC):
+            hit_mask.append(False)
+            continue
+        entry = f32_to_f64(tmin)
+        exit_ = f32_to_f64(tc)
+        for axis in range(3):
+            scale = 2.0 ** min(max(node["exp"][axis], -126), 127)
+            base = f32_to_f64(node["org"][axis])
+            lo_q, hi_q = node["planes"][child][axis]
+            lo = base + lo_q * scale
+            hi = base + hi_q * scale
+            o = f32_to_f64(org[axis])
+            d = f32_to_f64(direction[axis])
+            if d == 0.0:
+                if not lo <= o <= hi:
+                    entry = float("inf")
+                continue
+            t_lo = (lo - o) / d
+            t_hi = (hi - o) / d
+            entry = max(entry, min(t_lo, t_hi))
+            exit_ = min(exit_, max(t_lo, t_hi))
+        hit_mask.append(entry <= exit_)
+    return hit_mask
+
+
+# Triangle test
+
+
+def tri_test(tri, ray, tc):
+    """Returns the tester's result fields for one triangle."""
+    org = ray["org"]
+    kx, ky, kz = ray["kx"], ray["ky"], ray["kz"]
+    sx, sy, sz = ray["sx"], ray["sy"], ray["sz"]
+    rel = [[sub(vertex[c], org[c]) for c in range(3)] for vertex in tri["v"]]
+    sheared = []
+    for vertex in rel:
+        x = sub(vertex[kx], mul(sx, vertex[kz]))
+        y = sub(vertex[ky], mul(sy, vertex[kz]))
+        sheared.append((x, y))
+    (ax, ay), (bx, by), (cx, cy) = sheared
+    u_edge = sub(mul(cx, by), mul(cy, bx))
+    v_edge = sub(mul(ax, cy), mul(ay, cx))
+    w_edge = sub(mul(bx, ay), mul(by, ax))
+    edges = (u_edge, v_edge, w_edge)
+    below = any(lt(e, POS_ZERO) for e in edges)
+    above = any(lt(POS_ZERO, e) for e in edges)
+    det = add(add(u_edge, v_edge), w_edge)
+    az = mul(sz, rel[0][kz])
+    bz = mul(sz, rel[1][kz])
+    cz = mul(sz, rel[2][kz])
+    t_num = add(add(mul(u_edge, az), mul(v_edge, bz)), mul(w_edge, cz))
+    rd, _ = rcp(det)
+    t = mul(t_num, rd)
+    u = mul(v_edge, rd)
+    v = mul(w_edge, rd)
+
+    ray_flags = ray["ray_flags"]
+    inst_flags = ray["inst_flags"]
+    front = lt(POS_ZERO, det) != bool((inst_flags >> INST_FLAG_FLIP_FACING) & 1)
+    culled = False
+    if not (inst_flags >> INST_FLAG_CULL_DISABLE) & 1:
+        if (ray_flags >> RAY_FLAG_CULL_BACK) & 1 and not front:
+            culled = True
+        if (ray_flags >> RAY_FLAG_CULL_FRONT) & 1 and front:
+            culled = True
+    if (ray_flags >> RAY_FLAG_FORCE_OPAQUE) & 1:
+        opaque = True
+    elif (ray_flags >> RAY_FLAG_FORCE_NON_OPAQUE) & 1:
+        opaque = False
+    elif (inst_flags >> INST_FLAG_FORCE_OPAQUE) & 1:
+        opaque = True
+    elif (inst_flags >> INST_FLAG_FORCE_NON_OPAQUE) & 1:
+        opaque = False
+    else:
+        opaque = bool((tri["flags"] >> TRI_FLAG_OPAQUE) & 1)
+
+    hit = (not (below and above)) and not is_zero(det) and not culled
+    hit = hit and le(ray["tmin"], t) and le(t, tc)
+    return {
+        "hit": hit,
+        "opaque": opaque and hit,
+        "front": front and hit,
+        "t": t if hit else 0,
+        "u": u if hit else 0,
+        "v": v if hit else 0,
+        "prim_id": tri["prim_id"],
+        "inst_id": ray["inst_id"],
+        "det": det,
+        "edges": edges,
+    }

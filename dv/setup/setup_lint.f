@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/fp/fp.f
+-f rtl/setup/setup.f

@@ -1,0 +1,7 @@
+`verilator_config
+
+// The harness holds the whole event interface, and the triangle tester drives one of its signals
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bhr_evt_if.sv"
+
+// The ray writes carry the box ray too, which only the box tester reads
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/bhr_pipe_if.sv" -match "*Bits of signal are not used: 'data'*"

@@ -1,0 +1,657 @@
+// Box tester
+module bhr_box
+  import bhr_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          bhr_credit_if.dst     node_in,
+          bhr_pipe_if.dst       world_ray_wr,
+          bhr_pipe_if.dst       inst_ray_wr,
+    input fp32_t                closest_t   [NUM_SLOTS],
+          bhr_pipe_if.src       result,
+          bhr_evt_if.box_tester evt
+);
+
+  localparam int TESTER_QUEUE_DEPTH = 16;
+  localparam int SORT_LAYERS = 3;
+
+  // Cycles from the pop to the result: scale, place, subtract, multiply, widen, fold, clip, sort
+  localparam int LATENCY = 2 + 2 * FP_ADD_LAT + FP_MUL_LAT + 3 + SORT_LAYERS;
+
+  localparam int BOX_RAY_W = $bits(box_ray_t);
+  localparam int CHILD_IDX_W = $clog2(CHILDREN);
+  localparam int COUNT_QUEUE_W = $clog2(TESTER_QUEUE_DEPTH + 1);
+
+  // Lanes are indexed [child][axis][side], side 0 the lower plane
+  typedef fp32_t [CHILDREN-1:0][2:0][1:0] plane_set_t;
+  typedef fp32_t [CHILDREN-1:0][2:0] axis_set_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]         slot;
+    logic                      level;
+    child_ref_t [CHILDREN-1:0] child;
+    logic [CHILDREN-1:0]       live;
+  } node_meta_t;
+
+  typedef struct packed {
+    logic [2:0] overflow;
+    logic [2:0] rcp_sign;
+    fp32_t      tmin;
+  } ray_slab_t;
+
+  typedef struct packed {
+    node_meta_t meta;
+    ray_slab_t  ray;
+    vec3_t      rcp_op;
+  } to_slab_t;
+
+  typedef struct packed {
+    node_meta_t meta;
+    ray_slab_t  ray;
+  } to_span_t;
+
+  typedef struct packed {
+    logic                   hit;
+    logic [CHILD_IDX_W-1:0] index;
+    child_ref_t             child;
+    fp32_t                  entry;
+  } sort_item_t;
+
+  typedef sort_item_t [CHILDREN-1:0] sort_set_t;
+
+  // Helpers
+
+  // Scale a plane by bit manipulation. An 8-bit integer times a normal power of two is never
+  // rounded, so the multiply reduces to an exponent add and only its overflow to infinity is left.
+  function automatic fp32_t scale_plane(logic [7:0] q, logic signed [7:0] exp);
+    logic signed [9:0] scale;
+    logic signed [9:0] biased;
+    logic [2:0] lead;
+    logic [7:0] rest;
+    if (exp < -8'sd126) begin
+      scale = -10'sd126;
+    end else begin
+      scale = 10'(exp);
+    end
+    lead = '0;
+    for (int bit_index = 1; bit_index < 8; bit_index++) begin
+      if (q[bit_index]) begin
+        lead = 3'(bit_index);
+      end
+    end
+    rest   = q << (4'd8 - {1'b0, lead});
+    biased = scale + 10'sd127 + 10'(lead);
+    if (q == '0) begin
+      return FP_POS_ZERO;
+    end
+    if (biased >= 10'sd255) begin
+      return FP_POS_INF;
+    end
+    return {1'b0, biased[7:0], rest, 15'd0};
+  endfunction
+
+  function automatic fp32_t slab_factor(fp32_t rcp, logic overflow);
+    return overflow ? {rcp[FP_W-1], FP_MAX[FP_W-2:0]} : rcp;
+  endfunction
+
+  function automatic fp32_t pick_axis(vec3_t value, int axis);
+    case (axis)
+      0:       return value.x;
+      1:       return value.y;
+      default: return value.z;
+    endcase
+  endfunction
+
+  // Swap two places when the later item belongs first
+  function automatic sort_set_t order_pair(sort_set_t items, int first, int second);
+    sort_item_t early;
+    sort_item_t late;
+    sort_set_t  ordered;
+    logic       nearer;
+    logic       tied_lower;
+    early      = items[first];
+    late       = items[second];
+    ordered    = items;
+    nearer     = fp_lt(late.entry, early.entry);
+    tied_lower = !fp_lt(early.entry, late.entry) && (late.index < early.index);
+    if (late.hit && (!early.hit || nearer || tied_lower)) begin
+      ordered[first]  = late;
+      ordered[second] = early;
+    end
+    return ordered;
+  endfunction
+
+  function automatic logic [2:0] count_hits(sort_set_t items);
+    logic [2:0] count;
+    count = '0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      count = count + 3'(items[c].hit);
+    end
+    return count;
+  endfunction
+
+  // Input queue
+
+  logic                        in_valid;
+  box_in_t                     in_data;
+  logic                        queue_ready;
+  logic                        queue_valid;
+  box_in_t                     queue_data;
+  logic    [COUNT_QUEUE_W-1:0] queue_count;
+  logic    [COUNT_QUEUE_W-1:0] queue_free;
+  logic                        pop;
+
+  assign in_valid = node_in.valid;
+  assign in_data  = node_in.data;
+
+  bhr_fifo #(
+      .T    (box_in_t),
+      .DEPTH(TESTER_QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (queue_ready),
+      .in_data  (in_data),
+      .out_valid(queue_valid),
+      .out_ready(1'b1),
+      .out_data (queue_data),
+      .count    (queue_count),
+      .free     (queue_free)
+  );
+
+  // Take one node a cycle and return its credit
+  assign pop = queue_valid;
+  assign node_in.credit = pop;
+  assign evt.perf_box_node = pop;
+
+  // Ray RAMs, world and instance
+
+  logic                     world_we;
+  logic                     inst_we;
+  logic     [   SLOT_W-1:0] world_waddr;
+  logic     [   SLOT_W-1:0] inst_waddr;
+  box_ray_t                 world_wdata;
+  box_ray_t                 inst_wdata;
+  logic                     world_re;
+  logic                     inst_re;
+  logic     [BOX_RAY_W-1:0] world_rdata;
+  logic     [BOX_RAY_W-1:0] inst_rdata;
+
+  // Gate the RAM enables with the reset, because the enables must be known from the first edge
+  assign world_we    = world_ray_wr.valid && rst_n;
+  assign world_waddr = world_ray_wr.data.slot;
+  assign world_wdata = world_ray_wr.data.box_ray;
+  assign inst_we     = inst_ray_wr.valid && rst_n;
+  assign inst_waddr  = inst_ray_wr.data.slot;
+  assign inst_wdata  = inst_ray_wr.data.box_ray;
+  assign world_re    = pop && rst_n && !queue_data.level;
+  assign inst_re     = pop && rst_n && queue_data.level;
+
+  bhr_ram_1r1w #(
+      .WIDTH(BOX_RAY_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_world_rays (
+      .clk  (clk),
+      .re   (world_re),
+      .raddr(queue_data.slot),
+      .rdata(world_rdata),
+      .we   (world_we),
+      .waddr(world_waddr),
+      .wdata(world_wdata)
+  );
+
+  bhr_ram_1r1w #(
+      .WIDTH(BOX_RAY_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_inst_rays (
+      .clk  (clk),
+      .re   (inst_re),
+      .raddr(queue_data.slot),
+      .rdata(inst_rdata),
+      .we   (inst_we),
+      .waddr(inst_waddr),
+      .wdata(inst_wdata)
+  );
+
+  // Stage 1: scale the quantized planes
+
+  typedef struct packed {
+    child_ref_t [CHILDREN-1:0]    child;
+    child_planes_t [CHILDREN-1:0] planes;
+    logic signed [7:0]            exp_z;
+    logic signed [7:0]            exp_y;
+    logic signed [7:0]            exp_x;
+    vec3_t                        org;
+  } node_fields_t;
+
+  logic                      scale_valid;
+  node_fields_t              scale_node;
+  logic         [SLOT_W-1:0] scale_slot;
+  logic                      scale_level;
+  box_ray_t                  scale_ray;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid <= 1'b0;
+    end else begin
+      scale_valid <= pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      scale_node.child  <= queue_data.node.child;
+      scale_node.planes <= queue_data.node.planes;
+      scale_node.exp_z  <= queue_data.node.exp_z;
+      scale_node.exp_y  <= queue_data.node.exp_y;
+      scale_node.exp_x  <= queue_data.node.exp_x;
+      scale_node.org    <= queue_data.node.org;
+      scale_slot  <= queue_data.slot;
+      scale_level <= queue_data.level;
+    end
+  end
+
+  assign scale_ray = scale_level ? box_ray_t'(inst_rdata) : box_ray_t'(world_rdata);
+
+  logic       plane_valid;
+  plane_set_t plane_scaled;
+  vec3_t      plane_org;
+  vec3_t      plane_ray_org;
+  to_slab_t   plane_fwd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plane_valid <= 1'b0;
+    end else begin
+      plane_valid <= scale_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      for (int c = 0; c < CHILDREN; c++) begin
+        plane_scaled[c][0][0] <= scale_plane(scale_node.planes[c].lo_x, scale_node.exp_x);
+        plane_scaled[c][0][1] <= scale_plane(scale_node.planes[c].hi_x, scale_node.exp_x);
+        plane_scaled[c][1][0] <= scale_plane(scale_node.planes[c].lo_y, scale_node.exp_y);
+        plane_scaled[c][1][1] <= scale_plane(scale_node.planes[c].hi_y, scale_node.exp_y);
+        plane_scaled[c][2][0] <= scale_plane(scale_node.planes[c].lo_z, scale_node.exp_z);
+        plane_scaled[c][2][1] <= scale_plane(scale_node.planes[c].hi_z, scale_node.exp_z);
+        plane_fwd.meta.live[c] <= scale_node.child[c].kind inside {CHILD_BOX, CHILD_TRI,
+                                                                  CHILD_INST, CHILD_PROC};
+      end
+      plane_org <= scale_node.org;
+      plane_ray_org <= scale_ray.org;
+      plane_fwd.meta.slot <= scale_slot;
+      plane_fwd.meta.level <= scale_level;
+      plane_fwd.meta.child <= scale_node.child;
+      plane_fwd.ray.overflow <= scale_ray.rcp_overflow;
+      plane_fwd.ray.rcp_sign <= {
+        scale_ray.rcp.z[FP_W-1], scale_ray.rcp.y[FP_W-1], scale_ray.rcp.x[FP_W-1]
+      };
+      plane_fwd.ray.tmin <= scale_ray.tmin;
+      plane_fwd.rcp_op.x <= slab_factor(scale_ray.rcp.x, scale_ray.rcp_overflow[0]);
+      plane_fwd.rcp_op.y <= slab_factor(scale_ray.rcp.y, scale_ray.rcp_overflow[1]);
+      plane_fwd.rcp_op.z <= slab_factor(scale_ray.rcp.z, scale_ray.rcp_overflow[2]);
+    end
+  end
+
+  // Stage 2: place the planes, rounding outward
+
+  plane_set_t plane;
+
+  for (genvar c = 0; c < CHILDREN; c++) begin : g_place_child
+    for (genvar a = 0; a < 3; a++) begin : g_place_axis
+      bhr_fp_add u_lo (
+          .clk(clk),
+          .a  (pick_axis(plane_org, a)),
+          .b  (plane_scaled[c][a][0]),
+          .rm (RM_RDN),
+          .y  (plane[c][a][0])
+      );
+
+      bhr_fp_add u_hi (
+          .clk(clk),
+          .a  (pick_axis(plane_org, a)),
+          .b  (plane_scaled[c][a][1]),
+          .rm (RM_RUP),
+          .y  (plane[c][a][1])
+      );
+    end
+  end
+
+  typedef struct packed {
+    to_slab_t fwd;
+    vec3_t    ray_org;
+  } to_diff_t;
+
+  logic     diff_valid;
+  to_diff_t diff_in;
+  to_diff_t diff_fwd;
+
+  assign diff_in.fwd     = plane_fwd;
+  assign diff_in.ray_org = plane_ray_org;
+
+  bhr_pipe #(
+      .T     (to_diff_t),
+      .STAGES(FP_ADD_LAT)
+  ) u_diff_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (plane_valid),
+      .in_data  (diff_in),
+      .out_valid(diff_valid),
+      .out_data (diff_fwd)
+  );
+
+  // Stage 5: subtract the ray origin
+
+  plane_set_t diff;
+
+  for (genvar c = 0; c < CHILDREN; c++) begin : g_diff_child
+    for (genvar a = 0; a < 3; a++) begin : g_diff_axis
+      for (genvar s = 0; s < 2; s++) begin : g_diff_side
+        bhr_fp_add u_sub (
+            .clk(clk),
+            .a  (plane[c][a][s]),
+            .b  (fp_neg(pick_axis(diff_fwd.ray_org, a))),
+            .rm (RM_RNE),
+            .y  (diff[c][a][s])
+        );
+      end
+    end
+  end
+
+  logic     slab_valid;
+  to_slab_t slab_fwd;
+
+  bhr_pipe #(
+      .T     (to_slab_t),
+      .STAGES(FP_ADD_LAT)
+  ) u_slab_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (diff_valid),
+      .in_data  (diff_fwd.fwd),
+      .out_valid(slab_valid),
+      .out_data (slab_fwd)
+  );
+
+  // Stage 8: scale by the reciprocal, or by the largest finite value on an overflowed axis
+
+  plane_set_t slab_t;
+  logic [CHILDREN-1:0][2:0][1:0] slab_inf_nan;
+  logic [CHILDREN-1:0][2:0][1:0] slab_inf_sign;
+
+  // Keep what the product with the infinite reciprocal needs: a zero or NaN difference and the sign
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int a = 0; a < 3; a++) begin
+        for (int s = 0; s < 2; s++) begin
+          slab_inf_nan[c][a][s]  = fp_is_nan(diff[c][a][s]) || fp_is_zero(diff[c][a][s]);
+          slab_inf_sign[c][a][s] = diff[c][a][s][FP_W-1] ^ slab_fwd.ray.rcp_sign[a];
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CHILDREN; c++) begin : g_slab_child
+    for (genvar a = 0; a < 3; a++) begin : g_slab_axis
+      for (genvar s = 0; s < 2; s++) begin : g_slab_side
+        bhr_fp_mul u_mul (
+            .clk(clk),
+            .a  (diff[c][a][s]),
+            .b  (pick_axis(slab_fwd.rcp_op, a)),
+            .y  (slab_t[c][a][s])
+        );
+      end
+    end
+  end
+
+  typedef struct packed {
+    to_span_t                      fwd;
+    logic [CHILDREN-1:0][2:0][1:0] inf_nan;
+    logic [CHILDREN-1:0][2:0][1:0] inf_sign;
+  } to_span_full_t;
+
+  logic          span_valid;
+  to_span_full_t span_in;
+  to_span_full_t span_fwd;
+
+  assign span_in.fwd.meta = slab_fwd.meta;
+  assign span_in.fwd.ray  = slab_fwd.ray;
+  assign span_in.inf_nan  = slab_inf_nan;
+  assign span_in.inf_sign = slab_inf_sign;
+
+  bhr_pipe #(
+      .T     (to_span_full_t),
+      .STAGES(FP_MUL_LAT)
+  ) u_span_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (slab_valid),
+      .in_data  (span_in),
+      .out_valid(span_valid),
+      .out_data (span_fwd)
+  );
+
+  // Stage 11: form each plane's interval and merge the two planes of an axis
+
+  plane_set_t plane_near;
+  plane_set_t plane_far;
+  axis_set_t  axis_near;
+  axis_set_t  axis_far;
+
+  // Take an overflowed reciprocal as the infinity it is, whose product follows from the signs
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int a = 0; a < 3; a++) begin
+        for (int s = 0; s < 2; s++) begin
+          logic  overflow;
+          logic  undefined;
+          fp32_t value;
+          overflow  = span_fwd.fwd.ray.overflow[a];
+          value     = slab_t[c][a][s];
+          undefined = fp_is_nan(value) || (overflow && span_fwd.inf_nan[c][a][s]);
+          if (undefined) begin
+            plane_near[c][a][s] = FP_NEG_INF;
+            plane_far[c][a][s]  = FP_POS_INF;
+          end else if (overflow && span_fwd.inf_sign[c][a][s]) begin
+            plane_near[c][a][s] = FP_NEG_INF;
+            plane_far[c][a][s]  = value;
+          end else if (overflow) begin
+            plane_near[c][a][s] = value;
+            plane_far[c][a][s]  = FP_POS_INF;
+          end else begin
+            plane_near[c][a][s] = value;
+            plane_far[c][a][s]  = value;
+          end
+        end
+        axis_near[c][a] = fp_min(plane_near[c][a][0], plane_near[c][a][1]);
+        axis_far[c][a]  = fp_max(plane_far[c][a][0], plane_far[c][a][1]);
+      end
+    end
+  end
+
+  logic      widen_valid;
+  to_span_t  widen_fwd;
+  axis_set_t widen_near_in;
+  axis_set_t widen_far_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      widen_valid <= 1'b0;
+    end else begin
+      widen_valid <= span_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (span_valid) begin
+      widen_fwd     <= span_fwd.fwd;
+      widen_near_in <= axis_near;
+      widen_far_in  <= axis_far;
+    end
+  end
+
+  // Stage 12: widen outward
+
+  axis_set_t widen_near;
+  axis_set_t widen_far;
+
+  for (genvar c = 0; c < CHILDREN; c++) begin : g_widen_child
+    for (genvar a = 0; a < 3; a++) begin : g_widen_axis
+      bhr_fp_widen u_near (
+          .a   (widen_near_in[c][a]),
+          .down(1'b1),
+          .y   (widen_near[c][a])
+      );
+
+      bhr_fp_widen u_far (
+          .a   (widen_far_in[c][a]),
+          .down(1'b0),
+          .y   (widen_far[c][a])
+      );
+    end
+  end
+
+  logic      reduce_valid;
+  to_span_t  reduce_fwd;
+  axis_set_t reduce_near;
+  axis_set_t reduce_far;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reduce_valid <= 1'b0;
+    end else begin
+      reduce_valid <= widen_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (widen_valid) begin
+      reduce_fwd  <= widen_fwd;
+      reduce_near <= widen_near;
+      reduce_far  <= widen_far;
+    end
+  end
+
+  // Stage 13: fold the three axes and fetch the closest hit distance
+
+  fp32_t [CHILDREN-1:0] reduce_entry;
+  fp32_t [CHILDREN-1:0] reduce_exit;
+
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      reduce_entry[c] = fp_max(fp_max(reduce_near[c][0], reduce_near[c][1]), reduce_near[c][2]);
+      reduce_exit[c]  = fp_min(fp_min(reduce_far[c][0], reduce_far[c][1]), reduce_far[c][2]);
+    end
+  end
+
+  logic                    clip_valid;
+  to_span_t                clip_fwd;
+  fp32_t    [CHILDREN-1:0] clip_entry;
+  fp32_t    [CHILDREN-1:0] clip_exit;
+  fp32_t                   clip_closest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clip_valid <= 1'b0;
+    end else begin
+      clip_valid <= reduce_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reduce_valid) begin
+      clip_fwd     <= reduce_fwd;
+      clip_entry   <= reduce_entry;
+      clip_exit    <= reduce_exit;
+      clip_closest <= closest_t[reduce_fwd.meta.slot];
+    end
+  end
+
+  // Stage 14: clip by the ray interval
+
+  sort_set_t clip_items;
+
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      fp32_t entry;
+      fp32_t exit_t;
+      entry = fp_max(clip_entry[c], clip_fwd.ray.tmin);
+      exit_t = fp_min(clip_exit[c], clip_closest);
+      clip_items[c].hit = clip_fwd.meta.live[c] && fp_le(entry, exit_t);
+      clip_items[c].index = CHILD_IDX_W'(c);
+      clip_items[c].child = clip_fwd.meta.child[c];
+      clip_items[c].entry = entry;
+    end
+  end
+
+  // Stages 14 to 16: sort the hit children by entry, lower index first on ties
+
+  logic      [2:0]             sort_valid;
+  sort_set_t [2:0]             sort_items;
+  logic      [2:0][SLOT_W-1:0] sort_slot;
+  logic      [2:0]             sort_level;
+  logic      [2:0][       2:0] sort_count;
+  sort_set_t                   layer_one;
+  sort_set_t                   layer_two;
+  sort_set_t                   layer_three;
+
+  always_comb begin
+    layer_one   = order_pair(order_pair(clip_items, 0, 1), 2, 3);
+    layer_two   = order_pair(order_pair(sort_items[0], 0, 2), 1, 3);
+    layer_three = order_pair(sort_items[1], 1, 2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sort_valid <= '0;
+    end else begin
+      sort_valid <= {sort_valid[1:0], clip_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clip_valid) begin
+      sort_items[0] <= layer_one;
+      sort_slot[0]  <= clip_fwd.meta.slot;
+      sort_level[0] <= clip_fwd.meta.level;
+      sort_count[0] <= count_hits(clip_items);
+    end
+    if (sort_valid[0]) begin
+      sort_items[1] <= layer_two;
+      sort_slot[1]  <= sort_slot[0];
+      sort_level[1] <= sort_level[0];
+      sort_count[1] <= sort_count[0];
+    end
+    if (sort_valid[1]) begin
+      sort_items[2] <= layer_three;
+      sort_slot[2]  <= sort_slot[1];
+      sort_level[2] <= sort_level[1];
+      sort_count[2] <= sort_count[1];
+    end
+  end
+
+  // Stage 17: clear the places past the hit children
+
+  box_res_t result_data;
+
+  always_comb begin
+    result_data         = '0;
+    result_data.slot    = sort_slot[2];
+    result_data.level   = sort_level[2];
+    result_data.num_hit = sort_count[2];
+    for (int c = 0; c < CHILDREN; c++) begin
+      if (sort_items[2][c].hit) begin
+        result_data.child[c] = sort_items[2][c].child;
+        result_data.entry[c] = sort_items[2][c].entry;
+      end
+    end
+  end
+
+  assign result.valid = sort_valid[2];
+  assign result.data  = result_data;
+
+endmodule

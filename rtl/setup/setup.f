@@ -1,0 +1,2 @@
+rtl/setup/bhr_ray_setup.sv
+rtl/setup/bhr_ray_setup_chk.sv

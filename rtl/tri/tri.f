@@ -1,0 +1,2 @@
+rtl/tri/bhr_tri.sv
+rtl/tri/bhr_tri_chk.sv
