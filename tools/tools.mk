@@ -8,6 +8,9 @@ TOOL_COMMANDS := poppy gatesyn
 sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) \
   $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
 
+# Build of a bench without a run: $(call sim_elab_cmd,FILE_LIST,TOP,PARAMETERS)
+sim_elab_cmd = poppy elab -f $(1) --top $(2) $(3)
+
 # Latch, loop, undriven and multiply-driven checks of synthesis:
 # $(call elab_cmd,FILE_LIST,TOP,PARAMETERS,BLACK_BOXES)
 elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches -f $(1) \
