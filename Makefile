@@ -23,6 +23,8 @@ LINT_UNITS :=
 include tools/tools.mk
 include $(wildcard dv/*/tests.mk)
 include $(wildcard rtl/*/lint.mk)
+-include dv/mutants/mutants.mk
+-include dv/murphi/model.mk
 
 # Shipped builds, linted once their file lists exist
 full_LINT_F := rtl/bhr_full.f
@@ -52,6 +54,8 @@ help:
 	@echo "make test           every test for every seed in the simulator, logs in $(TEST_OUT)"
 	@echo "make test TESTS=n   only the named tests"
 	@echo "make elab           latch, loop, undriven and multiple-driver checks of synthesis"
+	@echo "make mutants        apply every drawn mutant to a copy and run the test that must catch it"
+	@echo "make model          run the node cache protocol models (outside CI)"
 	@echo "make clean          remove $(BUILD)"
 	@echo "make check-tools    check that every tool is on PATH"
 	@echo "make tool-versions  print the versions of the tools in tools/"

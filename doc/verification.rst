@@ -217,3 +217,115 @@ vertices appear counter-clockwise from the ray origin in a right-handed frame.
 The edge rays caught a copy of the model that treats a zero edge function as a miss. They did not make a copy
 that computes the edge functions from the differences of the projected vertices miss, so they are a weak check
 of the antisymmetry itself, which ``model_softfloat`` checks bit for bit instead.
+
+Mutants
+-------
+
+Mutation testing shows whether the unit tests notice a wrong line of RTL. Every mutant is a deliberate test
+bug, a one-line change that is applied to a copy of the sources in ``build/mutants/<id>/`` and never to the
+design itself. The mutants are listed in ``dv/mutants/mutants.tsv``, one row each, with the file and line, the
+old and the new text, the kind (control or datapath), the operator, the tests that must catch the mutant with
+their seeds, and a status of ``live`` or ``waived:`` followed by the reason.
+
+Running the mutants
+~~~~~~~~~~~~~~~~~~~
+
+You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
+simulation, 300 by default). The runner first runs the named tests on an unmutated copy, and stops if any of
+them fails, because a failing test proves nothing about a mutant. For each row it then copies the sources,
+checks that the line still reads as the old text, writes the new text and builds every named bench with the
+simulator's elaboration command from the tool include (``sim_elab_cmd``). It runs the tests through ``make
+test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test
+runner. A mutant is killed when a run fails after a clean build, whether a check of the testbench, a bound
+checker or the cycle watchdog fires. A build error, a wall-clock time-out, a line that is gone and a surviving
+mutant that is not waived all fail the target. The closing line counts killed and waived mutants as passed.
+The results of the last run are in ``build/mutants/results.tsv``.
+
+At most two rows may be waived, and only for a mutant that is equivalent to the design. The runner proves
+each waived survivor equivalent again on every run with eqy (``dv/mutants/prove.py``), which matches the
+registers of the two designs by name and proves every partition between them, so the proof is not bounded.
+A waiver whose proof fails counts as a survivor.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.py`` draws the rows and only ever appends to the table. It accepts a unit only when its RTL
+is committed without local changes and its own tests pass. The candidates are the logic lines of the unit's
+design files: assignments, conditions, case-item statements and port connections that carry an expression.
+Checkers, interfaces, the shared package, declarations, constants, functions that only constants call,
+structure such as ``begin`` and ``end``, and tie-offs of a bare constant are left out. The rows are shared out
+over the units in proportion to their logic lines, and half of each share is control logic. A line is control
+when it is a condition, a reset branch, a counter stepped by one, or an assignment to a handshake, strobe,
+pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
+from the seed text, picks the lines, so a draw from the same commit always gives the same rows.
+
+Each line gets the first operator of this list that applies to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``reset_value``
+     - In a reset branch, flips the lowest bit of a literal reset value, or inverts any other value
+   * - ``relational``
+     - Swaps ``<`` with ``<=`` and ``>`` with ``>=``
+   * - ``equality``
+     - Swaps ``==`` and ``!=``
+   * - ``logical``
+     - Swaps ``&&`` and ``||``
+   * - ``add_sub``
+     - Swaps a binary ``+`` and ``-``
+   * - ``constant``
+     - Flips the lowest bit of a literal
+   * - ``bit_index``
+     - Moves a number in a select by one toward the inside of the vector
+   * - ``negation``
+     - Drops a ``!`` or ``~``
+   * - ``mux_arms``
+     - Swaps the two arms of ``?:``
+
+When a unit's tests first pass, you draw its rows with, for example, ``python3 dv/mutants/draw.py --units box
+tri --count 4`` and commit the table before the first run. A row leaves the table only when its line is gone
+or the mutant does not build.
+
+Results
+~~~~~~~
+
+The first draw took 30 rows from the primitives, the FP32 library, the context manager, the key generator and
+the memory port, 15 of them control logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make mutants``)
+     - Rows
+     - Killed
+     - Waived
+   * - Primitives, ``rtl/common``
+     - 3
+     - 3
+     - 0
+   * - FP32 library, ``rtl/fp``
+     - 8
+     - 7
+     - 1
+   * - Context manager, ``rtl/ctx``
+     - 8
+     - 8
+     - 0
+   * - Key generator, ``rtl/key``
+     - 3
+     - 3
+     - 0
+   * - Memory port, ``rtl/mem``
+     - 8
+     - 8
+     - 0
+
+The waived row ``m012`` changes ``s1_exp < 1 - SHIFT_MAX`` to ``<=`` in ``bhr_fp_mul``. At the boundary both
+arms of the select give a right shift of ``SHIFT_MAX``, so the mutant is equivalent, and eqy proves it.
+Two kills are narrow. The bound checker of ``bhr_key``, not the testbench's own scoreboard, caught ``m023``
+(one more invalid ray admitted than the queue holds), and only with seed 3 of ``key_full``. The mutant
+``m011`` reads past the single row of a macro tiling. Slang refuses that select, but the simulator builds it,
+and the RAM testbench catches the unknown read data.

@@ -18,8 +18,14 @@ mutants-tests:
 	$(file >$(MUTANT_OUT)/tests.tsv,$(mutant_tests))
 	@echo "mutants: $(words $(TESTS)) tests listed in $(MUTANT_OUT)/tests.tsv"
 
+# A mutant's build is the simulator's own elaboration of the test bench, from the tool include:
+# $(call sim_elab_cmd,FILE_LIST,TOP,PARAMETERS)
 mutants: mutants-tests
+	@if [ -z '$(value sim_elab_cmd)' ]; then \
+	  echo "mutants: the tool include defines no sim_elab_cmd, so no mutant build can be checked"; \
+	  echo "0 passed, 1 failed"; exit 1; fi
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
-	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --slang "$(SLANG)"
+	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})'
 
 endif

@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+"""Mutant runner behind make mutants"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+from collections import Counter, defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).parent))
+import prove  # noqa: E402
+
+TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
+MAX_WAIVERS = 2
+COPIED = ["Makefile", "tools", "include", "rtl", "dv"]
+RUN_LINE = re.compile(r"^\[\s*\d+/\d+\] (PASS|FAIL|KNOWN) (\S+) seed (\S+) [\d.]+ s(?: \((.*)\))?$")
+
+# Results that count against the run
+NOT_RUN = ("build error", "line gone", "timed out", "error")
+
+
+def read_table(path):
+    rows = []
+    for number, text in enumerate(Path(path).read_text().split("\n"), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if fields == TABLE_COLUMNS:
+            continue
+        if len(fields) != len(TABLE_COLUMNS):
+            sys.exit(f"mutants: line {number} of {path} has {len(fields)} fields, "
+                     f"not {len(TABLE_COLUMNS)}")
+        row = dict(zip(TABLE_COLUMNS, fields))
+        row["line"] = int(row["line"])
+        row["unit"] = Path(row["file"]).parts[1]
+        row["runs"] = []
+        for item in row["tests"].split():
+            name, _, seeds = item.partition(":")
+            row["runs"].append((name, seeds.split(",")))
+        rows.append(row)
+    return rows
+
+
+def read_tests(path):
+    tests = {}
+    for text in Path(path).read_text().split("\n"):
+        fields = [field.strip() for field in text.split("\t")]
+        if len(fields) == 5 and fields[0]:
+            name, file_list, top, params, seeds = fields
+            tests[name] = {"file_list": file_list, "top": top, "params": params.split()}
+    return tests
+
+
+def fragment_of(test):
+    """The tests.mk that declares a test."""
+    for fragment in Path("dv").glob("*/tests.mk"):
+        if re.search(rf"^TESTS\s*\+=\s*{re.escape(test)}\s*$", fragment.read_text(), re.M):
+            return fragment
+    return None
+
+
+def child_environment():
+    # Keep the caller's make options out of the nested make
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    return environment
+
+
+def copy_tree(folder, tests):
+    """Copy the sources into folder, keeping only the fragments that declare the tests."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.vcd", "*.fst")
+    for item in COPIED:
+        source = Path(item)
+        if source.is_dir():
+            shutil.copytree(source, folder / item, ignore=ignore)
+        elif source.exists():
+            shutil.copy2(source, folder / item)
+    keep = {fragment_of(test) for test in tests}
+    for fragment in (folder / "dv").glob("*/tests.mk"):
+        if fragment.relative_to(folder) not in keep:
+            fragment.unlink()
+    for fragment in (folder / "rtl").glob("*/lint.mk"):
+        fragment.unlink()
+
+
+def build_check(folder, tests, names, elab, log):
+    """Elaborate every named test's bench in the simulator; returns the failing test or None."""
+    for name in names:
+        test = tests[name]
+        command = (elab.replace("{file_list}", test["file_list"]).replace("{top}", test["top"])
+                   .replace("{params}", " ".join(test["params"])))
+        result = subprocess.run(["bash", "-c", command], cwd=folder, text=True, capture_output=True)
+        log.write(f"$ {command}\n{result.stdout}{result.stderr}\n")
+        if result.returncode != 0:
+            return name
+    return None
+
+
+def run_tests(folder, runs, timeout, jobs, log):
+    """Run tests in folder with make test; returns a list of (test, seed, failure or None)."""
+    results = []
+    for name, seeds in runs:
+        command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={name}",
+                   f"{name}_SEEDS={' '.join(seeds)}", "BUILD=out", f"JOBS={jobs}",
+                   f"TEST_TIMEOUT={timeout}"]
+        log.write(f"$ {' '.join(command)}\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, text=True, capture_output=True, env=child_environment(),
+                                    timeout=timeout * (len(seeds) + 1) + 120)
+        except subprocess.TimeoutExpired:
+            results.append((name, "-", "timed out in make"))
+            continue
+        log.write(result.stdout + result.stderr + "\n")
+        found = 0
+        for text in result.stdout.split("\n"):
+            match = RUN_LINE.match(text.strip())
+            if match and match.group(2) == name:
+                found += 1
+                failure = None if match.group(1) == "PASS" else (match.group(4) or "failed")
+                results.append((name, match.group(3), failure))
+        if found != len(seeds):
+            results.append((name, "-", f"error: {found} of {len(seeds)} runs reported by make test"))
+        if any(failure for test, _, failure in results if test == name):
+            break
+    return results
+
+
+def judge(results):
+    """Result of one mutant: killed, survived or one of NOT_RUN, with the deciding run."""
+    for name, seed, failure in results:
+        if failure is None:
+            continue
+        if "timed out" in failure:
+            return "timed out", name, seed, failure
+        if failure.startswith("pre-step") or failure.startswith("error"):
+            return "error", name, seed, failure
+        return "killed", name, seed, failure
+    passed = sum(1 for _, _, failure in results if failure is None)
+    return "survived", "", "", f"{passed} runs passed"
+
+
+def run_mutant(row, tests, options):
+    folder = Path(options.out) / row["id"]
+    names = [name for name, _ in row["runs"]]
+    copy_tree(folder, names)
+    with open(folder / "mutant.log", "w") as log:
+        target = folder / row["file"]
+        lines = target.read_text().split("\n")
+        if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
+            return "line gone", "", "", f"line {row['line']} of {row['file']} no longer reads as in the table"
+        old_line = lines[row["line"] - 1]
+        indent = old_line[:len(old_line) - len(old_line.lstrip())]
+        lines[row["line"] - 1] = indent + row["new"]
+        target.write_text("\n".join(lines))
+        log.write(f"{row['file']}:{row['line']}\n- {old_line}\n+ {lines[row['line'] - 1]}\n")
+
+        failing = build_check(folder, tests, names, options.elab, log)
+        if failing:
+            return ("build error", failing, "",
+                    "the simulator does not build the mutated bench, see mutant.log")
+        results = run_tests(folder, row["runs"], options.timeout, 1, log)
+    return judge(results)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=300)
+    parser.add_argument("--elab", required=True,
+                        help="build command with {file_list}, {top} and {params} in it")
+    parser.add_argument("--ids", nargs="*", help="run only these rows")
+    options = parser.parse_args()
+
+    rows = read_table(options.table)
+    tests = read_tests(options.tests)
+    if options.ids:
+        rows = [row for row in rows if row["id"] in options.ids]
+    out = Path(options.out)
+    out.mkdir(parents=True, exist_ok=True)
+
+    # Check the table before running anything
+    problems = []
+    waived = [row for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{len(waived)} rows are waived, more than {MAX_WAIVERS}")
+    for row in rows:
+        if row["status"] != "live" and not re.match(r"waived: \S", row["status"]):
+            problems.append(f"{row['id']}: status '{row['status']}' is neither live nor waived with a reason")
+        for name, seeds in row["runs"]:
+            if name not in tests:
+                problems.append(f"{row['id']}: test {name} is not declared")
+            elif fragment_of(name) is None:
+                problems.append(f"{row['id']}: no dv/*/tests.mk declares {name}")
+            if not seeds or not all(seeds):
+                problems.append(f"{row['id']}: test {name} has no seeds")
+    if not rows:
+        problems.append("no rows to run")
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Unmutated baseline, since a kill means nothing where the test already fails
+    needed = {}
+    for row in rows:
+        for name, seeds in row["runs"]:
+            needed.setdefault(name, set()).update(seeds)
+    print(f"mutants: baseline run of {len(needed)} tests on the unmutated copy in {out / 'baseline'}",
+          flush=True)
+    baseline = out / "baseline"
+    copy_tree(baseline, list(needed))
+    with open(baseline / "baseline.log", "w") as log:
+        failing = build_check(baseline, tests, sorted(needed), options.elab, log)
+        runs = [(name, sorted(seeds, key=lambda seed: (len(seed), seed)))
+                for name, seeds in sorted(needed.items())]
+        results = [] if failing else run_tests(baseline, runs, options.timeout, options.jobs, log)
+    bad = [(name, seed, failure) for name, seed, failure in results if failure]
+    if failing or bad or not results:
+        if failing:
+            print(f"mutants: the simulator does not build the unmutated bench of {failing}")
+        for name, seed, failure in bad:
+            print(f"mutants: baseline {name} seed {seed} failed ({failure})")
+        print(f"mutants: the baseline must pass before any mutant is judged, log {baseline / 'baseline.log'}")
+        print("0 passed, 1 failed")
+        return 1
+    print(f"mutants: baseline passed, {len(results)} runs", flush=True)
+
+    # Mutants, in parallel
+    print(f"mutants: {len(rows)} mutants on {options.jobs} jobs, folders in {out}", flush=True)
+    lock = threading.Lock()
+    outcomes = {}
+    started = time.monotonic()
+
+    def work(row):
+        begin = time.monotonic()
+        try:
+            outcome = run_mutant(row, tests, options)
+            # A waiver holds only while its equivalence proof passes
+            if outcome[0] == "survived" and row["status"].startswith("waived"):
+                if prove.prove(row, out / "prove"):
+                    outcome = ("waived", "", "", outcome[3] + ", proved equivalent")
+                else:
+                    outcome = ("survived", "", "", outcome[3] + ", equivalence proof failed")
+        except Exception as error:  # a crash of the runner is a row that cannot run
+            outcome = ("error", "", "", f"runner crashed: {error!r}")
+        with lock:
+            outcomes[row["id"]] = outcome
+            result, name, seed, detail = outcome
+            word = result.upper()
+            by = f" by {name} seed {seed}" if result == "killed" else ""
+            print(f"[{len(outcomes):3d}/{len(rows)}] {word} {row['id']} {row['kind']} {row['operator']} "
+                  f"{row['file']}:{row['line']}{by} ({detail}) {time.monotonic() - begin:.0f} s",
+                  flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        list(pool.map(work, rows))
+
+    # Results table
+    with open(out / "results.tsv", "w") as stream:
+        stream.write("id\tunit\tfile\tline\tkind\toperator\tresult\ttest\tseed\tdetail\n")
+        for row in rows:
+            result, name, seed, detail = outcomes[row["id"]]
+            stream.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t{row['kind']}\t"
+                         f"{row['operator']}\t{result}\t{name}\t{seed}\t{detail}\n")
+
+    # Summary
+    per_unit = defaultdict(Counter)
+    totals = Counter()
+    passed = failed = 0
+    for row in rows:
+        result = outcomes[row["id"]][0]
+        per_unit[row["unit"]][result] += 1
+        totals[result] += 1
+        if result in ("killed", "waived"):
+            passed += 1
+        else:
+            failed += 1
+            if result == "survived":
+                print(f"mutants: {row['id']} survived: {row['file']}:{row['line']} {row['new']}")
+            else:
+                print(f"mutants: {row['id']} {result}: {outcomes[row['id']][3]}")
+    for unit, counts in per_unit.items():
+        others = ", ".join(f"{counts[name]} {name}" for name in NOT_RUN if counts[name])
+        print(f"mutants {unit}: {counts['killed']} killed, {counts['survived']} survived, "
+              f"{counts['waived']} waived" + (f", {others}" if others else ""))
+    not_run = sum(totals[name] for name in NOT_RUN)
+    print(f"mutants: {totals['killed']} killed, {totals['survived']} survived, {totals['waived']} waived, "
+          f"{not_run} could not run, {time.monotonic() - started:.0f} s, results in {out / 'results.tsv'}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
