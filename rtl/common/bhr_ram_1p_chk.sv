@@ -17,10 +17,15 @@ module bhr_ram_1p_chk #(
   logic [WIDTH-1:0] shadow       [DEPTH];
   logic [DEPTH-1:0] written;
   logic             read_checked;
+  logic             started;
   logic [WIDTH-1:0] expected;
 
+  // Skip the first edge, where a random start state leaves the read flag undefined
   initial begin
     written = '0;
+    started = 1'b0;
+    @(posedge clk);
+    started = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -46,7 +51,7 @@ module bhr_ram_1p_chk #(
 
   // Read data
   a_read_data :
-  assert property (@(posedge clk) read_checked |-> rdata === expected)
+  assert property (@(posedge clk) started && read_checked |-> rdata === expected)
   else $error("read data %h, expected %h", rdata, expected);
 
 endmodule

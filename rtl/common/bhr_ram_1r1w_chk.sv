@@ -20,13 +20,17 @@ module bhr_ram_1r1w_chk #(
   logic [DEPTH-1:0] written;
   logic             collision;
   logic             read_checked;
+  logic             started;
   logic [WIDTH-1:0] expected;
 
   assign collision = re && we && raddr == waddr;
 
+  // Skip the first edge, where a random start state leaves the read flag undefined
   initial begin
     written = '0;
-    read_checked = 1'b0;
+    started = 1'b0;
+    @(posedge clk);
+    started = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -57,7 +61,7 @@ module bhr_ram_1r1w_chk #(
 
   // Read data, with the old data where a read meets a write
   a_read_data :
-  assert property (@(posedge clk) read_checked |-> rdata === expected)
+  assert property (@(posedge clk) started && read_checked |-> rdata === expected)
   else $error("read data %h, expected %h", rdata, expected);
 
 endmodule
