@@ -1,0 +1,906 @@
+// Node cache testbench
+module bhr_ncache_tb;
+  import bhr_pkg::*;
+
+  localparam int NUM_BANKS = 2;
+  localparam int NUM_TESTERS = 3;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int RESET_CYCLES = 5;
+  localparam int SHOW_ERRORS = 20;
+
+  typedef struct {
+    line_ptr_t  line;
+    step_kind_e kind;
+    logic       level;
+  } want_t;
+
+  typedef struct {
+    logic       busy;
+    line_ptr_t  line;
+    step_kind_e kind;
+    logic       level;
+    longint     issued;
+  } slot_rec_t;
+
+  typedef struct {
+    axi_id_t   id;
+    line_ptr_t line;
+    line_t     data;
+    longint    due;
+    int        sent;
+    int        error_beat;
+    axi_resp_e error_resp;
+  } burst_t;
+
+  logic   clk;
+  logic   rst_n;
+  logic   reset_ending = 1'b0;
+  logic   first_after_reset = 1'b0;
+  longint cycle;
+  int     errors;
+  string  test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Design under test
+
+  bhr_vr_if #(.T(lookup_req_t)) lookup[NUM_BANKS] ();
+  bhr_credit_if #(.T(box_in_t)) box_in ();
+  bhr_credit_if #(.T(tri_in_t)) tri_in ();
+  bhr_credit_if #(.T(inst_in_t)) inst_in ();
+  bhr_pipe_if #(.T(logic [SLOT_W-1:0])) fill_fault ();
+  bhr_axi_rd_if fill_rd ();
+  bhr_cfg_if cfg ();
+  bhr_evt_if evt ();
+
+  bhr_ncache u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lookup    (lookup),
+      .box_out   (box_in),
+      .tri_out   (tri_in),
+      .inst_out  (inst_in),
+      .fill_fault(fill_fault),
+      .fill_rd   (fill_rd),
+      .cfg       (cfg),
+      .evt       (evt)
+  );
+
+  assign cfg.bank       = '0;
+  assign cfg.ring       = '0;
+  assign cfg.global_cfg = '0;
+  assign cfg.epoch      = '0;
+  assign cfg.init_done  = '1;
+  assign cfg.abort      = '0;
+  assign cfg.flush      = '0;
+  assign cfg.ring_rptr  = '0;
+
+  // Scheduler side
+
+  logic        [NUM_BANKS-1:0] lookup_valid = '0;
+  lookup_req_t                 lookup_data       [NUM_BANKS];
+  logic        [NUM_BANKS-1:0] lookup_ready;
+  logic        [  NUM_CTX-1:0] commit;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_lookup
+    assign lookup[bank].valid = lookup_valid[bank];
+    assign lookup[bank].data  = lookup_data[bank];
+    assign lookup_ready[bank] = lookup[bank].ready;
+  end
+
+  assign cfg.commit = commit;
+
+  want_t                       wants            [  NUM_BANKS] [$];
+  slot_rec_t                   slots            [  NUM_SLOTS];
+  int                          free_slots       [          $];
+  int                          outstanding;
+  longint                      answered;
+  longint                      faults;
+
+  // Memory
+
+  int                          version          [ line_ptr_t];
+  int                          fetches          [ line_ptr_t];
+  longint                      error_done       [ line_ptr_t];
+  int                          inject_error     [ line_ptr_t];
+  burst_t                      bursts           [          $];
+  logic      [           63:0] id_busy;
+  int                          latency_min;
+  int                          latency_max;
+  int                          ar_ready_percent;
+  int                          error_permille;
+  longint                      bursts_done;
+  longint                      beats_sent;
+
+  // Testers
+
+  int                          queue_count      [NUM_TESTERS];
+  int                          pop_percent      [NUM_TESTERS];
+  logic      [NUM_TESTERS-1:0] tester_credit;
+  longint                      hit_pulses;
+  longint                      miss_pulses;
+
+  assign box_in.credit  = tester_credit[0];
+  assign tri_in.credit  = tester_credit[1];
+  assign inst_in.credit = tester_credit[2];
+
+  // Occupancy
+  longint occupancy_sum;
+  longint occupancy_cycles;
+
+  // Line contents, a hash of the line pointer, the word and the version
+
+  function automatic logic [31:0] mix(logic [31:0] value);
+    logic [31:0] x;
+    x = value;
+    x = x ^ (x >> 16);
+    x = x * 32'h7feb_352d;
+    x = x ^ (x >> 15);
+    x = x * 32'h846c_a68b;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic line_t line_data(line_ptr_t line, int line_version);
+    line_t data;
+    for (int word = 0; word < LINE_W / 32; word++) begin
+      data[word*32+:32] = mix(line[31:0] ^ mix({line[33:32], 14'(line_version), 16'(word)}));
+    end
+    return data;
+  endfunction
+
+  function automatic int version_of(line_ptr_t line);
+    return version.exists(line) ? version[line] : 0;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= SHOW_ERRORS) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Cycle count
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // Present requests and record the accepted ones. In the last cycle of a reset the first request
+  // is presented, so that it is valid in the first cycle after the reset.
+  always @(posedge clk) begin
+    if (!rst_n && !reset_ending) begin
+      lookup_valid <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        logic free;
+        free = !lookup_valid[bank] || lookup_ready[bank] || !rst_n;
+        if (lookup_valid[bank] && lookup_ready[bank]) begin
+          int slot;
+          slot = int'(lookup_data[bank].slot);
+          if (!rst_n) fail("lookup taken in reset");
+          if (first_after_reset) begin
+            first_after_reset = 1'b0;
+            if (cycle != 0) fail("first lookup after a reset not taken in its first cycle");
+          end
+          if (slots[slot].busy) fail($sformatf("slot %0d issued twice", slot));
+          slots[slot].busy   = 1'b1;
+          slots[slot].line   = lookup_data[bank].line;
+          slots[slot].kind   = lookup_data[bank].kind;
+          slots[slot].level  = lookup_data[bank].level;
+          slots[slot].issued = cycle;
+          outstanding++;
+        end
+        if (free) begin
+          if (wants[bank].size() != 0 && free_slots.size() != 0) begin
+            want_t want;
+            want = wants[bank].pop_front();
+            lookup_valid[bank] <= 1'b1;
+            lookup_data[bank] <= '{
+                slot: SLOT_W'(free_slots.pop_front()),
+                level: want.level,
+                kind: want.kind,
+                line: want.line
+            };
+          end else begin
+            lookup_valid[bank] <= 1'b0;
+            lookup_data[bank]  <= 'x;
+          end
+        end
+      end
+    end
+  end
+
+  // Check an answer against the slot's request and the memory
+  task automatic take_answer(int tester, int slot, logic level, line_t data);
+    step_kind_e expected_kind;
+    line_t expected;
+    if (!slots[slot].busy) begin
+      fail($sformatf("answer for idle slot %0d", slot));
+      return;
+    end
+    expected_kind = slots[slot].kind;
+    if ((tester == 0 && expected_kind != STEP_BOX) || (tester == 1 && expected_kind != STEP_TRI) ||
+        (tester == 2 && expected_kind != STEP_INST)) begin
+      fail($sformatf("slot %0d answered on tester %0d", slot, tester));
+    end
+    if (tester != 2 && level != slots[slot].level) begin
+      fail($sformatf("slot %0d level changed", slot));
+    end
+    expected = line_data(slots[slot].line, version_of(slots[slot].line));
+    if (data !== expected) begin
+      fail($sformatf("slot %0d line %h: data of another line or version", slot, slots[slot].line));
+    end
+    slots[slot].busy = 1'b0;
+    free_slots.push_back(slot);
+    outstanding--;
+    answered++;
+  endtask
+
+  // Testers: queues of 16, popped at random, a credit back per pop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tester_credit <= '0;
+      for (int tester = 0; tester < NUM_TESTERS; tester++) queue_count[tester] = 0;
+    end else begin
+      logic [NUM_TESTERS-1:0] arrive;
+      arrive = {inst_in.valid, tri_in.valid, box_in.valid};
+      if (box_in.valid)
+        take_answer(0, int'(box_in.data.slot), box_in.data.level, line_t'(box_in.data.node));
+      if (tri_in.valid)
+        take_answer(1, int'(tri_in.data.slot), tri_in.data.level, line_t'(tri_in.data.rec));
+      if (inst_in.valid) take_answer(2, int'(inst_in.data.slot), 1'b0, line_t'(inst_in.data.rec));
+      for (int tester = 0; tester < NUM_TESTERS; tester++) begin
+        logic pop;
+        pop = queue_count[tester] != 0 && ($urandom_range(99) < pop_percent[tester]);
+        tester_credit[tester] <= pop;
+        queue_count[tester] = queue_count[tester] - int'(pop) + int'(arrive[tester]);
+        if (queue_count[tester] > QUEUE_DEPTH) begin
+          fail($sformatf("tester %0d queue overflow", tester));
+        end
+      end
+    end
+  end
+
+  // Fill faults
+  always @(posedge clk) begin
+    if (rst_n && fill_fault.valid) begin
+      int slot;
+      slot = int'(fill_fault.data);
+      if (!slots[slot].busy) begin
+        fail($sformatf("fault for idle slot %0d", slot));
+      end else begin
+        line_ptr_t line;
+        line = slots[slot].line;
+        if (!error_done.exists(line) || error_done[line] < slots[slot].issued) begin
+          fail($sformatf(
+               "fault for slot %0d, line %h had no failed read since its lookup", slot, line));
+        end
+        slots[slot].busy = 1'b0;
+        free_slots.push_back(slot);
+        outstanding--;
+        faults++;
+      end
+    end
+  end
+
+  // Memory: address channel
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_rd.ar_ready <= 1'b0;
+      id_busy = '0;
+    end else begin
+      if (fill_rd.ar_valid && fill_rd.ar_ready) begin
+        burst_t burst;
+        line_ptr_t line;
+        line = fill_rd.ar_addr[ADDR_W-1:LINE_OFFSET_W];
+        if (fill_rd.ar_addr[LINE_OFFSET_W-1:0] != '0) fail("unaligned line read");
+        if (fill_rd.ar_len != 8'd3) fail($sformatf("read of %0d beats", fill_rd.ar_len + 1));
+        if (int'(fill_rd.ar_id) >= NUM_MSHR) fail($sformatf("read ID %0d", fill_rd.ar_id));
+        if (id_busy[fill_rd.ar_id]) fail($sformatf("read ID %0d reused in flight", fill_rd.ar_id));
+        id_busy[fill_rd.ar_id] = 1'b1;
+        burst.id = fill_rd.ar_id;
+        burst.line = line;
+        burst.data = line_data(line, version_of(line));
+        burst.due = cycle + $urandom_range(latency_max, latency_min);
+        burst.sent = 0;
+        burst.error_beat = -1;
+        burst.error_resp = AXI_SLVERR;
+        if (inject_error.exists(line) && inject_error[line] > 0) begin
+          inject_error[line]--;
+          burst.error_beat = $urandom_range(3);
+        end else if ($urandom_range(999) < error_permille) begin
+          burst.error_beat = $urandom_range(3);
+          burst.error_resp = $urandom_range(1) ? AXI_SLVERR : AXI_DECERR;
+        end
+        fetches[line] = fetches.exists(line) ? fetches[line] + 1 : 1;
+        bursts.push_back(burst);
+      end
+      fill_rd.ar_ready <= ($urandom_range(99) < ar_ready_percent);
+    end
+  end
+
+  // Memory: read data, one beat a cycle from any burst that is due
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_rd.r_valid <= 1'b0;
+    end else begin
+      int ready_bursts[$];
+      ready_bursts.delete();
+      fill_rd.r_valid <= 1'b0;
+      for (int index = 0; index < bursts.size(); index++) begin
+        if (bursts[index].due <= cycle) ready_bursts.push_back(index);
+      end
+      if (ready_bursts.size() != 0) begin
+        int index;
+        int beat;
+        index = ready_bursts[$urandom_range(ready_bursts.size()-1)];
+        beat  = bursts[index].sent;
+        fill_rd.r_valid <= 1'b1;
+        fill_rd.r_id <= bursts[index].id;
+        fill_rd.r_data <= bursts[index].data[beat*AXI_DATA_W+:AXI_DATA_W];
+        fill_rd.r_resp <= (beat == bursts[index].error_beat) ? bursts[index].error_resp : AXI_OKAY;
+        fill_rd.r_last <= (beat == 3);
+        beats_sent++;
+        bursts[index].sent++;
+        if (beat == 3) begin
+          if (bursts[index].error_beat >= 0) error_done[bursts[index].line] = cycle + 1;
+          id_busy[bursts[index].id] = 1'b0;
+          bursts_done++;
+          bursts.delete(index);
+        end
+      end
+    end
+  end
+
+  // Performance events and MSHR occupancy
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hit_pulses += longint'(evt.perf_cache_hit);
+      miss_pulses += longint'(evt.perf_cache_miss);
+      occupancy_sum += longint'($countones(u_dut.u_mshr.busy));
+      occupancy_cycles++;
+    end
+  end
+
+  // Helpers for the scenarios
+
+  function automatic line_ptr_t make_line(int bank, int set, int tag);
+    return {27'(tag), 6'(set), 1'(bank)};
+  endfunction
+
+  task automatic want(int bank, line_ptr_t line, step_kind_e kind = STEP_BOX, logic level = 1'b0);
+    if (line[0] != 1'(bank)) $fatal(1, "line %h does not belong to bank %0d", line, bank);
+    wants[bank].push_back('{line: line, kind: kind, level: level});
+  endtask
+
+  function automatic step_kind_e random_kind();
+    int pick;
+    pick = $urandom_range(9);
+    return (pick < 6) ? STEP_BOX : (pick < 9) ? STEP_TRI : STEP_INST;
+  endfunction
+
+  task automatic wait_idle(int limit = 20000);
+    int waited;
+    waited = 0;
+    while ((outstanding != 0 || wants[0].size() != 0 || wants[1].size() != 0 ||
+            lookup_valid != '0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      fail($sformatf("watchdog: %0d lookups still outstanding after %0d cycles", outstanding, limit
+           ));
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic do_commit(logic [NUM_CTX-1:0] mask);
+    @(posedge clk);
+    commit <= mask;
+    @(posedge clk);
+    commit <= '0;
+  endtask
+
+  function automatic int fetch_count(line_ptr_t line);
+    return fetches.exists(line) ? fetches[line] : 0;
+  endfunction
+
+  function automatic longint total_fetches();
+    longint total;
+    total = 0;
+    foreach (fetches[line]) total += fetches[line];
+    return total;
+  endfunction
+
+  // Scenarios
+
+  // First touches miss once each, second touches all hit
+  task automatic test_basic();
+    line_ptr_t lines[$];
+    longint fetches_before;
+    $display("basic: 64 lines, each set of both banks filled to its four ways");
+    for (int set = 0; set < 8; set++) begin
+      for (int tag = 0; tag < 4; tag++) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) lines.push_back(make_line(bank, set, tag + 1));
+      end
+    end
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) != 1) begin
+        fail($sformatf(
+             "line %h fetched %0d times on first touch", lines[index], fetch_count(lines[index])));
+      end
+    end
+    $display("basic: second touch in random order");
+    fetches_before = total_fetches();
+    lines.shuffle();
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    wait_idle();
+    if (total_fetches() != fetches_before) fail("second touch of resident lines fetched again");
+    // Two events in a cycle leave as pulses in later cycles
+    repeat (64) @(posedge clk);
+    if (hit_pulses != 64 || miss_pulses != 64) begin
+      fail($sformatf("counted %0d hits and %0d misses, expected 64 and 64", hit_pulses, miss_pulses
+           ));
+    end
+    $display("basic: a fifth line per set evicts round robin, then everything is read back");
+    for (int set = 0; set < 8; set++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) want(bank, make_line(bank, set, 9), STEP_TRI);
+    end
+    wait_idle();
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    wait_idle();
+  endtask
+
+  // Two rays of one packet one cycle apart to one line, then a burst of sixteen
+  task automatic test_same_line();
+    line_ptr_t line;
+    $display("same_line: two lookups of one line in consecutive cycles");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = make_line(bank, 5, 100);
+      want(bank, line);
+      want(bank, line);
+    end
+    wait_idle();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = make_line(bank, 5, 100);
+      if (fetch_count(line) != 1) begin
+        fail($sformatf("bank %0d: line fetched %0d times", bank, fetch_count(line)));
+      end
+    end
+    $display("same_line: sixteen lookups of one line back to back, mixed kinds");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = make_line(bank, 7, 200);
+      for (int index = 0; index < 16; index++) want(bank, line, random_kind(), 1'(index));
+    end
+    wait_idle();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      line = make_line(bank, 7, 200);
+      if (fetch_count(line) != 1) begin
+        fail($sformatf("bank %0d: line fetched %0d times", bank, fetch_count(line)));
+      end
+    end
+  endtask
+
+  // A lookup of one line in every cycle from its miss through its install and after
+  task automatic test_install_window();
+    $display("install_window: a lookup of the missing line in every cycle, ten lines");
+    for (int round = 0; round < 10; round++) begin
+      line_ptr_t line;
+      int bank;
+      bank = round % 2;
+      line = make_line(bank, round, 300 + round);
+      latency_min = 60 + 10 * round;
+      latency_max = latency_min;
+      for (int index = 0; index < 230; index++) want(bank, line, STEP_BOX);
+      wait_idle();
+      if (fetch_count(line) != 1) begin
+        fail($sformatf("line %h fetched %0d times", line, fetch_count(line)));
+      end
+    end
+    $display("install_window: both banks at once, tri and box lookups alternating");
+    latency_min = 60;
+    latency_max = 200;
+    for (int round = 0; round < 4; round++) begin
+      for (int index = 0; index < 120; index++) begin
+        want(0, make_line(0, 20 + round, 400), (index % 2) ? STEP_TRI : STEP_BOX);
+        want(1, make_line(1, 20 + round, 400), (index % 2) ? STEP_BOX : STEP_TRI);
+      end
+      wait_idle();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (fetch_count(make_line(bank, 20 + round, 400)) != 1) begin
+          fail($sformatf(
+               "round %0d bank %0d: line fetched %0d times",
+               round,
+               bank,
+               fetch_count(
+                   make_line(bank, 20 + round, 400)
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Hits to a set while other lines of the same set are installed into it
+  task automatic test_fill_hit_set();
+    $display(
+        "fill_hit_set: four resident lines of a set are read every cycle while fills evict them");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int tag = 0; tag < 4; tag++) want(bank, make_line(bank, 3, tag + 1));
+    end
+    wait_idle();
+    latency_min = 60;
+    latency_max = 120;
+    for (int index = 0; index < 3000; index++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (index % 25 == 0) want(bank, make_line(bank, 3, 1000 + index));
+        else want(bank, make_line(bank, 3, 1 + $urandom_range(3)), random_kind());
+      end
+    end
+    wait_idle(60000);
+  endtask
+
+  // Sibling nodes in both banks fill together and replay 32 box lines through 16 credits
+  task automatic test_siblings();
+    $display("siblings: 16 waiters on a line in each bank, fills completing together");
+    pop_percent[0] = 20;
+    for (int round = 0; round < 6; round++) begin
+      latency_min = 100;
+      latency_max = 100;
+      for (int index = 0; index < 16; index++) begin
+        want(0, make_line(0, 40 + round, 500));
+        want(1, make_line(1, 40 + round, 500));
+      end
+      wait_idle();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (fetch_count(make_line(bank, 40 + round, 500)) != 1) fail("sibling fetched twice");
+      end
+    end
+    pop_percent[0] = 100;
+  endtask
+
+  // Memory is rewritten, then committed, and must be read fresh. Rays in flight at a commit may
+  // still fill old data, so a rewrite is always followed by a commit before the next reads.
+  task automatic rewrite_and_commit(line_ptr_t lines[$], int ctx);
+    foreach (lines[index]) version[lines[index]] = version_of(lines[index]) + 1;
+    do_commit(NUM_CTX'(1) << ctx);
+  endtask
+
+  task automatic test_commit();
+    line_ptr_t lines[$];
+    line_ptr_t one  [$];
+    $display("commit: lines read, memory rewritten and committed, lines read again");
+    for (int index = 0; index < 48; index++) lines.push_back(make_line(index % 2, index, 700));
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    wait_idle();
+    for (int round = 0; round < NUM_CTX; round++) begin
+      rewrite_and_commit(lines, round);
+      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+      wait_idle();
+      foreach (lines[index]) begin
+        if (fetch_count(lines[index]) != round + 2) begin
+          fail($sformatf(
+               "line %h fetched %0d times after %0d commits",
+               lines[index],
+               fetch_count(
+                   lines[index]
+               ),
+               round + 1
+               ));
+        end
+      end
+    end
+    $display("commit: commit while the reads are in flight, their lines are not installed");
+    latency_min = 150;
+    latency_max = 200;
+    lines = lines[0:23];
+    foreach (lines[index]) begin
+      lines[index] = make_line(index % 2, index, 800);
+      want(int'(lines[index][0]), lines[index], random_kind());
+    end
+    repeat (60) @(posedge clk);
+    do_commit(4'b0100);
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) < 2) begin
+        fail($sformatf(
+             "line %h installed from a read that was in flight at the commit", lines[index]));
+      end
+    end
+    rewrite_and_commit(lines, 1);
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    wait_idle();
+    $display("commit: commits in the cycles around installs, with reads of the same lines");
+    latency_min = 60;
+    latency_max = 200;
+    for (int round = 0; round < 20; round++) begin
+      line_ptr_t line;
+      line = make_line(round % 2, 50 + round % 10, 900 + round);
+      for (int index = 0; index < 40; index++) want(round % 2, line);
+      repeat (55 + $urandom_range(150)) @(posedge clk);
+      do_commit(NUM_CTX'(1) << (round % NUM_CTX));
+      wait_idle();
+      one.delete();
+      one.push_back(line);
+      rewrite_and_commit(one, round % NUM_CTX);
+      for (int index = 0; index < 4; index++) want(round % 2, line);
+      wait_idle();
+    end
+  endtask
+
+  // An error on a fill faults every waiter and installs nothing
+  task automatic test_slverr();
+    $display("slverr: eight waiters on a line whose read fails");
+    for (int round = 0; round < 8; round++) begin
+      line_ptr_t line;
+      longint faults_before;
+      line = make_line(round % 2, 30 + round, 600);
+      inject_error[line] = 1;
+      faults_before = faults;
+      for (int index = 0; index < 8; index++) want(round % 2, line, random_kind());
+      wait_idle();
+      if (faults - faults_before != 8) begin
+        fail($sformatf("%0d faults for 8 waiters", faults - faults_before));
+      end
+      want(round % 2, line);
+      wait_idle();
+      if (fetch_count(line) != 2) fail("line with a failed read was installed");
+    end
+  endtask
+
+  // A lookup of a line in every cycle across the completion of its failed read
+  task automatic test_fault_window();
+    $display("fault_window: a lookup of a failing line in every cycle across the fault");
+    for (int round = 0; round < 8; round++) begin
+      line_ptr_t line;
+      int bank;
+      bank = round % 2;
+      line = make_line(bank, 12 + round, 650);
+      inject_error[line] = 1;
+      latency_min = 60 + 15 * round;
+      latency_max = latency_min;
+      for (int index = 0; index < 200; index++) want(bank, line, random_kind());
+      wait_idle();
+      if (fetch_count(line) != 2) begin
+        fail($sformatf(
+             "line %h fetched %0d times, expected the failed read and one more",
+             line,
+             fetch_count(
+                 line
+             )
+             ));
+      end
+    end
+  endtask
+
+  // More lines missing at once than there are MSHRs, each line twice
+  task automatic test_hold();
+    line_ptr_t lines[$];
+    $display("hold: 80 lines missing at once through 32 MSHRs, each looked up twice");
+    latency_min = 150;
+    latency_max = 200;
+    for (int index = 0; index < 40; index++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) lines.push_back(make_line(bank, index, 660));
+    end
+    for (int round = 0; round < 2; round++) begin
+      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    end
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) != 1) begin
+        fail($sformatf("line %h fetched %0d times", lines[index], fetch_count(lines[index])));
+      end
+    end
+  endtask
+
+  // A read opened before a commit installs into the way that a later read of the line filled
+  task automatic test_reuse_blocked();
+    $display("reuse_blocked: an older read installs over a newer one after a commit");
+    for (int round = 0; round < 4; round++) begin
+      line_ptr_t line;
+      line = make_line(round % 2, 9 + round, 670);
+      want(round % 2, line);
+      wait_idle();
+      do_commit(NUM_CTX'(1) << round);
+      latency_min = 200;
+      latency_max = 200;
+      want(round % 2, line);
+      repeat (30) @(posedge clk);
+      do_commit(NUM_CTX'(1) << ((round + 1) % NUM_CTX));
+      latency_min = 60;
+      latency_max = 60;
+      want(round % 2, line);
+      wait_idle();
+      // The older read leaves the line invalid for the later commit, so its waiter reads again
+      if (fetch_count(line) != 4) begin
+        fail($sformatf("line %h fetched %0d times, expected 4", line, fetch_count(line)));
+      end
+      want(round % 2, line);
+      wait_idle();
+      if (fetch_count(line) != 4) fail($sformatf("line %h missed after its fresh install", line));
+    end
+  endtask
+
+  // Reset in the middle of traffic, then a lookup in the first cycle after it
+  task automatic reset_in_traffic();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    bursts.delete();
+    id_busy = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) wants[bank].delete();
+    free_slots.delete();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slots[slot].busy = 1'b0;
+      free_slots.push_back(slot);
+    end
+    outstanding = 0;
+    want(0, make_line(0, 1, 4000), STEP_TRI);
+    want(1, make_line(1, 1, 4000), STEP_BOX);
+    repeat (2) @(posedge clk);
+    reset_ending <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    reset_ending <= 1'b0;
+    first_after_reset = 1'b1;
+  endtask
+
+  task automatic test_reset();
+    $display("reset: three resets in random traffic, each followed by a lookup in its first cycle");
+    for (int round = 0; round < 3; round++) begin
+      for (int index = 0; index < 400; index++) begin
+        int bank;
+        bank = $urandom_range(1);
+        want(bank, make_line(bank, $urandom_range(7), $urandom_range(7)), random_kind());
+      end
+      repeat (150 + $urandom_range(200)) @(posedge clk);
+      reset_in_traffic();
+      wait_idle();
+    end
+    for (int index = 0; index < 200; index++) begin
+      want(index % 2, make_line(index % 2, index % 8, index % 5), random_kind());
+    end
+    wait_idle();
+  endtask
+
+  // Mixed random traffic with errors, commits and a contended set
+  task automatic test_random(int count);
+    $display("random: %0d lookups over a small line pool with errors and commits", count);
+    error_permille = 10;
+    for (int tester = 0; tester < NUM_TESTERS; tester++)
+      pop_percent[tester] = 10 + $urandom_range(90);
+    for (int index = 0; index < count; index++) begin
+      int bank;
+      int set;
+      int tag;
+      bank = $urandom_range(1);
+      set  = ($urandom_range(3) == 0) ? 0 : $urandom_range(15);
+      tag  = $urandom_range(set == 0 ? 11 : 5);
+      want(bank, make_line(bank, set, tag), random_kind(), 1'($urandom_range(1)));
+      if ($urandom_range(999) == 0) begin
+        wait_idle(60000);
+        do_commit(NUM_CTX'(1) << $urandom_range(NUM_CTX - 1));
+      end
+      if (index % 2000 == 1999) begin
+        for (int tester = 0; tester < NUM_TESTERS; tester++)
+        pop_percent[tester] = 10 + $urandom_range(90);
+      end
+      if (wants[bank].size() > 64) @(posedge clk);
+    end
+    wait_idle(200000);
+    error_permille = 0;
+  endtask
+
+  // Every lookup a new line, with a fixed 100-cycle memory
+  task automatic test_perf();
+    longint start_cycle;
+    longint start_bursts;
+    longint start_occupancy;
+    longint start_occupancy_cycles;
+    longint cycles;
+    real bytes_per_cycle;
+    real occupancy;
+    real rate;
+    $display("perf: every lookup misses, 100-cycle memory, testers always pop");
+    latency_min = 100;
+    latency_max = 100;
+    ar_ready_percent = 100;
+    for (int index = 0; index < 6000; index++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        want(bank, make_line(bank, index % 64, 2000 + index), (index % 2) ? STEP_TRI : STEP_BOX);
+      end
+    end
+    repeat (1000) @(posedge clk);
+    start_cycle = cycle;
+    start_bursts = bursts_done;
+    start_occupancy = occupancy_sum;
+    start_occupancy_cycles = occupancy_cycles;
+    repeat (4000) @(posedge clk);
+    cycles = cycle - start_cycle;
+    bytes_per_cycle = real'(bursts_done - start_bursts) * LINE_BYTES / real'(cycles);
+    occupancy = real'(occupancy_sum - start_occupancy) /
+        real'(occupancy_cycles - start_occupancy_cycles);
+    $display("perf: read bytes per cycle %0.2f of 16, MSHR occupancy %0.1f of 32 over %0d cycles",
+             bytes_per_cycle, occupancy, cycles);
+    // The port carries 16 bytes a cycle; a burst cut at either end of the window is allowed for
+    if (bytes_per_cycle < 15.9) fail("misses do not keep the read port busy");
+    wait_idle(100000);
+    $display("perf: resident lines, a box lookup in one bank and a leaf lookup in the other");
+    for (int round = 0; round < 2; round++) begin
+      for (int index = 0; index < 4000; index++) begin
+        want(index % 2, make_line(index % 2, (index / 2) % 64, 3000 + (index / 128) % 2),
+             ((index / 2) % 2 == index % 2) ? STEP_BOX : STEP_TRI);
+      end
+      start_cycle  = answered;
+      start_bursts = cycle;
+      wait_idle(100000);
+    end
+    rate = real'(answered - start_cycle) / real'(cycle - start_bursts - 8);
+    $display("perf: %0.2f lookups per cycle answered, 2 expected", rate);
+    if (rate < 1.95) fail("hits do not sustain one lookup per bank per cycle");
+  endtask
+
+  // Sequence
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    $display("bhr_ncache_tb: test %s", test_name);
+    errors = 0;
+    outstanding = 0;
+    answered = 0;
+    faults = 0;
+    hit_pulses = 0;
+    miss_pulses = 0;
+    occupancy_sum = 0;
+    occupancy_cycles = 0;
+    bursts_done = 0;
+    beats_sent = 0;
+    latency_min = 60;
+    latency_max = 200;
+    ar_ready_percent = 70;
+    error_permille = 0;
+    for (int tester = 0; tester < NUM_TESTERS; tester++) pop_percent[tester] = 100;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      slots[slot].busy = 1'b0;
+      free_slots.push_back(slot);
+    end
+    commit = '0;
+    rst_n  = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    case (test_name)
+      "basic": test_basic();
+      "same_line": test_same_line();
+      "install_window": test_install_window();
+      "fill_hit_set": test_fill_hit_set();
+      "siblings": test_siblings();
+      "commit": test_commit();
+      "slverr": test_slverr();
+      "fault_window": test_fault_window();
+      "hold": test_hold();
+      "reuse_blocked": test_reuse_blocked();
+      "reset": test_reset();
+      "random": test_random(20000);
+      "perf": test_perf();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    if (outstanding != 0) fail($sformatf("%0d lookups never answered", outstanding));
+    $display(
+        "bhr_ncache_tb: %0d answers, %0d faults, %0d line reads, %0d hits and %0d misses counted",
+        answered, faults, total_fetches(), hit_pulses, miss_pulses);
+    if (errors == 0) begin
+      $display("bhr_ncache_tb: PASS");
+    end else begin
+      $error("bhr_ncache_tb: FAIL with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/ncache/ncache.f
+dv/ncache/bhr_ncache_lint.sv

@@ -1,0 +1,256 @@
+// Node cache bank pipeline
+module bhr_ncache_bank
+  import bhr_pkg::*;
+  import bhr_ncache_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Issue into the tag read stage
+    input  op_t  issue,
+    output logic tag_write_busy,
+
+    // Context state
+    input ctx_mask_t commit,
+    input ctx_mask_t mshr_ctxs   [NUM_MSHR],
+    input ctx_mask_t mshr_blocked[NUM_MSHR],
+
+    // Fill buffer read for the install in the compare stage
+    output logic     fill_read,
+    output mshr_id_t fill_mshr,
+    input  line_t    fill_line,
+
+    // Search stage, seen by the MSHRs
+    output op_t  search_op,
+    output logic search_hit,
+
+    // Misses waiting for a free MSHR
+    input  logic     hold_push,
+    output logic     hold_valid,
+    output request_t hold_head,
+    input  logic     hold_pop,
+
+    // Hit data
+    output logic     out_valid,
+    output request_t out_request,
+    output line_t    out_line
+);
+
+  localparam int TAGS_W = NUM_WAYS * CACHE_TAG_W;
+
+  // Stage registers
+  op_t                                                     compare_op;
+  op_t                                                     data_op;
+  logic                                                    data_hit;
+  logic       [      WAY_W-1:0]                            data_way;
+
+  // Per-set state in flops
+  logic       [   NUM_SETS-1:0][NUM_WAYS-1:0][NUM_CTX-1:0] valid;
+  logic       [   NUM_SETS-1:0][   WAY_W-1:0]              victim;
+
+  // Tag array
+  logic                                                    tag_en;
+  logic                                                    tag_we;
+  logic       [      SET_W-1:0]                            tag_addr;
+  logic       [     TAGS_W-1:0]                            tag_wdata;
+  logic       [     TAGS_W-1:0]                            tag_rdata;
+  cache_tag_t [   NUM_WAYS-1:0]                            tags;
+
+  // Compare stage
+  logic                                                    compare_install;
+  logic       [      SET_W-1:0]                            compare_set;
+  cache_tag_t                                              compare_tag;
+  logic       [   NUM_WAYS-1:0]                            tag_match;
+  logic       [   NUM_WAYS-1:0]                            hit_ways;
+  logic       [   NUM_WAYS-1:0]                            present_ways;
+  logic       [      WAY_W-1:0]                            hit_way;
+  logic       [      WAY_W-1:0]                            present_way;
+  logic       [      WAY_W-1:0]                            target_way;
+  logic                                                    present;
+  ctx_mask_t                                               blocked_now;
+  ctx_mask_t                                               install_ctxs;
+  ctx_mask_t                                               keep_ctxs;
+  ctx_mask_t                                               new_valid;
+
+  // Data array
+  logic                                                    data_en;
+  logic                                                    data_we;
+  logic       [DATA_ADDR_W-1:0]                            data_addr;
+  line_t                                                   data_rdata;
+
+  assign compare_install = compare_op.valid && (compare_op.kind == OP_INSTALL);
+  assign tag_write_busy  = compare_install;
+
+  // Read the tags at issue, write them back from the compare stage of an install. The enables
+  // are held low in reset, where the stage registers start unknown.
+  assign tag_en          = rst_n && (issue.valid || compare_install);
+  assign tag_we          = rst_n && compare_install;
+  assign tag_addr        = compare_install ? compare_set : set_of(issue.request.line);
+
+  bhr_ram_1p #(
+      .WIDTH(TAGS_W),
+      .DEPTH(NUM_SETS)
+  ) u_tags (
+      .clk  (clk),
+      .en   (tag_en),
+      .we   (tag_we),
+      .addr (tag_addr),
+      .wdata(tag_wdata),
+      .rdata(tag_rdata)
+  );
+
+  assign tags = tag_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_op.valid <= 1'b0;
+    end else begin
+      compare_op.valid <= issue.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue.valid) begin
+      compare_op.kind    <= issue.kind;
+      compare_op.mshr    <= issue.mshr;
+      compare_op.request <= issue.request;
+    end
+  end
+
+  // Compare the tags with the valid bits of the lookup's contexts
+  assign compare_set = set_of(compare_op.request.line);
+  assign compare_tag = tag_of(compare_op.request.line);
+
+  always_comb begin
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      tag_match[way] = (tags[way] == compare_tag);
+      hit_ways[way] = tag_match[way] &&
+          ((valid[compare_set][way] & compare_op.request.ctxs) == compare_op.request.ctxs);
+      present_ways[way] = tag_match[way] && (valid[compare_set][way] != '0);
+    end
+  end
+
+  always_comb begin
+    hit_way = '0;
+    present_way = '0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (hit_ways[way]) hit_way = WAY_W'(way);
+      if (present_ways[way]) present_way = WAY_W'(way);
+    end
+  end
+
+  // Install into the way that holds the line for another context, else into the victim.
+  // Contexts committed since the fetch lose their bits, because the data predates their commit.
+  assign present      = (present_ways != '0);
+  assign target_way   = present ? present_way : victim[compare_set];
+  assign blocked_now  = mshr_blocked[compare_op.mshr] | commit;
+  assign install_ctxs = mshr_ctxs[compare_op.mshr] & ~blocked_now;
+  assign keep_ctxs    = present ? valid[compare_set][present_way] : '0;
+  assign new_valid    = (install_ctxs | keep_ctxs) & ~blocked_now;
+
+  always_comb begin
+    cache_tag_t [NUM_WAYS-1:0] new_tags;
+    new_tags = tags;
+    new_tags[target_way] = compare_tag;
+    tag_wdata = new_tags;
+  end
+
+  assign fill_read = compare_install;
+  assign fill_mshr = compare_op.mshr;
+
+  // Clear committed contexts and set the installed line's bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid  <= '0;
+      victim <= '0;
+    end else begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          valid[set][way] <= valid[set][way] & ~commit;
+        end
+      end
+      if (compare_install) begin
+        valid[compare_set][target_way] <= new_valid;
+        if (!present) begin
+          victim[compare_set] <= victim[compare_set] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_op.valid <= 1'b0;
+    end else begin
+      data_op.valid <= compare_op.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compare_op.valid) begin
+      data_op.kind    <= compare_op.kind;
+      data_op.mshr    <= compare_op.mshr;
+      data_op.request <= compare_op.request;
+      data_hit        <= !compare_install && (hit_ways != '0);
+      data_way        <= compare_install ? target_way : hit_way;
+    end
+  end
+
+  // Search stage: a hit reads its way, an install writes the fill
+  assign search_op  = data_op;
+  assign search_hit = data_op.valid && data_hit;
+  assign data_we    = rst_n && data_op.valid && (data_op.kind == OP_INSTALL);
+  assign data_en    = rst_n && (search_hit || data_we);
+  assign data_addr  = {set_of(data_op.request.line), data_way};
+
+  bhr_ram_1p #(
+      .WIDTH(LINE_W),
+      .DEPTH(NUM_SETS * NUM_WAYS)
+  ) u_data (
+      .clk  (clk),
+      .en   (data_en),
+      .we   (data_we),
+      .addr (data_addr),
+      .wdata(fill_line),
+      .rdata(data_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= search_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (search_hit) begin
+      out_request <= data_op.request;
+    end
+  end
+
+  assign out_line = data_rdata;
+
+  // Misses that found no free MSHR
+  bhr_fifo #(
+      .T    (request_t),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hold_push),
+      // Only the lookups in the pipeline when the first miss is held can join it, so it never fills
+      // verilator lint_off PINCONNECTEMPTY
+      .in_ready (),
+      // verilator lint_on PINCONNECTEMPTY
+      .in_data  (data_op.request),
+      .out_valid(hold_valid),
+      .out_ready(hold_pop),
+      .out_data (hold_head),
+      // verilator lint_off PINCONNECTEMPTY
+      .count    (),
+      .free     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+endmodule

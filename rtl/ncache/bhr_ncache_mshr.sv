@@ -1,0 +1,370 @@
+// Node cache MSHRs and waiting lists
+module bhr_ncache_mshr
+  import bhr_pkg::*;
+  import bhr_ncache_pkg::*;
+(
+    input logic      clk,
+    input logic      rst_n,
+    input ctx_mask_t commit,
+
+    // Issue stage
+    input  logic     [NUM_BANKS-1:0] accept,
+    input  request_t                 accept_request[NUM_BANKS],
+    output logic     [NUM_BANKS-1:0] replay_valid,
+    output request_t                 replay_head   [NUM_BANKS],
+    input  logic     [NUM_BANKS-1:0] replay_pop,
+    output logic     [NUM_BANKS-1:0] install_valid,
+    output op_t                      install_head  [NUM_BANKS],
+    input  logic     [NUM_BANKS-1:0] install_pop,
+    output logic                     reissue_ok,
+    input  logic     [NUM_BANKS-1:0] reissue,
+    input  logic     [NUM_BANKS-1:0] hold_waiting,
+
+    // Search stage
+    input  op_t                  search_op [NUM_BANKS],
+    input  logic [NUM_BANKS-1:0] search_hit,
+    output logic [NUM_BANKS-1:0] hold_push,
+
+    // MSHR state
+    output line_ptr_t mshr_line   [NUM_MSHR],
+    output ctx_mask_t mshr_ctxs   [NUM_MSHR],
+    output ctx_mask_t mshr_blocked[NUM_MSHR],
+
+    // Line reads
+    output logic     [NUM_MSHR-1:0] open,
+    input  logic                    done_valid,
+    input  mshr_id_t                done_mshr,
+    input  logic                    done_failed,
+
+    bhr_pipe_if.src fill_fault
+);
+
+  localparam int FREE_COUNT_W = $clog2(NUM_MSHR + 1);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // MSHR table
+  logic     [    NUM_MSHR-1:0] busy;
+  slot_t                       head                 [ NUM_MSHR];
+  slot_t                       tail                 [ NUM_MSHR];
+  slot_t                       next_slot            [NUM_SLOTS];
+
+  // Search and allocation
+  logic     [   NUM_BANKS-1:0] miss;
+  logic     [   NUM_BANKS-1:0] merge;
+  logic     [   NUM_BANKS-1:0] want;
+  logic     [   NUM_BANKS-1:0] grant;
+  logic     [   NUM_BANKS-1:0] install_done;
+  mshr_id_t                    match_id             [NUM_BANKS];
+  mshr_id_t                    alloc_id             [NUM_BANKS];
+  logic     [    NUM_MSHR-1:0] free_mshrs;
+  logic     [FREE_COUNT_W-1:0] free_count;
+  logic     [FREE_COUNT_W-1:0] avail;
+  logic     [   NUM_BANKS-1:0] reserved_here;
+  logic                        reserve_active;
+  logic                        reserve_bank;
+  logic                        hold_back;
+  logic                        first_bank;
+
+  // Replay lists and the stored requests behind them
+  logic     [   NUM_BANKS-1:0] replay_nonempty;
+  slot_t                       replay_first         [NUM_BANKS];
+  slot_t                       replay_last          [NUM_BANKS];
+  logic     [   NUM_BANKS-1:0] replay_nonempty_next;
+  slot_t                       replay_first_next    [NUM_BANKS];
+  slot_t                       replay_last_next     [NUM_BANKS];
+  logic     [   NUM_BANKS-1:0] replay_link;
+  stored_t                     stored               [NUM_BANKS];
+
+  // Fault list
+  logic                        fault_nonempty;
+  slot_t                       fault_first;
+  slot_t                       fault_last;
+  logic                        fault_splice;
+  logic                        fault_link;
+  slot_t                       fault_splice_last;
+  logic                        fault_keeps;
+
+  assign free_mshrs = ~busy;
+
+  always_comb begin
+    free_count = '0;
+    for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+      free_count = free_count + FREE_COUNT_W'(free_mshrs[mshr]);
+    end
+  end
+
+  // Search the MSHRs for the missed line; an MSHR blocked for a context takes no merge of it
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic found;
+      found = 1'b0;
+      match_id[bank] = '0;
+      miss[bank] = search_op[bank].valid && (search_op[bank].kind != OP_INSTALL) &&
+          !search_hit[bank];
+      install_done[bank] = search_op[bank].valid && (search_op[bank].kind == OP_INSTALL);
+      for (int mshr = NUM_MSHR - 1; mshr >= 0; mshr--) begin
+        if (busy[mshr] && (mshr_line[mshr] == search_op[bank].request.line) &&
+            ((mshr_blocked[mshr] & search_op[bank].request.ctxs) == '0)) begin
+          found = 1'b1;
+          match_id[bank] = MSHR_W'(mshr);
+        end
+      end
+      merge[bank] = miss[bank] && found;
+      want[bank]  = miss[bank] && !found;
+    end
+  end
+
+  // Pick free MSHRs from opposite ends so the two banks never take the same one
+  always_comb begin
+    alloc_id[0] = '0;
+    alloc_id[1] = '0;
+    for (int mshr = NUM_MSHR - 1; mshr >= 0; mshr--) begin
+      if (free_mshrs[mshr]) alloc_id[0] = MSHR_W'(mshr);
+    end
+    for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+      if (free_mshrs[mshr]) alloc_id[1] = MSHR_W'(mshr);
+    end
+  end
+
+  // Keep one MSHR back while a miss is held, and then while the held miss travels from the issue
+  // stage, and serve it first in its search. A held miss then needs only a free MSHR to issue.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      reserved_here[bank] = reserve_active && (reserve_bank == 1'(bank)) &&
+          search_op[bank].valid && (search_op[bank].kind == OP_REISSUE);
+    end
+    hold_back  = reserve_active ? (reserved_here == '0) : (hold_waiting != '0);
+    first_bank = reserved_here[1];
+    avail      = free_count - FREE_COUNT_W'(hold_back && free_count != '0);
+    grant      = '0;
+    if (want[first_bank] && avail != '0) begin
+      grant[first_bank] = 1'b1;
+    end
+    if (want[!first_bank] && (avail - FREE_COUNT_W'(grant[first_bank])) != '0) begin
+      grant[!first_bank] = 1'b1;
+    end
+    hold_push  = want & ~grant;
+    reissue_ok = !reserve_active && (free_count != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_active <= 1'b0;
+      reserve_bank   <= 1'b0;
+    end else if (reissue != '0) begin
+      reserve_active <= 1'b1;
+      reserve_bank   <= reissue[1];
+    end else if (reserved_here != '0) begin
+      reserve_active <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    open = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (grant[bank]) open[alloc_id[bank]] = 1'b1;
+    end
+  end
+
+  // A failed line hands its waiters to the fault list, and a merge in the same cycle goes along
+  assign fault_splice = done_valid && done_failed;
+
+  always_comb begin
+    fault_splice_last = tail[done_mshr];
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (merge[bank] && (match_id[bank] == done_mshr)) begin
+        fault_splice_last = search_op[bank].request.slot;
+      end
+    end
+  end
+
+  // Update the MSHR table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+      for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+        mshr_line[mshr]    <= '0;
+        mshr_ctxs[mshr]    <= '0;
+        mshr_blocked[mshr] <= '0;
+        head[mshr]         <= '0;
+        tail[mshr]         <= '0;
+      end
+    end else begin
+      for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+        if (busy[mshr]) begin
+          mshr_blocked[mshr] <= mshr_blocked[mshr] | commit;
+        end
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (grant[bank]) begin
+          busy[alloc_id[bank]]         <= 1'b1;
+          mshr_line[alloc_id[bank]]    <= search_op[bank].request.line;
+          mshr_ctxs[alloc_id[bank]]    <= search_op[bank].request.ctxs;
+          mshr_blocked[alloc_id[bank]] <= commit;
+          head[alloc_id[bank]]         <= search_op[bank].request.slot;
+          tail[alloc_id[bank]]         <= search_op[bank].request.slot;
+        end
+        if (merge[bank]) begin
+          tail[match_id[bank]]      <= search_op[bank].request.slot;
+          mshr_ctxs[match_id[bank]] <= mshr_ctxs[match_id[bank]] | search_op[bank].request.ctxs;
+        end
+        if (install_done[bank]) begin
+          busy[search_op[bank].mshr] <= 1'b0;
+        end
+      end
+      if (fault_splice) begin
+        busy[done_mshr] <= 1'b0;
+      end
+    end
+  end
+
+  // Installs wait per bank in completion order
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_install
+    logic     push;
+    mshr_id_t first;
+
+    assign push = done_valid && !done_failed && (mshr_line[done_mshr][0] == 1'(bank));
+
+    bhr_fifo #(
+        .T    (mshr_id_t),
+        .DEPTH(NUM_MSHR)
+    ) u_installs (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push),
+        // One entry per MSHR, so the queue never fills
+        // verilator lint_off PINCONNECTEMPTY
+        .in_ready (),
+        // verilator lint_on PINCONNECTEMPTY
+        .in_data  (done_mshr),
+        .out_valid(install_valid[bank]),
+        .out_ready(install_pop[bank]),
+        .out_data (first),
+        // verilator lint_off PINCONNECTEMPTY
+        .count    (),
+        .free     ()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    always_comb begin
+      install_head[bank] = '0;
+      install_head[bank].valid = install_valid[bank];
+      install_head[bank].kind = OP_INSTALL;
+      install_head[bank].mshr = first;
+      install_head[bank].request.line = mshr_line[first];
+    end
+  end
+
+  // Replay lists: pop at issue, splice an installed MSHR's waiters at the tail
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic keeps;
+      keeps = replay_nonempty[bank] &&
+          !(replay_pop[bank] && (replay_first[bank] == replay_last[bank]));
+      replay_link[bank] = install_done[bank] && keeps;
+      replay_nonempty_next[bank] = keeps || install_done[bank];
+      replay_last_next[bank] = install_done[bank] ? tail[search_op[bank].mshr] : replay_last[bank];
+      if (!keeps && install_done[bank]) begin
+        replay_first_next[bank] = head[search_op[bank].mshr];
+      end else if (replay_pop[bank]) begin
+        replay_first_next[bank] = next_slot[replay_first[bank]];
+      end else begin
+        replay_first_next[bank] = replay_first[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_nonempty <= '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        replay_first[bank] <= '0;
+        replay_last[bank]  <= '0;
+      end
+    end else begin
+      replay_nonempty <= replay_nonempty_next;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        replay_first[bank] <= replay_first_next[bank];
+        replay_last[bank]  <= replay_last_next[bank];
+      end
+    end
+  end
+
+  // Read the request of the next replay head one cycle ahead
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_requests
+    stored_t written;
+
+    assign written.level = accept_request[bank].level;
+    assign written.kind  = accept_request[bank].kind;
+    assign written.line  = accept_request[bank].line;
+    assign written.ctxs  = accept_request[bank].ctxs;
+
+    bhr_ram_1r1w #(
+        .WIDTH($bits(stored_t)),
+        .DEPTH(NUM_SLOTS)
+    ) u_requests (
+        .clk  (clk),
+        .re   (rst_n && replay_nonempty_next[bank]),
+        .raddr(replay_first_next[bank]),
+        .rdata(stored[bank]),
+        .we   (rst_n && accept[bank]),
+        .waddr(accept_request[bank].slot),
+        .wdata(written)
+    );
+
+    assign replay_valid[bank]      = replay_nonempty[bank];
+    assign replay_head[bank].slot  = replay_first[bank];
+    assign replay_head[bank].level = stored[bank].level;
+    assign replay_head[bank].kind  = stored[bank].kind;
+    assign replay_head[bank].line  = stored[bank].line;
+    assign replay_head[bank].ctxs  = stored[bank].ctxs;
+  end
+
+  // Fault list: one slot a cycle to the scheduler
+  assign fault_keeps = fault_nonempty && (fault_first != fault_last);
+  assign fault_link  = fault_splice && fault_keeps;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_nonempty <= 1'b0;
+      fault_first    <= '0;
+      fault_last     <= '0;
+    end else begin
+      fault_nonempty <= fault_keeps || fault_splice;
+      if (fault_splice) begin
+        fault_last <= fault_splice_last;
+      end
+      if (fault_splice && !fault_keeps) begin
+        fault_first <= head[done_mshr];
+      end else if (fault_nonempty) begin
+        fault_first <= next_slot[fault_first];
+      end
+    end
+  end
+
+  assign fill_fault.valid = fault_nonempty;
+  assign fill_fault.data  = fault_first;
+
+  // Links of the waiting lists, written at the old tails
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        next_slot[slot] <= '0;
+      end
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (merge[bank]) begin
+          next_slot[tail[match_id[bank]]] <= search_op[bank].request.slot;
+        end
+        if (replay_link[bank]) begin
+          next_slot[replay_last[bank]] <= head[search_op[bank].mshr];
+        end
+      end
+      if (fault_link) begin
+        next_slot[fault_last] <= head[done_mshr];
+      end
+    end
+  end
+
+endmodule
