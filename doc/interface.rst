@@ -327,8 +327,9 @@ The candidate port presents a hit on a non-opaque triangle, or a procedural leaf
      - reserved
      - Ignored
 
-A ray has at most one candidate outstanding. A verdict for a slot that has no candidate outstanding is
-accepted and discarded. Verdicts may come back in any order.
+A ray has at most one candidate outstanding. A verdict counts only if its slot's candidate was taken on the
+candidate port before the verdict's own handshake. Any other verdict, a repeated one included, is accepted and
+discarded. Verdicts may come back in any order. A verdict kind of 3 acts as IGNORE.
 
 Memory formats
 --------------
@@ -775,7 +776,8 @@ Writing CMD.ABORT sets ABORT_BUSY. While it is set, every ray of the context tha
 with status ABORTED, including rays accepted while it is set, except that a ray whose result is already on its
 way to the hit port may still return HIT, MISS, INVALID or FAULT. Rays in bins return without traversal and,
 in the sort-only build, without a packet. A ray waiting for a verdict returns at once, and the verdict that
-later comes back for its slot is discarded. ABORT_BUSY clears when both in-flight counts of the context are
+later comes back for its slot is discarded. A candidate already queued for the candidate port may still be
+presented, and its verdict is discarded too. ABORT_BUSY clears when both in-flight counts of the context are
 zero. Packets of the context already being written to its ring complete normally.
 
 Flush
