@@ -1,0 +1,258 @@
+Hit unit
+========
+
+The hit unit (``bhr_hit``) returns every result of the block on the hit return port. Its return arbiter
+merges the INVALID results of the key generator, the ABORTED results of the bin manager's drain, the FAULT
+results of the packet writer and the results of traversal, and it is present in both builds. In the full build
+the unit also keeps the closest hit of each of the 256 traversal slots, turns non-opaque triangle hits and
+procedural leaves into candidates on the candidate port, applies the verdicts that come back, and formats the
+result of each ray when the scheduler ends it. In the sort-only build the traversal side is absent,
+``cand_valid`` and ``verdict_ready`` stay low, and ``leaf_done`` and ``slot_free`` never carry a beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``hit_valid``, ``hit_ready``, ``hit_data``
+     - flat, 192 bits
+     - Hit return port of the block
+   * - ``cand_valid``, ``cand_ready``, ``cand_data``
+     - flat, 192 bits
+     - Candidate port of the block
+   * - ``verdict_valid``, ``verdict_ready``, ``verdict_data``
+     - flat, 64 bits
+     - Verdict port of the block
+   * - ``invalid_res``, ``aborted_res``, ``fault_res``
+     - ``bhr_vr_if.dst`` of ``hit_t``
+     - Formatted results of the key generator, the bin manager and the memory port
+   * - ``slot_init``
+     - ``bhr_pipe_if.dst`` of ``slot_init_t``
+     - A ray admitted into a slot
+   * - ``tri_res``
+     - ``bhr_pipe_if.dst`` of ``tri_res_t``
+     - Triangle test results
+   * - ``proc_req``
+     - ``bhr_pipe_if.dst`` of ``proc_req_t``
+     - Procedural leaves reached by a ray
+   * - ``finish``
+     - ``bhr_pipe_if.dst`` of ``finish_t``
+     - A ray ends: ST_HIT for its closest hit or a miss, ST_FAULT or ST_ABORTED to force that status
+   * - ``leaf_done``
+     - ``bhr_pipe_if.src`` of ``leaf_done_t``
+     - A leaf step of the slot is finished, ``terminate`` set when the ray must end
+   * - ``slot_free``
+     - ``bhr_pipe_if.src`` of slot number
+     - The slot's result was taken and no verdict is owed to it, so the slot may be reused
+   * - ``closest_t``
+     - ``fp32_t`` [256], flops
+     - ``tmax`` after admission, then the closest accepted ``t``
+   * - ``cfg``
+     - ``bhr_cfg_if.unit``
+     - ``init_done`` and ``abort``
+   * - ``evt``
+     - ``bhr_evt_if.hit``
+     - ``retire_*`` on every handshake of the hit port
+
+Return arbiter
+--------------
+
+The four sources are served round robin into a two-entry skid buffer, so ``hit_valid`` and ``hit_data``
+come from flops and a presented result holds until it is taken. The arbiter moves one result per cycle
+while the port is ready, and a waiting source sees at most three other results go ahead of it. A source's
+ready depends on its own and the other sources' valid, never on ``hit_ready`` directly. ``hit_valid`` is
+gated by ``rst_n``. The retire event is ``hit_valid && hit_ready`` in the same cycle, with the context and
+epoch of ``hit_data``.
+
+Closest hit
+-----------
+
+The unit registers its four traversal inputs (``slot_init``, ``tri_res``, ``proc_req`` and ``finish``)
+before it acts on them, so every latency below counts that cycle. The closest ``t`` of every slot is kept in
+flops together with a has-hit bit, and the rest of the closest hit (``u``, ``v``, ``prim_id``, ``inst_id``,
+``front_face`` and a copy of ``t``) in the hit RAM. An update takes two stages. In the first, a triangle
+result or a verdict is compared with the slot's closest ``t``, and only an equal ``t`` reads the tie RAM,
+which holds a copy of primitive and instance, because they then decide. In the second, the order of the
+Closest hit section of the interface specification picks the winner, and the hit RAM, the tie RAM, the flops
+and ``leaf_done`` are written. Each RAM therefore takes one write per cycle, and the read port of the hit RAM
+belongs to the result path alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect
+     - ``leaf_done``
+   * - Triangle miss
+     - none
+     - 3 cycles after the beat, ``terminate`` = 0
+   * - Opaque triangle hit
+     - accepted, closest hit updated if closer
+     - 3 cycles after the beat, ``terminate`` = TERMINATE_ON_FIRST_HIT
+   * - Non-opaque triangle hit
+     - candidate, whether it would be closer is decided now
+     - after the verdict
+   * - Procedural leaf
+     - candidate
+     - after the verdict
+
+The triangle tester reports a hit only within ``tmin`` to the slot's ``closest_t``, and the unit relies on it.
+``closest_t`` never rises.
+
+Candidates and verdicts
+-----------------------
+
+A candidate is stored per slot (triangle record, or primitive and instance of a procedural leaf). A
+round-robin pick over the waiting slots, in two levels of 16 groups of 16 slots, chooses one per cycle, and
+its record is read into a four-entry output buffer in front of the port. A triangle candidate appears on the
+port 6 cycles after its ``tri_res`` beat and a procedural one 5 cycles after its ``proc_req`` beat when
+nothing waits ahead of them. Candidates of different slots leave in any order.
+
+A verdict is taken into a one-entry register. It matches its slot if the slot's candidate had been taken on
+the candidate port before the verdict's own handshake and no earlier verdict for it is still in the register.
+Any other verdict is taken and discarded, which covers a verdict for a slot with no candidate and a second
+verdict for one candidate. A matched verdict enters the update stages in a cycle without a ``tri_res`` beat,
+and ``verdict_ready`` is low while the register is full and cannot move on. ``leaf_done`` follows 3 cycles
+after the verdict's handshake when nothing blocks it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Triangle candidate
+     - Procedural candidate
+     - ``terminate``
+   * - IGNORE
+     - dropped
+     - dropped
+     - 0
+   * - ACCEPT
+     - accepted
+     - accepted if ``tmin <= t <= closest_t`` and ``t`` is not a NaN, with ``u`` = ``v`` = 0 and
+       ``front_face`` = 0
+     - TERMINATE_ON_FIRST_HIT if accepted
+   * - TERMINATE
+     - accepted
+     - as ACCEPT
+     - 1
+
+An accepted candidate becomes the closest hit by the same order as an opaque hit. ``kind`` 3 of the verdict
+is handled as IGNORE.
+
+``verdict_ready`` stays low while ``rst_n`` is low and until the cycle after every bit of ``cfg.init_done``
+is set.
+
+Results and slot release
+------------------------
+
+A ``finish`` beat marks the slot as ended. A round-robin pick over the ended slots reads the hit RAM and the
+slot's tag, context and epoch, formats the result into a four-entry buffer and offers it to the return
+arbiter, so the result is on the port 6 cycles after the beat when nothing waits. ST_HIT gives HIT with the
+closest hit, or MISS if the ray has none. ST_FAULT and ST_ABORTED give that status. Every status other than
+HIT carries zero ``t``, ``u``, ``v``, ``prim_id`` and ``front_face`` and an ``inst_id`` of 0xFFFFFFFF.
+Results of different slots leave in any order.
+
+``slot_free`` carries the slot one cycle after its result is taken on the port, or, for a ray that an abort
+ended while its candidate was on its way or outstanding, one cycle after the later of that handshake and the
+verdict's handshake. The slot's state is written by the next ``slot_init`` and needs no clearing.
+
+Abort
+-----
+
+While ``cfg.abort`` of a context is set, the unit ends every ray of that context that waits for a verdict.
+The exchange with the scheduler is:
+
+#. The unit drops a candidate that has not yet been read for the output buffer and sends ``leaf_done``
+   with ``terminate`` set for the slot. A candidate already read for the output buffer is still presented,
+   and the slot then owes a verdict. A picked candidate of a context under abort is never read.
+#. The scheduler ends the ray with ``finish``. Whatever status the scheduler gives, the result is ABORTED,
+   with the fields zero as above.
+#. ``slot_free`` waits for the owed verdict, which is discarded when it comes back. The scheduler must not
+   reuse the slot before ``slot_free``.
+
+The abort level is registered, so the unit acts on it from the cycle after it rises. The ``leaf_done``
+of an abort takes a cycle in which no triangle result or verdict sends one, one slot per cycle. A verdict
+that enters the update stages in the cycle the abort would act on its slot is applied normally, and the ray
+then ends at its next step in the scheduler. A matched verdict still in the register when the abort acts is
+discarded like any owed verdict. Rays that do not wait for a verdict are left to the scheduler. The in-flight
+count of an aborted ray falls when its result is taken, even while its slot still waits for the verdict.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Ports
+   * - Closest ``t`` and has-hit bit
+     - 256 x 33 flops
+     - read by the update stage, ``closest_t`` to the testers and the scheduler
+   * - Hit RAM
+     - 256 x 161
+     - 1R1W, written by the update stage, read by the result path
+   * - Tie RAM (``prim_id``, ``inst_id``)
+     - 256 x 64
+     - 1R1W, written with the hit RAM, read by the update stage on an equal ``t``
+   * - Triangle candidate RAM
+     - 256 x 161
+     - 1R1W, written by ``tri_res``, read by verdicts first, then by the candidate pick
+   * - Procedural candidate RAM
+     - 256 x 64
+     - 1R1W, written by ``proc_req``, read with the triangle candidate RAM
+   * - Candidate ray fields (tag, ``tmin``)
+     - 256 x 48
+     - 1R1W, written by ``slot_init``, read with the triangle candidate RAM
+   * - Result ray fields (tag, context, epoch)
+     - 256 x 19
+     - 1R1W, written by ``slot_init``, read by the result path
+   * - Slot state (candidate state, kind and order, abort, result taken, context, terminate flag,
+       ending)
+     - 256 x 13 flops
+     -
+
+The two candidate RAMs are separate because a triangle candidate and a procedural leaf of different slots
+can arrive in the same cycle. All RAMs go through ``bhr_ram_1r1w`` and are idle while ``rst_n`` is low.
+
+Verification
+------------
+
+The testbench ``bhr_hit_tb`` drives the unit as the scheduler, the testers, the shader and the other result
+sources would, and checks every output against a reference written in the testbench: an order key of its own
+for FP32 values, the closest-hit order, the procedural range and the result format. Its directed sections
+use literal expected values for the tie rule (equal ``t`` with a lower primitive, a lower instance, an
+identical hit, both signed zeros), each verdict kind on triangle and procedural candidates, procedural
+distances at ``tmin``, at the closest ``t``, beyond it, below ``tmin`` and NaN, TERMINATE_ON_FIRST_HIT, FAULT
+and ABORTED endings, verdicts without a candidate and duplicate verdicts, an abort while eight rays wait
+with the candidate port stalled, and an owed verdict settled in each cycle from three before to three after
+its result is taken. The arbiter section saturates all sources and requires 300 results in 300 cycles. The
+random sections run about 5,000 rays per seed with random backpressure on the hit and candidate ports, random
+verdict delays, stray and duplicate verdicts, aborts of random contexts and a reset in mid-traffic. Every
+result, candidate, ``leaf_done``, ``slot_free`` and ``closest_t`` is compared, a waiting source may see at
+most three others served, and a presented result or candidate must hold until it is taken. The checkers
+``bhr_hit_chk``, ``bhr_hit_update_chk``, ``bhr_hit_cand_chk`` and ``bhr_hit_result_chk`` hold the slot
+life cycle (admission after release, one result per admitted ray, release after the result), one candidate
+per slot, the port rules in reset, the stability of both output ports and the source inputs, and the order
+of the update pipeline.
+
+You run both builds from a random initial state with ``make test TESTS="hit_full hit_sort"`` and lint them
+with ``make lint-hit_full lint-hit_sort``.
+
+Known limitations
+-----------------
+
+The testbench cannot tell from the ports alone which candidates had reached the output buffer when an abort
+acted, so it accepts a candidate presented after its ray ended, as long as the slot is not released before
+that candidate's verdict.
+
+Synthesis of the full build of the unit alone (``make synth-hit_full``) meets the 2.5 ns clock between
+registers at the slow corner, with 103 ps to spare by the layout estimate and 196 ps on the netlist before
+repair. Its only failing
+paths run from an input port to an output port of the unit (``source_valid`` to ``source_ready``,
+``hit_ready`` to ``retire_valid``), which the port budgets of the timing constraints cannot meet for any
+combinational path, and which are internal to the top level except for ``hit_ready``.

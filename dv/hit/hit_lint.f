@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/hit/hit.f
+dv/hit/bhr_hit_lint.sv

@@ -1,0 +1,88 @@
+// Candidate path checker
+`ifndef SYNTHESIS
+module bhr_hit_cand_chk
+  import bhr_pkg::*;
+  import bhr_hit_pkg::*;
+(
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    queue_valid,
+    input cand_state_e                             queue_state,
+    input logic                                    proc_valid,
+    input cand_state_e                             proc_state,
+    input logic                                    presented,
+    input cand_state_e                             presented_state,
+    input logic                                    verdict_claim,
+    input cand_state_e                             claim_state,
+    input logic        [               SLOT_W-1:0] verdict_slot,
+    input logic                                    present_read,
+    input logic                                    present_aborting,
+    input logic                                    read_valid,
+    input logic        [$clog2(OUT_DEPTH + 1)-1:0] out_free,
+    input logic                                    abort_valid,
+    input logic        [               SLOT_W-1:0] abort_slot,
+    input logic                                    free_valid,
+    input logic                                    hold_valid
+);
+
+  // A slot has one candidate at a time
+  a_single_triangle :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_valid |-> queue_state == CAND_IDLE)
+  else $error("triangle candidate for a slot that already waits");
+
+  a_single_procedural :
+  assert property (@(posedge clk) disable iff (!rst_n) proc_valid |-> proc_state == CAND_IDLE)
+  else $error("procedural candidate for a slot that already waits");
+
+  // States move in order
+  a_presented_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) presented |-> presented_state == CAND_SENT)
+  else $error("candidate presented from state %s", presented_state.name());
+
+  a_claim_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_claim |-> claim_state == CAND_OUTSTANDING)
+  else $error("verdict claimed a slot in state %s", claim_state.name());
+
+  // Aborts and verdicts never act on one slot in one cycle
+  a_abort_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid && verdict_claim |-> abort_slot != verdict_slot)
+  else $error("abort and verdict on slot %0d in one cycle", abort_slot);
+
+  a_present_not_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) present_read |-> !present_aborting)
+  else $error("candidate of a context under abort sent to the port");
+
+  // Reads are made only with room in the output buffer
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> out_free != '0)
+  else $error("candidate read without room in the output buffer");
+
+  a_hold_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> ##[0:NUM_SLOTS] free_valid)
+  else $error("held slot release never sent");
+
+endmodule
+
+bind bhr_hit_cand bhr_hit_cand_chk u_hit_cand_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .queue_valid     (queue_valid),
+    .queue_state     (state_q[queue_slot]),
+    .proc_valid      (proc_valid),
+    .proc_state      (state_q[proc_data.slot]),
+    .presented       (presented),
+    .presented_state (state_q[cand_data.slot]),
+    .verdict_claim   (verdict_claim),
+    .claim_state     (state_q[verdict_q_slot]),
+    .verdict_slot    (verdict_q_slot),
+    .present_read    (present_read),
+    .present_aborting(under_abort[present_q_slot]),
+    .read_valid      (read_q_valid),
+    .out_free        (out_free),
+    .abort_valid     (abort_valid),
+    .abort_slot      (abort_q_slot),
+    .free_valid      (free_valid),
+    .hold_valid      (hold_valid)
+);
+`endif
