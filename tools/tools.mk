@@ -21,3 +21,6 @@ ELAB_WARNING_PATTERN := ^Warning:
 
 # Versions of the in-house tools
 TOOL_VERSION_COMMANDS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# Synthesis and layout
+include tools/synth.mk
