@@ -56,6 +56,8 @@ help:
 	@echo "make elab           latch, loop, undriven and multiple-driver checks of synthesis"
 	@echo "make mutants        apply every drawn mutant to a copy and run the test that must catch it"
 	@echo "make model          run the node cache protocol models (outside CI)"
+	@echo "make synth          synthesize every unit and build at the slow corner (outside CI)"
+	@echo "make pnr            place and route one unit through the open flow (outside CI)"
 	@echo "make clean          remove $(BUILD)"
 	@echo "make check-tools    check that every tool is on PATH"
 	@echo "make tool-versions  print the versions of the tools in tools/"
