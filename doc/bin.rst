@@ -1,0 +1,317 @@
+Bin manager
+===========
+
+The bin manager (``bhr_bin``) holds every ray between the key generator and the consumer of packets. It
+writes each ray into the ray store and appends it to the list of its (bin, epoch). When a list is
+released it joins the release chain of its context, and the drain reads the chains out as packets, one
+ray per cycle. The consumer is the scheduler in the full build and the packet writer in the sort-only
+build. Rays of a context under abort leave as ABORTED results instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Ray store
+     - 2 banks of 512 x 392 bits
+     - 2 banks of 1,024 x 392 bits
+   * - Lists (bins x 2 epochs)
+     - 128
+     - 256
+   * - Releases picked per cycle (``releases_per_cycle``)
+     - 2
+     - 3
+   * - Initialization after reset
+     - 512 cycles
+     - 1,024 cycles
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``ray_in``
+     - ``bhr_vr_if.dst`` of ``keyed_ray_t``
+     - Rays from the intake queue of the key generator, with bin and epoch bit
+   * - ``pkt``
+     - ``bhr_pkt_if.src``
+     - Packets, one ray per beat
+   * - ``aborted``
+     - ``bhr_vr_if.src`` of ``hit_t``
+     - ABORTED results to the return arbiter
+   * - ``cfg``
+     - ``bhr_cfg_if.unit``
+     - Threshold and age limit of every (context, epoch) bank, epoch bits, abort levels, flush and
+       commit pulses, STORE_HWM
+   * - ``evt``
+     - ``bhr_evt_if.bin``
+     - ``flush_busy``, ``store_init_done``, ``perf_packet``, ``perf_age_release``
+
+Organization
+------------
+
+The store has two single-port banks (``bhr_ram_1p``), each with a free list of its own addresses in a
+``bhr_ram_1r1w`` queue that prefetches four entries. A store entry is ``{epoch, bin, ray}``. An entry
+index has the bank in its top bit. After reset a counter writes every address into the free lists, one
+per bank per cycle, and ``ray_in.ready`` stays low until both are full. ``evt.store_init_done`` rises in
+the same cycle.
+
+A list has an open bit, its owning context, head and tail entries, a count, a deadline and three
+pending bits (due, flush, commit), all in flops. Each store entry has a next pointer and a 5-bit size in
+flops. The size is written beside the first entry of a list on every append, so it always holds the
+list's count there. The next-pointer array takes one append and up to ``releases_per_cycle`` + 1 link
+writes per cycle.
+
+``bhr_bin`` instantiates ``bhr_bin_store`` (banks, free lists, write steering), ``bhr_bin_lists`` (intake
+stage, list state, release selection) and ``bhr_bin_chain`` (link arrays, chains, drain). The release
+picker is ``bhr_bin_pick`` and the bound checker ``bhr_bin_chk``.
+
+Intake
+------
+
+A ray taken from ``ray_in`` is registered and handled in the next cycle, which is also when it is
+written into the store. The write goes to the bank that the drain does not read in that cycle, and to
+the bank with more free entries when the drain is idle. The intake takes a ray in every cycle unless
+that bank has no free entry.
+
+The ray looks up the list of its (bin, epoch):
+
+- When the list is open and owned by the ray's context, the ray is appended. If the count reaches the
+  bank's threshold (8 or 16), the list is released in the same cycle with this ray as its last.
+- When the list is open and owned by another context, that list is released and the ray opens a new
+  list.
+- When no list is open, or the list is being released in this cycle, the ray opens a new list.
+
+A list therefore never holds more than 16 rays, and every released list leaves as exactly one packet.
+
+Releases
+--------
+
+A list is released for the first of these reasons that holds, which is also the reason it is counted
+under:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Reason
+     - Found by
+   * - 1
+     - Age: the list's age reaches the age limit of its bank
+     - Deadline compare of every list, every cycle
+   * - 2
+     - Abort of the owning context
+     - Abort level of the owner
+   * - 3
+     - Threshold reached
+     - Intake, with the append
+   * - 4
+     - A ray of another context arrives
+     - Intake
+   * - 5
+     - The store holds more than STORE_HWM rays, oldest list first
+     - Age matrix ordered by list opening
+   * - 6
+     - Flush of the owning context, both epochs
+     - Flush pending bit, set for the lists open in the pulse cycle
+   * - 7
+     - Commit of the owning context, lists of the old epoch
+     - Commit pending bit, set in the pulse cycle for the lists whose epoch bit is the context's epoch
+       in that cycle
+
+Threshold and conflict releases are made by the intake in its own release slot. Every other release is
+picked: up to ``releases_per_cycle`` lists per cycle, due lists first, then abort, watermark, flush and
+commit. Rays that reached a list before its release go with it. A ray that arrives for a list in the
+cycle the list is released opens a new list.
+
+A release links the list behind the last entry of its context's chain with one pointer write, or starts
+the chain. It never waits for the consumer. Several releases of one context in one cycle are linked in
+slot order, the intake's last.
+
+``evt.flush_busy`` of a context is high in the flush pulse and while any of its lists still carries the
+flush pending bit. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
+``releases_per_cycle`` + 1 age releases can happen in one cycle, so the pulses are queued in a counter
+and leave one per cycle.
+
+Drain
+-----
+
+``pkt.head_count[c]`` is the size of the packet at the head of context *c*'s chain. It is zero while
+the chain is empty, while the context is under abort, and until every ray of the context's previous
+packet has left the port. A consumer that counts the rays it has received therefore knows, whenever it
+sees a nonzero ``head_count``, every ray that the bin manager has started toward it. The bin manager
+picks round robin among the contexts with a nonzero ``head_count`` and ``take`` set, and among the
+contexts under abort with a packet, regardless of ``take``. The pick is made in the cycle in which the
+read of the previous packet's last ray is decided, so packets of different contexts follow each other
+without a gap. Packets of one context wait for the previous packet's last ray to leave the port, so
+a stream of 16-ray packets of a single context takes 20 cycles per packet (``one_bin`` scenario, drain
+always ready).
+
+The rays of a packet are read from the store one per cycle, in chain order, and pass a four-entry
+output buffer. ``sop`` marks the first beat and ``eop`` the last. Every beat carries the packet's
+count, bin and epoch. The consumer may hold ``pkt.ready`` low at any beat. A packet of a context under
+abort at its pick leaves on ``aborted`` instead, one ``hit_t`` per ray (status ABORTED, tag, context and
+epoch of the ray, ``inst_id`` of INST_NONE, every other field zero). Both outputs come from the same
+buffer, so either can hold the other back. A store entry is freed when it is read. ``evt.perf_packet``
+pulses with the first beat of every packet taken on ``pkt``.
+
+Timing
+------
+
+Every stage is shallow enough for 400 MHz: no comparator tree runs over the lists and no loop searches
+an array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Intake and releases
+     - Drain
+   * - *t*
+     - Ray taken from ``ray_in``
+     - Pick of a context (round robin over four)
+   * - *t* + 1
+     - List lookup (one of 128 or 256), append, threshold or conflict release, store write
+     - Read decision: chain head, next pointer lookup
+   * - *t* + 2
+     -
+     - Store read
+   * - *t* + 3
+     -
+     - Word into the output buffer
+   * - *t* + 4
+     -
+     - Beat on the port
+
+A picked release takes three stages. In cycle *d* a list's deadline equals the cycle counter (a 17-bit
+equality compare in every list) and the list becomes due. In *d* + 1 the release classes are formed
+from registered state: per list compares of the deadline's low byte with the oldest queued due
+cycles, the abort levels, and the oldest open list from the age matrix. In *d* + 2 the picker selects
+up to ``releases_per_cycle`` lists with a Kogge-Stone prefix of saturating request counts, kept as
+thermometer bit planes. In *d* + 3 the lists are read by index, checked and linked. A pick whose list
+closed or was reopened in the two cycles before is dropped, and the picker masks the lists being
+released in its own and the next cycle.
+
+Age bound
+---------
+
+A list's deadline is its first ray's arrival on ``ray_in`` plus the age limit of its bank. It is set
+when the list opens, and moved to the next cycle when the list could not otherwise see it (an age
+limit of 0 or 1). Every cycle in which some list becomes due is written into a deadline queue, and the
+picker serves the lists of the oldest queued cycles first, so due lists leave in deadline order. Due
+lists that the queue does not name come next, so a lost queue entry would cost order but no release.
+
+At most one list opens per cycle, and a bank's age limit is constant while it has lists, so the lists
+of one bank become due one per cycle at most, in the order they opened. With *k* banks holding lists,
+at most *k* lists become due in one cycle. With *N* lists in all and *R* releases per cycle, the worst
+case is every list due within *N* / *k* cycles. The backlog then peaks at *N* (1 - *R* / *k*) when the
+last list becomes due, and that list leaves *N* (*k* - *R*) / (*k* *R*) cycles after its deadline,
+plus the three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - *N*
+     - *R*
+     - Backlog wait with *k* = 4
+     - Bound
+   * - Full
+     - 128
+     - 2
+     - 32 cycles
+     - 35 cycles
+   * - Sort-only
+     - 256
+     - 3
+     - 22 cycles
+     - 25 cycles
+
+Both are within the 40 cycles that the interface specification allows. The intake's threshold and
+conflict releases use a slot of their own, and every other reason comes after age in the picker, so
+nothing takes a slot from a due list. The derivation assumes four banks with open lists, one per
+context. After a commit, rays of the old epoch that are still in the intake queue can open lists under
+the old bank, a fifth to eighth bank. Each such list adds at most one slot of 1 / *R* cycles to the
+backlog.
+
+The checker asserts the bound on every list in every run, and the testbench measures it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern (lists opened one per cycle, drain stopped)
+     - Full build
+     - Sort-only build
+   * - Age limits 48, 32, 16 and 0 cycles apart, 16 lists per context in turn
+     - 19 cycles
+     - 9 cycles
+   * - Age limits one context's lists apart, every list due within *N* / 4 cycles
+     - 35 cycles
+     - 25 cycles
+
+The figures are the worst overshoot past the age limit, counted from the first ray's arrival, measured
+by ``make test TESTS="bin_full bin_sort"`` (tests ``age_aligned`` and ``age_worst``).
+
+Checks
+------
+
+The bound checker ``bhr_bin_chk`` keeps a shadow of every store entry (free, in a list, in a chain,
+being read) and replays each cycle's writes, releases and drain decisions. It asserts that:
+
+- the free counts of both banks, the open lists, the chains and the entry being read add up to the
+  store size, and ``used`` matches;
+- an entry is allocated only while free, an append extends its list's tail, and the size written
+  beside a list's first entry is the list's length;
+- a release hands over exactly its list's entries, count, head and tail, and no list is released twice
+  in one cycle;
+- the drain reads the front of its chain, a packet starts where the previous one ended, holds one
+  (context, epoch, bin), and rays of every (context, epoch, bin) leave in arrival order;
+- no open list is older than its age limit plus 40 cycles, and the deadline queue never overflows;
+- beats and aborted results hold while stalled, and controls are never unknown.
+
+Tests
+-----
+
+``make test TESTS="bin_full bin_sort"`` runs the testbench ``bhr_bin_tb`` once per build and seed, with
+a random start state for the unit's control flops. Each run goes through every scenario below, each
+from a reset, and prints a PASS or FAIL line per scenario. The scoreboard (``bhr_bin_sb``) keeps the
+rays of every (bin, epoch) in arrival order, as the Lists and releases section of the interface
+specification describes them. It watches the unit's release slots, checks every release against the
+rules of its reason, and checks every packet and every aborted result ray for ray against the released
+lists of its context. The packet check of the reference model (``bhr_packet_checker``) checks every
+packet a second time. Configuration and commands are driven directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - What it shows
+   * - ``one_bin``
+     - Every ray to one bin with the drain stopped: the intake stalls with the store full and one ray
+       registered, nothing is lost
+   * - ``threshold``
+     - Thresholds of 8 and 16: every packet is the next consecutive group of its bin's arrivals
+   * - ``order``, ``backpressure``
+     - Random bins and contexts, with random ``take`` and ``ready``
+   * - ``flush``, ``commit``, ``abort``, ``conflict``
+     - Random traffic with each command, and with overlapping bin ranges
+   * - ``hwm``
+     - Drain stopped above the watermark: no list leaves after a younger list released by the watermark
+   * - ``isolation``
+     - A context whose packets the consumer never takes shares bins with another and commits: the
+       other sees no intake stall
+   * - ``age_aligned``, ``age_worst``
+     - The age bound with aligned deadlines (figures above)
+   * - ``reset``
+     - Reset in mid-traffic, a ray offered in the first cycle after it and held until initialization
+       ends
+   * - ``random``
+     - Every command, short age limits, a low watermark and backpressure together
+
+The checks after each scenario also compare the ``perf_age_release`` and ``perf_packet`` pulses with
+the scoreboard's counts and require ``flush_busy`` to be low.

@@ -1,0 +1,804 @@
+// Bin manager testbench
+module bhr_bin_tb
+  import bhr_pkg::*;
+  import bhr_bin_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_FULL
+);
+
+  localparam int DEPTH = store_depth(BUILD);
+  localparam int BINS = num_bins(BUILD);
+  localparam int LISTS = 2 * BINS;
+  localparam int INIT_LIMIT = (BUILD == BUILD_SORT) ? 2100 : 1100;
+  localparam int LIMIT_BASE = 200;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam string BUILD_NAME = (BUILD == BUILD_SORT) ? "sort-only" : "full";
+
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Unit and its interfaces
+  bhr_vr_if #(.T(keyed_ray_t)) ray_in ();
+  bhr_vr_if #(.T(hit_t)) aborted ();
+  bhr_pkt_if pkt ();
+  bhr_cfg_if cfg ();
+  bhr_evt_if evt ();
+
+  ctx_cfg_t   [  NUM_CTX-1:0][1:0] bank;
+  logic       [  NUM_CTX-1:0]      epoch;
+  logic       [  NUM_CTX-1:0]      abort;
+  logic       [  NUM_CTX-1:0]      flush;
+  logic       [  NUM_CTX-1:0]      commit;
+  logic       [STORE_IDX_W:0]      store_hwm;
+  logic       [  NUM_CTX-1:0]      take;
+  logic                            pkt_ready;
+  logic                            aborted_ready;
+  logic                            ray_valid;
+  keyed_ray_t                      ray_data;
+
+  assign cfg.bank = bank;
+  assign cfg.epoch = epoch;
+  assign cfg.abort = abort;
+  assign cfg.flush = flush;
+  assign cfg.commit = commit;
+  assign cfg.global_cfg = '{spill_base: '0, spill_stride: '0, store_hwm: store_hwm, quota: '0};
+  assign cfg.ring = '0;
+  assign cfg.init_done = '1;
+  assign cfg.ring_rptr = '0;
+  assign ray_in.valid = ray_valid;
+  assign ray_in.data = ray_data;
+  assign pkt.take = take;
+  assign pkt.ready = pkt_ready;
+  assign aborted.ready = aborted_ready;
+
+  bhr_bin #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ray_in (ray_in),
+      .pkt    (pkt),
+      .aborted(aborted),
+      .cfg    (cfg),
+      .evt    (evt)
+  );
+
+  bhr_bin_sb #(
+      .BUILD(BUILD)
+  ) u_sb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ray_valid     (ray_in.valid),
+      .ray_ready     (ray_in.ready),
+      .ray_data      (ray_in.data),
+      .pkt_valid     (pkt.valid),
+      .pkt_ready     (pkt.ready),
+      .pkt_data      (pkt.data),
+      .head_count    (pkt.head_count),
+      .aborted_valid (aborted.valid),
+      .aborted_ready (aborted.ready),
+      .aborted_data  (aborted.data),
+      .bank          (bank),
+      .abort         (abort),
+      .flush         (flush),
+      .commit        (commit),
+      .epoch         (epoch),
+      .store_hwm     (store_hwm),
+      .release_valid (u_dut.release_valid),
+      .release_ctx   (u_dut.release_ctx),
+      .release_count (u_dut.release_count),
+      .release_list  (u_dut.release_list),
+      .release_reason(u_dut.release_reason)
+  );
+
+  // Ray source: the intake queue of the key generator, stamping the epoch at generation
+  keyed_ray_t             source       [$];
+  int                     send_percent;
+  logic       [TAG_W-1:0] next_tag;
+
+  // Valid rays only, as the key generator passes them: finite fields, a nonzero direction and
+  // tmin not above tmax
+  function automatic fp32_t finite(logic [7:0] exponent_max);
+    return {1'($urandom), 8'($urandom_range(int'(exponent_max), 1)), 23'($urandom)};
+  endfunction
+
+  function automatic keyed_ray_t make_ray(int c, int b);
+    keyed_ray_t ray;
+    ray.ray.user  = {$urandom, $urandom, $urandom};
+    ray.ray.ctx   = CTX_W'(c);
+    ray.ray.flags = 8'($urandom);
+    ray.ray.mask  = 8'($urandom);
+    ray.ray.tag   = next_tag;
+    ray.ray.tmin  = {1'b0, 8'($urandom_range(100, 1)), 23'($urandom)};
+    ray.ray.tmax  = {1'b0, 8'($urandom_range(250, 101)), 23'($urandom)};
+    ray.ray.dir   = {finite(8'd254), finite(8'd254), finite(8'd254)};
+    ray.ray.org   = {finite(8'd254), finite(8'd254), finite(8'd254)};
+    ray.bin       = BIN_W'(b);
+    ray.epoch     = epoch[c];
+    next_tag++;
+    return ray;
+  endfunction
+
+  task automatic send(int c, int b);
+    source.push_back(make_ray(c, b));
+  endtask
+
+  // A test may take the source over around a reset
+  logic source_enable;
+
+  always @(posedge clk) begin
+    logic done;
+    done = ray_valid && ray_in.ready;
+    if (done) void'(source.pop_front());
+    if (source_enable) begin
+      if (ray_valid && !done) begin
+        ray_valid <= 1'b1;
+      end else if (source.size() != 0 && $urandom_range(99) < send_percent) begin
+        ray_valid <= 1'b1;
+        ray_data  <= source[0];
+      end else begin
+        ray_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Consumer with random take and ready
+  logic drain_on;
+  int take_percent;
+  int ready_percent;
+  int aborted_percent;
+
+  logic [NUM_CTX-1:0] take_enable;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      take[c] <= drain_on && take_enable[c] && ($urandom_range(99) < take_percent);
+    end
+    pkt_ready <= drain_on && ($urandom_range(99) < ready_percent);
+    aborted_ready <= $urandom_range(99) < aborted_percent;
+  end
+
+  // Commands last one cycle
+  task automatic pulse_flush(int c);
+    @(posedge clk);
+    flush[c] <= 1'b1;
+    @(posedge clk);
+    flush[c] <= 1'b0;
+  endtask
+
+  // A commit fires with the old epoch, and the new bank and epoch show from the next cycle
+  task automatic pulse_commit(int c, ctx_cfg_t new_cfg);
+    @(posedge clk);
+    commit[c] <= 1'b1;
+    @(posedge clk);
+    commit[c] <= 1'b0;
+    epoch[c] <= !epoch[c];
+    bank[c][!epoch[c]] <= new_cfg;
+  endtask
+
+  function automatic ctx_cfg_t make_cfg(logic threshold16, int limit);
+    ctx_cfg_t value;
+    value = '0;
+    value.threshold16 = threshold16;
+    value.age_limit = AGE_W'(limit);
+    return value;
+  endfunction
+
+  task automatic configure_all(logic threshold16, int limit);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bank[c][0] <= make_cfg(threshold16, limit);
+      bank[c][1] <= make_cfg(threshold16, limit);
+    end
+  endtask
+
+  // Reset the unit, then wait for its initialization
+  int failures;
+  int passes;
+  int test_errors;
+  string test_name;
+
+  task automatic reset_dut();
+    int init_cycles;
+    rst_n <= 1'b0;
+    source.delete();
+    source_enable = 1'b1;
+    ray_valid <= 1'b0;
+    flush <= '0;
+    commit <= '0;
+    abort <= '0;
+    epoch <= '0;
+    drain_on <= 1'b1;
+    take_enable <= '1;
+    take_percent <= 100;
+    ready_percent <= 100;
+    aborted_percent <= 100;
+    send_percent <= 100;
+    store_hwm <= '1;
+    configure_all(1'b1, 16'hffff);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    init_cycles = 0;
+    @(posedge clk);
+    while (!evt.store_init_done) begin
+      @(posedge clk);
+      init_cycles++;
+    end
+    if (init_cycles > INIT_LIMIT) begin
+      $error("initialization took %0d cycles, limit %0d", init_cycles, INIT_LIMIT);
+      test_errors++;
+    end
+    u_sb.clear_stats();
+    age_events <= 0;
+    packet_events <= 0;
+  endtask
+
+  // Release everything and wait until every ray has left
+  task automatic drain_all(int limit = 100_000);
+    longint start;
+    drain_on <= 1'b1;
+    start = cycle;
+    while ((u_sb.held() != 0 || source.size() != 0 || ray_valid) && cycle - start < limit) begin
+      for (int c = 0; c < NUM_CTX; c++) pulse_flush(c);
+      repeat (20) @(posedge clk);
+    end
+    if (u_sb.held() != 0 || source.size() != 0) begin
+      $error("%0d rays still held after %0d cycles", u_sb.held(), limit);
+      test_errors++;
+    end
+    if (u_sb.reference.waiting() != 0) begin
+      $error("reference model still holds %0d rays", u_sb.reference.waiting());
+      test_errors++;
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic begin_test(string name);
+    test_name   = name;
+    test_errors = 0;
+    $display("[%0d] %s build: test %s", cycle, BUILD_NAME, name);
+    reset_dut();
+  endtask
+
+  // Event pulses, compared with the scoreboard's counts once the unit is idle
+  int age_events;
+  int packet_events;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      age_events <= 0;
+      packet_events <= 0;
+    end else begin
+      age_events <= age_events + int'(evt.perf_age_release);
+      packet_events <= packet_events + int'(evt.perf_packet);
+    end
+  end
+
+  task automatic end_test();
+    int errors;
+    repeat (3 * LISTS) @(posedge clk);
+    expect_that(
+        age_events == u_sb.reason_count[REASON_AGE], $sformatf(
+        "%0d age release events for %0d age releases", age_events, u_sb.reason_count[REASON_AGE]));
+    expect_that(packet_events == u_sb.packets, $sformatf(
+                "%0d packet events for %0d packets", packet_events, u_sb.packets));
+    expect_that(evt.flush_busy == '0, "flush busy while idle");
+    errors = test_errors + u_sb.errors;
+    if (errors == 0) begin
+      passes++;
+      $display("[%0d] PASS %s: %0d rays in, %0d packet rays and %0d aborted out, %0d packets",
+               cycle, test_name, u_sb.accepted, u_sb.drained, u_sb.aborted_count, u_sb.packets);
+    end else begin
+      failures++;
+      $display("[%0d] FAIL %s: %0d errors", cycle, test_name, errors);
+    end
+    u_sb.errors = 0;
+  endtask
+
+  function automatic void expect_that(logic condition, string message);
+    if (!condition) begin
+      test_errors++;
+      $error("%s: %s", test_name, message);
+    end
+  endfunction
+
+  // All rays to one bin until the store is full
+  task automatic test_one_bin();
+    int stalled;
+    begin_test("one_bin");
+    drain_on <= 1'b0;
+    for (int i = 0; i < DEPTH + 40; i++) send(0, 5);
+    stalled = 0;
+    while (stalled < 300) begin
+      @(posedge clk);
+      stalled = (ray_valid && !ray_in.ready) ? stalled + 1 : 0;
+    end
+    expect_that(u_sb.accepted == DEPTH + 1, $sformatf(
+                "%0d rays taken into a store of %0d", u_sb.accepted, DEPTH));
+    expect_that(u_sb.drained == 0, "rays left while the drain was stopped");
+    expect_that(u_dut.used == (STORE_IDX_W + 1)'(DEPTH), "store not full");
+    drain_all();
+    expect_that(u_sb.accepted == DEPTH + 40, "rays lost");
+    expect_that(u_sb.reason_count[REASON_THRESHOLD] == (DEPTH + 40) / 16, "threshold releases");
+    end_test();
+  endtask
+
+  // Threshold releases give consecutive groups of each bin's arrivals
+  logic [TAG_W-1:0] arrivals      [NUM_CTX] [BINS][$];
+  logic [TAG_W-1:0] packet_tags   [      $];
+  logic [TAG_W-1:0] observed      [NUM_CTX] [BINS][$];
+  int               observed_sizes[NUM_CTX] [BINS][$];
+  logic             record_on;
+
+  always @(posedge clk) begin
+    if (record_on && ray_valid && ray_in.ready) begin
+      arrivals[ray_data.ray.ctx][int'(ray_data.bin)%BINS].push_back(ray_data.ray.tag);
+    end
+    if (record_on && pkt.valid && pkt.ready) begin
+      if (pkt.data.sop) packet_tags.delete();
+      packet_tags.push_back(pkt.data.ray.tag);
+      if (pkt.data.eop) begin
+        foreach (packet_tags[i]) begin
+          observed[pkt.data.ray.ctx][int'(pkt.data.bin)%BINS].push_back(packet_tags[i]);
+        end
+        observed_sizes[pkt.data.ray.ctx][int'(pkt.data.bin)%BINS].push_back(packet_tags.size());
+      end
+    end
+  end
+
+  task automatic test_threshold();
+    int threshold[NUM_CTX];
+    begin_test("threshold");
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int b = 0; b < BINS; b++) begin
+        arrivals[c][b].delete();
+        observed[c][b].delete();
+        observed_sizes[c][b].delete();
+      end
+      threshold[c] = (c % 2 == 0) ? THRESHOLD_SMALL : THRESHOLD_LARGE;
+      bank[c][0] <= make_cfg(c % 2 == 1, 16'hffff);
+    end
+    record_on <= 1'b1;
+    send_percent <= 70;
+    take_percent <= 50;
+    ready_percent <= 60;
+    for (int i = 0; i < 3000; i++) begin
+      int c;
+      c = $urandom_range(NUM_CTX - 1);
+      send(c, c * (BINS / NUM_CTX) + $urandom_range(BINS / NUM_CTX - 1));
+    end
+    while (source.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    drain_all();
+    record_on <= 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int b = 0; b < BINS; b++) begin
+        int left;
+        expect_that(observed[c][b].size() == arrivals[c][b].size(), $sformatf(
+                    "context %0d bin %0d: %0d rays out of %0d",
+                    c,
+                    b,
+                    observed[c][b].size(),
+                    arrivals[c][b].size()
+                    ));
+        for (int i = 0; i < arrivals[c][b].size() && i < observed[c][b].size(); i++) begin
+          if (observed[c][b][i] != arrivals[c][b][i]) begin
+            expect_that(1'b0, $sformatf("context %0d bin %0d: ray %0d out of order", c, b, i));
+            break;
+          end
+        end
+        left = arrivals[c][b].size();
+        for (int p = 0; p < observed_sizes[c][b].size(); p++) begin
+          int expect_size;
+          expect_size = (left >= threshold[c]) ? threshold[c] : left;
+          expect_that(observed_sizes[c][b][p] == expect_size, $sformatf(
+                      "context %0d bin %0d: packet %0d of %0d rays, expected %0d",
+                      c,
+                      b,
+                      p,
+                      observed_sizes[c][b][p],
+                      expect_size
+                      ));
+          left -= observed_sizes[c][b][p];
+        end
+      end
+    end
+    expect_that(u_sb.reason_count[REASON_THRESHOLD] != 0, "no threshold release");
+    end_test();
+  endtask
+
+  // Random traffic over bins, contexts and commands
+  int   limit_low;
+  int   limit_high;
+  int   bins_per_ctx;
+  logic overlap;
+  int   flush_every;
+  int   commit_every;
+  int   abort_every;
+
+  function automatic int pick_bin(int c);
+    if (overlap) return $urandom_range(bins_per_ctx - 1);
+    return (c * (BINS / NUM_CTX) + $urandom_range(bins_per_ctx - 1)) % BINS;
+  endfunction
+
+  task automatic traffic(int rays);
+    fork
+      begin
+        for (int i = 0; i < rays; i++) begin
+          int c;
+          c = $urandom_range(NUM_CTX - 1);
+          send(c, pick_bin(c));
+          while (source.size() > 8) @(posedge clk);
+        end
+        while (source.size() != 0) @(posedge clk);
+      end
+      begin
+        while (source.size() == 0) @(posedge clk);
+        while (source.size() != 0) begin
+          @(posedge clk);
+          if (flush_every != 0 && $urandom_range(flush_every - 1) == 0) begin
+            pulse_flush($urandom_range(NUM_CTX - 1));
+          end
+        end
+      end
+      begin
+        while (source.size() == 0) @(posedge clk);
+        while (source.size() != 0) begin
+          @(posedge clk);
+          if (commit_every != 0 && $urandom_range(commit_every - 1) == 0) begin
+            int c;
+            c = $urandom_range(NUM_CTX - 1);
+            // A commit waits until the bank it overwrites has no ray in flight
+            if (u_sb.held_ctx_epoch(c, !epoch[c]) == 0 && !source_holds(c, !epoch[c])) begin
+              pulse_commit(c, make_cfg($urandom_range(1), $urandom_range(limit_low, limit_high)));
+            end
+          end
+        end
+      end
+      begin
+        while (source.size() == 0) @(posedge clk);
+        while (source.size() != 0) begin
+          @(posedge clk);
+          if (abort_every != 0 && $urandom_range(abort_every - 1) == 0) begin
+            int c;
+            c = $urandom_range(NUM_CTX - 1);
+            abort[c] <= 1'b1;
+            repeat ($urandom_range(20, 200)) @(posedge clk);
+            // The abort ends when the context has no ray left
+            while (u_sb.held_ctx(
+                c
+            ) != 0 || source_holds_ctx(
+                c
+            )) begin
+              @(posedge clk);
+              if (source.size() == 0) break;
+            end
+            if (u_sb.held_ctx(c) == 0 && !source_holds_ctx(c)) abort[c] <= 1'b0;
+          end
+        end
+      end
+    join
+  endtask
+
+  function automatic logic source_holds(int c, logic e);
+    foreach (source[i]) if (int'(source[i].ray.ctx) == c && source[i].epoch == e) return 1'b1;
+    return ray_valid && int'(ray_data.ray.ctx) == c && ray_data.epoch == e;
+  endfunction
+
+  function automatic logic source_holds_ctx(int c);
+    return source_holds(c, 1'b0) || source_holds(c, 1'b1);
+  endfunction
+
+  task automatic random_settings();
+    limit_low = 40;
+    limit_high = 400;
+    bins_per_ctx = BINS / NUM_CTX;
+    overlap = 1'b0;
+    flush_every = 0;
+    commit_every = 0;
+    abort_every = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        bank[c][e] <= make_cfg($urandom_range(1), $urandom_range(limit_low, limit_high));
+      end
+    end
+    send_percent  <= 80;
+    take_percent  <= 70;
+    ready_percent <= 80;
+  endtask
+
+  // Finish an abort that is still running, then release everything
+  task automatic finish_traffic();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (abort[c]) begin
+        while (u_sb.held_ctx(c) != 0) @(posedge clk);
+        abort[c] <= 1'b0;
+      end
+    end
+    drain_all();
+  endtask
+
+  task automatic test_order();
+    begin_test("order");
+    random_settings();
+    bins_per_ctx = 5;
+    traffic(4000);
+    finish_traffic();
+    expect_that(u_sb.reason_count[REASON_AGE] != 0, "no age release");
+    end_test();
+  endtask
+
+  task automatic test_flush();
+    longint start;
+    begin_test("flush");
+    random_settings();
+    for (int c = 0; c < NUM_CTX; c++) bank[c][0] <= make_cfg(1'b1, 16'hffff);
+    flush_every = 40;
+    traffic(3000);
+    // A flush ends once its lists are released
+    pulse_flush(1);
+    start = cycle;
+    @(posedge clk);
+    while (evt.flush_busy[1] && cycle - start < 100) @(posedge clk);
+    expect_that(!evt.flush_busy[1], "flush still busy after 100 cycles");
+    finish_traffic();
+    expect_that(u_sb.reason_count[REASON_FLUSH] != 0, "no flush release");
+    end_test();
+  endtask
+
+  task automatic test_backpressure();
+    begin_test("backpressure");
+    random_settings();
+    take_percent <= 15;
+    ready_percent <= 30;
+    aborted_percent <= 30;
+    abort_every = 2000;
+    traffic(4000);
+    finish_traffic();
+    end_test();
+  endtask
+
+  task automatic test_conflict();
+    begin_test("conflict");
+    random_settings();
+    overlap = 1'b1;
+    bins_per_ctx = 6;
+    traffic(4000);
+    finish_traffic();
+    expect_that(u_sb.reason_count[REASON_CONFLICT] != 0, "no conflict release");
+    end_test();
+  endtask
+
+  task automatic test_commit();
+    begin_test("commit");
+    random_settings();
+    for (int c = 0; c < NUM_CTX; c++) bank[c][0] <= make_cfg(1'b1, 16'hffff);
+    commit_every = 60;
+    traffic(4000);
+    finish_traffic();
+    expect_that(u_sb.reason_count[REASON_COMMIT] != 0, "no commit release");
+    end_test();
+  endtask
+
+  task automatic test_abort();
+    begin_test("abort");
+    random_settings();
+    aborted_percent <= 60;
+    abort_every = 300;
+    traffic(4000);
+    finish_traffic();
+    expect_that(u_sb.aborted_count != 0, "no aborted ray");
+    expect_that(u_sb.reason_count[REASON_ABORT] != 0, "no abort release");
+    end_test();
+  endtask
+
+  // With the drain stopped the watermark releases the lists oldest first
+  task automatic test_hwm();
+    begin_test("hwm");
+    drain_on <= 1'b0;
+    store_hwm <= (STORE_IDX_W + 1)'(BINS / 2);
+    send_percent <= 60;
+    for (int i = 0; i < 2 * BINS; i++) send(0, (i * 5) % (BINS / 4));
+    for (int i = 0; i < 2 * BINS; i++) send(1, BINS / 2 + (i * 3) % (BINS / 2));
+    while (source.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    for (int i = 0; i < u_sb.release_log_reason.size(); i++) begin
+      if (u_sb.release_log_reason[i] != REASON_HWM) continue;
+      for (int j = i + 1; j < u_sb.release_log_reason.size(); j++) begin
+        if (u_sb.release_log_arrival[j] < u_sb.release_log_arrival[i] &&
+            u_sb.release_log_cycle[j] != u_sb.release_log_cycle[i]) begin
+          expect_that(1'b0, $sformatf(
+                      "list of release %0d, older than watermark release %0d, left later", j, i));
+          break;
+        end
+      end
+    end
+    expect_that(u_sb.reason_count[REASON_HWM] > BINS / 2, "too few watermark releases");
+    drain_all();
+    end_test();
+  endtask
+
+  // Four contexts whose deadlines fall together, lists opened one per cycle, drain stopped
+  task automatic test_age(string name, int spacing, int per_ctx);
+    int rounds;
+    begin_test(name);
+    drain_on <= 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      epoch[c] <= 1'(c / 2);
+      bank[c][c/2] <= make_cfg(1'b1, LIMIT_BASE + spacing * (NUM_CTX - 1 - c));
+    end
+    @(posedge clk);
+    rounds = LISTS / (NUM_CTX * per_ctx);
+    for (int r = 0; r < rounds; r++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int i = 0; i < per_ctx; i++) send(c, (c % 2) * (BINS / 2) + r * per_ctx + i);
+      end
+    end
+    while (source.size() != 0) @(posedge clk);
+    repeat (LIMIT_BASE + 4 * spacing + 200) @(posedge clk);
+    expect_that(u_sb.reason_count[REASON_AGE] == LISTS, $sformatf(
+                "%0d age releases of %0d lists", u_sb.reason_count[REASON_AGE], LISTS));
+    expect_that(u_sb.worst_overshoot >= 0 && u_sb.worst_overshoot <= AGE_MARGIN,
+                "age bound exceeded");
+    $display(
+        "[%0d] %s build, %s: %0d lists, deadlines %0d cycles apart: worst age overshoot %0d cycles (limit %0d)",
+        cycle, BUILD_NAME, name, LISTS, spacing, u_sb.worst_overshoot, AGE_MARGIN);
+    drain_all();
+    end_test();
+  endtask
+
+  // A context that the consumer never takes, sharing bins with another and committing, costs the
+  // other no intake stall
+  int stall_cycles;
+
+  always @(posedge clk) stall_cycles <= stall_cycles + int'(ray_valid && !ray_in.ready);
+
+  task automatic test_isolation();
+    int stalls;
+    begin_test("isolation");
+    configure_all(1'b0, 16'hffff);
+    take_enable <= 4'b1110;
+    @(posedge clk);
+    stalls = stall_cycles;
+    for (int i = 0; i < DEPTH / 2; i++) begin
+      send(i % 2, $urandom_range(7));
+      if (i == DEPTH / 4) begin
+        while (source.size() != 0) @(posedge clk);
+        repeat (4) @(posedge clk);
+        pulse_commit(0, make_cfg(1'b0, 16'hffff));
+      end
+    end
+    while (source.size() != 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    expect_that(stall_cycles == stalls, $sformatf("%0d intake stall cycles", stall_cycles - stalls
+                ));
+    expect_that(u_sb.reason_count[REASON_CONFLICT] != 0, "no conflict release");
+    expect_that(u_sb.reason_count[REASON_COMMIT] != 0, "no commit release");
+    take_enable <= '1;
+    drain_all();
+    end_test();
+  endtask
+
+  // Reset in mid-traffic, with a ray offered in the first cycle after it
+  task automatic test_reset();
+    int init_cycles;
+    keyed_ray_t first_ray;
+    begin_test("reset");
+    random_settings();
+    fork
+      traffic(3000);
+      begin
+        repeat ($urandom_range(800, 2000)) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    source_enable = 1'b0;
+    source.delete();
+    rst_n <= 1'b0;
+    ray_valid <= 1'b0;
+    abort <= '0;
+    flush <= '0;
+    commit <= '0;
+    // Two cycles at least, because the FIFO checker compares counts across a one-cycle reset
+    repeat ($urandom_range(2, 6)) @(posedge clk);
+    first_ray = make_ray(2, 3);
+    rst_n <= 1'b1;
+    ray_valid <= 1'b1;
+    ray_data <= first_ray;
+    source.push_back(first_ray);
+    @(posedge clk);
+    source_enable = 1'b1;
+    init_cycles   = 0;
+    while (!ray_in.ready) begin
+      expect_that(ray_valid, "offered ray withdrawn");
+      @(posedge clk);
+      init_cycles++;
+    end
+    expect_that(init_cycles > 0, "intake ready in the first cycle after reset");
+    $display("[%0d] %s build: intake ready %0d cycles after reset (limit %0d)", cycle, BUILD_NAME,
+             init_cycles, INIT_LIMIT);
+    expect_that(init_cycles <= INIT_LIMIT, $sformatf(
+                "initialization took %0d cycles, limit %0d", init_cycles, INIT_LIMIT));
+    u_sb.clear_stats();
+    age_events <= 0;
+    packet_events <= 0;
+    traffic(2000);
+    finish_traffic();
+    expect_that(u_sb.accepted >= 2000, "rays after the reset lost");
+    end_test();
+  endtask
+
+  task automatic test_random();
+    begin_test("random");
+    random_settings();
+    limit_low  = 0;
+    limit_high = 120;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int e = 0; e < 2; e++) bank[c][e] <= make_cfg($urandom_range(1), $urandom_range(0, 120));
+    end
+    overlap = 1'b1;
+    bins_per_ctx = BINS / 2;
+    flush_every = 300;
+    commit_every = 200;
+    abort_every = 3000;
+    store_hwm <= (STORE_IDX_W + 1)'(DEPTH / 8);
+    take_percent <= 40;
+    ready_percent <= 60;
+    aborted_percent <= 70;
+    traffic(8000);
+    finish_traffic();
+    end_test();
+  endtask
+
+  // Test sequence
+  initial begin
+    string which;
+    rst_n = 1'b0;
+    cycle = 0;
+    next_tag = '0;
+    record_on = 1'b0;
+    stall_cycles = 0;
+    failures = 0;
+    passes = 0;
+    if (!$value$plusargs("test=%s", which)) which = "all";
+    fork
+      begin
+        if (which == "all" || which == "one_bin") test_one_bin();
+        if (which == "all" || which == "threshold") test_threshold();
+        if (which == "all" || which == "order") test_order();
+        if (which == "all" || which == "flush") test_flush();
+        if (which == "all" || which == "backpressure") test_backpressure();
+        if (which == "all" || which == "conflict") test_conflict();
+        if (which == "all" || which == "commit") test_commit();
+        if (which == "all" || which == "abort") test_abort();
+        if (which == "all" || which == "hwm") test_hwm();
+        if (which == "all" || which == "isolation") test_isolation();
+        if (which == "all" || which == "age") test_age("age_aligned", 16, 16);
+        if (which == "all" || which == "age") test_age("age_worst", 4 * LISTS / 16, LISTS / 4);
+        if (which == "all" || which == "reset") test_reset();
+        if (which == "all" || which == "random") test_random();
+      end
+      begin
+        wait (cycle >= WATCHDOG_CYCLES);
+        failures++;
+        $display("FAIL watchdog expired after %0d cycles in test %s", WATCHDOG_CYCLES, test_name);
+      end
+    join_any
+    $display("bin: %0d passed, %0d failed", passes, failures);
+    if (failures != 0 || passes == 0) begin
+      $display("FAIL bhr_bin_tb %s build", BUILD_NAME);
+      $error("bhr_bin_tb %s build failed", BUILD_NAME);
+    end else begin
+      $display("PASS bhr_bin_tb %s build", BUILD_NAME);
+    end
+    $finish;
+  end
+
+endmodule

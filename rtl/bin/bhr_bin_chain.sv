@@ -1,0 +1,331 @@
+// Release chains and packet drain
+module bhr_bin_chain
+  import bhr_pkg::*;
+  import bhr_bin_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_FULL,
+    localparam int DEPTH = store_depth(BUILD),
+    localparam int INDEX_W = $clog2(DEPTH),
+    localparam int SLOTS = releases_per_cycle(BUILD) + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Writes to the link arrays
+    input logic                   append_valid,
+    input logic [    INDEX_W-1:0] append_entry,
+    input logic [    INDEX_W-1:0] append_next,
+    input logic                   count_valid,
+    input logic [    INDEX_W-1:0] count_entry,
+    input logic [PKT_COUNT_W-1:0] count_value,
+
+    // Releases in chain order
+    input logic [SLOTS-1:0]                  release_valid,
+    input logic [SLOTS-1:0][      CTX_W-1:0] release_ctx,
+    input logic [SLOTS-1:0][    INDEX_W-1:0] release_head,
+    input logic [SLOTS-1:0][    INDEX_W-1:0] release_tail,
+    input logic [SLOTS-1:0][PKT_COUNT_W-1:0] release_count,
+
+    input logic [NUM_CTX-1:0] abort,
+
+    // Store reads
+    output logic                read_valid,
+    output logic  [INDEX_W-1:0] read_entry,
+    input  word_t               read_word,
+
+    // Packet port
+    output logic     [NUM_CTX-1:0][PKT_COUNT_W-1:0] head_count,
+    input  logic     [NUM_CTX-1:0]                  take,
+    output logic                                    pkt_valid,
+    input  logic                                    pkt_ready,
+    output pkt_ray_t                                pkt_data,
+
+    // Rays of aborted contexts
+    output logic aborted_valid,
+    input  logic aborted_ready,
+    output hit_t aborted_data,
+
+    // Drain decisions, for the checker
+    output logic               decide,
+    output logic [  CTX_W-1:0] decide_ctx,
+    output logic [INDEX_W-1:0] decide_entry,
+    output logic               decide_sop,
+
+    output logic perf_packet
+);
+
+  // Four beats cover the loop from a decision through the store read to the port and back
+  localparam int OUT_DEPTH = 4;
+  localparam int OUT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef logic [INDEX_W-1:0] entry_t;
+  typedef logic [PKT_COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    count_t           size;
+    logic             sop;
+    logic             eop;
+    logic             to_abort;
+  } meta_t;
+
+  typedef struct packed {
+    word_t word;
+    meta_t meta;
+  } beat_t;
+
+  // Next pointers and the packet size beside each packet's first entry
+  entry_t                          next_ptr    [DEPTH];
+  count_t                          entry_size  [DEPTH];
+
+  // Chains
+  logic   [NUM_CTX-1:0]            chain_valid;
+  entry_t [NUM_CTX-1:0]            chain_head;
+  entry_t [NUM_CTX-1:0]            chain_tail;
+  count_t [NUM_CTX-1:0]            chain_size;
+
+  // Packet being drained
+  logic                            active;
+  logic   [  CTX_W-1:0]            active_ctx;
+  count_t                          remaining;
+  count_t                          size;
+  logic                            first;
+  logic                            to_abort;
+  logic   [  OUT_W-1:0]            outstanding;
+  logic   [NUM_CTX-1:0][OUT_W-1:0] pending;
+
+  entry_t                          current;
+  entry_t                          following;
+  logic                            at_tail;
+  logic                            last;
+  logic                            finishing;
+  logic                            pop;
+  beat_t                           out_beat;
+  logic                            out_valid;
+
+  assign current      = chain_head[active_ctx];
+  assign following    = next_ptr[current];
+  assign at_tail      = current == chain_tail[active_ctx];
+  assign last         = remaining == count_t'(1);
+  assign decide       = active && (32'(outstanding) < OUT_DEPTH);
+  assign finishing    = decide && last;
+
+  assign decide_ctx   = active_ctx;
+  assign decide_entry = current;
+  assign decide_sop   = first;
+
+  // Offer a context's next packet only once its previous packet has left the port
+  logic [NUM_CTX-1:0] busy;
+  logic [NUM_CTX-1:0] request;
+  logic [NUM_CTX-1:0] grant;
+  logic               can_pick;
+  logic               pick;
+  logic [  CTX_W-1:0] pick_ctx;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_offer
+    assign busy[c] = (active && active_ctx == CTX_W'(c)) || (pending[c] != '0);
+    assign head_count[c] = (rst_n && chain_valid[c] && !busy[c] && !abort[c]) ? chain_size[c] : '0;
+    assign request[c] = can_pick && chain_valid[c] && !busy[c] && (abort[c] || take[c]);
+  end
+
+  assign can_pick = !active || finishing;
+  assign pick = request != '0;
+
+  bhr_rr_arb #(
+      .N(NUM_CTX)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  always_comb begin
+    pick_ctx = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (grant[c]) pick_ctx = CTX_W'(c);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (pick) begin
+      active <= 1'b1;
+    end else if (finishing) begin
+      active <= 1'b0;
+    end
+  end
+
+  // Aborted contexts drain to the result stream, decided when the packet starts
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      active_ctx <= pick_ctx;
+      remaining  <= chain_size[pick_ctx];
+      size       <= chain_size[pick_ctx];
+      first      <= 1'b1;
+      to_abort   <= abort[pick_ctx];
+    end else if (decide) begin
+      remaining <= remaining - 1'b1;
+      first     <= 1'b0;
+    end
+  end
+
+  // Link each release behind the last entry of its context's chain, or start the chain
+  logic   [  SLOTS-1:0] link_valid;
+  entry_t [  SLOTS-1:0] link_entry;
+  logic   [NUM_CTX-1:0] valid_next;
+  entry_t [NUM_CTX-1:0] head_next;
+  entry_t [NUM_CTX-1:0] tail_next;
+  count_t [NUM_CTX-1:0] size_next;
+
+  always_comb begin
+    link_valid = '0;
+    link_entry = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic drained;
+      logic empty;
+      drained = decide && (active_ctx == CTX_W'(c));
+      empty = !chain_valid[c] || (drained && at_tail);
+      valid_next[c] = !empty;
+      head_next[c] = drained ? following : chain_head[c];
+      tail_next[c] = chain_tail[c];
+      size_next[c] = (drained && last) ? entry_size[following] : chain_size[c];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (release_valid[s] && (release_ctx[s] == CTX_W'(c))) begin
+          if (empty) begin
+            head_next[c] = release_head[s];
+            size_next[c] = release_count[s];
+            empty = 1'b0;
+          end else begin
+            link_valid[s] = 1'b1;
+            link_entry[s] = tail_next[c];
+          end
+          valid_next[c] = 1'b1;
+          tail_next[c]  = release_tail[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_valid <= '0;
+    end else begin
+      chain_valid <= valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chain_head <= head_next;
+    chain_tail <= tail_next;
+    chain_size <= size_next;
+  end
+
+  // Link arrays, whose entries are written before they are read
+  always_ff @(posedge clk) begin
+    if (append_valid) next_ptr[append_entry] <= append_next;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (link_valid[s]) next_ptr[link_entry[s]] <= release_head[s];
+    end
+    if (count_valid) entry_size[count_entry] <= count_value;
+  end
+
+  // Store read and beat pipeline
+  meta_t meta_read;
+  meta_t meta_word;
+  logic  word_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      word_valid <= 1'b0;
+    end else begin
+      read_valid <= decide;
+      word_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      read_entry <= current;
+      meta_read  <= '{ctx: active_ctx, size: size, sop: first, eop: last, to_abort: to_abort};
+    end
+    if (read_valid) begin
+      meta_word <= meta_read;
+    end
+  end
+
+  // The credit count keeps the buffer from overfilling, so its ready, count and free are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              out_in_ready;
+  logic  [OUT_W-1:0] out_count;
+  logic  [OUT_W-1:0] out_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  beat_t             in_beat;
+
+  assign in_beat = '{word: read_word, meta: meta_word};
+
+  bhr_fifo #(
+      .T    (beat_t),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (word_valid),
+      .in_ready (out_in_ready),
+      .in_data  (in_beat),
+      .out_valid(out_valid),
+      .out_ready(pop),
+      .out_data (out_beat),
+      .count    (out_count),
+      .free     (out_free)
+  );
+
+  // Outputs, quiet from the first cycle of a reset
+  assign pkt_valid = rst_n && out_valid && !out_beat.meta.to_abort;
+  assign aborted_valid = rst_n && out_valid && out_beat.meta.to_abort;
+  assign pop = out_beat.meta.to_abort ? aborted_valid && aborted_ready : pkt_valid && pkt_ready;
+
+  assign pkt_data = '{
+          ray: out_beat.word.ray,
+          epoch: out_beat.word.epoch,
+          bin: out_beat.word.bin,
+          count: out_beat.meta.size,
+          sop: out_beat.meta.sop,
+          eop: out_beat.meta.eop
+      };
+
+  assign aborted_data = '{
+          rsvd: '0,
+          epoch: out_beat.word.epoch,
+          front_face: 1'b0,
+          status: ST_ABORTED,
+          ctx: out_beat.word.ray.ctx,
+          tag: out_beat.word.ray.tag,
+          inst_id: INST_NONE,
+          prim_id: '0,
+          v: '0,
+          u: '0,
+          t: '0
+      };
+
+  assign perf_packet = pkt_valid && pkt_ready && out_beat.meta.sop;
+
+  // Credits and per-context beats between decision and port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      pending     <= '0;
+    end else begin
+      outstanding <= outstanding + OUT_W'(decide) - OUT_W'(pop);
+      for (int c = 0; c < NUM_CTX; c++) begin
+        pending[c] <= pending[c] + OUT_W'(decide && active_ctx == CTX_W'(c)) -
+            OUT_W'(pop && out_beat.meta.ctx == CTX_W'(c));
+      end
+    end
+  end
+
+endmodule

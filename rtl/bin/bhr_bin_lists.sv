@@ -1,0 +1,532 @@
+// List heads and release selection
+module bhr_bin_lists
+  import bhr_pkg::*;
+  import bhr_bin_pkg::*;
+#(
+    parameter build_e BUILD = BUILD_FULL,
+    localparam int DEPTH = store_depth(BUILD),
+    localparam int INDEX_W = $clog2(DEPTH),
+    localparam int BINS = num_bins(BUILD),
+    localparam int LIST_BIN_W = $clog2(BINS),
+    localparam int LISTS = 2 * BINS,
+    localparam int LIST_W = LIST_BIN_W + 1,
+    localparam int RELEASES = releases_per_cycle(BUILD),
+    localparam int SLOTS = RELEASES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Intake
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  keyed_ray_t in_data,
+    input  logic       store_ready,
+
+    // Configuration
+    input logic [  NUM_CTX-1:0][1:0]            threshold16,
+    input logic [  NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
+    input logic [  NUM_CTX-1:0]                 epoch,
+    input logic [  NUM_CTX-1:0]                 abort,
+    input logic [  NUM_CTX-1:0]                 flush,
+    input logic [  NUM_CTX-1:0]                 commit,
+    input logic [STORE_IDX_W:0]                 store_hwm,
+
+    // Store
+    input  logic                alloc_ready,
+    input  logic  [INDEX_W-1:0] alloc_entry,
+    output logic                write_valid,
+    output word_t               write_word,
+    input  logic  [  INDEX_W:0] used,
+
+    // Writes to the link arrays
+    output logic                   append_valid,
+    output logic [    INDEX_W-1:0] append_entry,
+    output logic [    INDEX_W-1:0] append_next,
+    output logic                   count_valid,
+    output logic [    INDEX_W-1:0] count_entry,
+    output logic [PKT_COUNT_W-1:0] count_value,
+    output logic                   list_opened,
+    output logic [     LIST_W-1:0] intake_list,
+
+    // Releases, the intake's own in the last slot
+    output logic    [SLOTS-1:0]                  release_valid,
+    output logic    [SLOTS-1:0][      CTX_W-1:0] release_ctx,
+    output logic    [SLOTS-1:0][    INDEX_W-1:0] release_head,
+    output logic    [SLOTS-1:0][    INDEX_W-1:0] release_tail,
+    output logic    [SLOTS-1:0][PKT_COUNT_W-1:0] release_count,
+    output logic    [SLOTS-1:0][     LIST_W-1:0] release_list,
+    output reason_e [SLOTS-1:0]                  release_reason,
+
+    // Events
+    output logic [NUM_CTX-1:0] flush_busy,
+    output logic               age_release,
+    output logic               due_overflow
+);
+
+  localparam int INTAKE_SLOT = RELEASES;
+  localparam int CLASSES = RELEASES + 5;
+  localparam int CLASS_LATE = RELEASES;
+  localparam int CLASS_ABORT = RELEASES + 1;
+  localparam int CLASS_HWM = RELEASES + 2;
+  localparam int CLASS_FLUSH = RELEASES + 3;
+  localparam int CLASS_COMMIT = RELEASES + 4;
+
+  // Deadline queue: the low bits of each cycle in which lists became due, oldest first
+  localparam int DUE_W = 8;
+  localparam int DUE_DEPTH = 64;
+  localparam int DUE_PTR_W = $clog2(DUE_DEPTH);
+  localparam int BACKLOG_W = LIST_W + 2;
+
+  typedef logic [LIST_W-1:0] list_t;
+  typedef logic [INDEX_W-1:0] entry_t;
+  typedef logic [PKT_COUNT_W-1:0] count_t;
+  typedef logic [TIME_W-1:0] stamp_t;
+
+  function automatic list_t encode(logic [LISTS-1:0] onehot);
+    list_t index;
+    index = '0;
+    for (int i = 0; i < LISTS; i++) begin
+      if (onehot[i]) index |= list_t'(i);
+    end
+    return index;
+  endfunction
+
+  // Cycle counter for arrival stamps and deadlines
+  stamp_t now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // List state; only the valid and pending bits are reset
+  logic    [   LISTS-1:0]            list_open;
+  logic    [   LISTS-1:0]            list_due;
+  logic    [   LISTS-1:0]            list_flush;
+  logic    [   LISTS-1:0]            list_commit;
+  logic    [   LISTS-1:0][CTX_W-1:0] list_owner;
+  entry_t  [   LISTS-1:0]            list_head;
+  entry_t  [   LISTS-1:0]            list_tail;
+  count_t  [   LISTS-1:0]            list_count;
+  stamp_t  [   LISTS-1:0]            list_deadline;
+
+  // Picked releases in flight to the execute stage
+  logic    [RELEASES-1:0]            pick_valid_q;
+  logic    [RELEASES-1:0][LISTS-1:0] pick_onehot_q;
+  list_t   [RELEASES-1:0]            pick_list_q;
+  reason_e [RELEASES-1:0]            pick_reason_q;
+
+  // Intake register
+  typedef struct packed {
+    ray_t             ray;
+    logic             epoch;
+    logic [BIN_W-1:0] bin;
+    count_t           threshold;
+    stamp_t           deadline;
+  } intake_t;
+
+  logic    intake_valid;
+  intake_t intake;
+  logic    intake_go;
+  assign intake_go = intake_valid && alloc_ready;
+  assign in_ready  = rst_n && store_ready && (!intake_valid || intake_go);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_valid <= 1'b0;
+    end else if (in_ready) begin
+      intake_valid <= in_valid;
+    end
+  end
+
+  // Stamp the deadline at arrival
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      intake.ray <= in_data.ray;
+      intake.epoch <= in_data.epoch;
+      intake.bin <= in_data.bin;
+      intake.threshold <= threshold16[in_data.ray.ctx][in_data.epoch] ?
+          count_t'(THRESHOLD_LARGE) : count_t'(THRESHOLD_SMALL);
+      intake.deadline <= now + stamp_t'(age_limit[in_data.ray.ctx][in_data.epoch]);
+    end
+  end
+
+  // Execute stage: a pick is dropped when its list closed or was reopened after the classes were read
+  logic  [RELEASES-1:0] exec_valid;
+  logic  [   LISTS-1:0] exec_mask;
+  logic  [   LISTS-1:0] exec_close;
+  logic  [         1:0] history_valid;
+  list_t [         1:0] history_list;
+
+  always_comb begin
+    exec_mask  = '0;
+    exec_close = '0;
+    for (int k = 0; k < RELEASES; k++) begin
+      exec_valid[k] = pick_valid_q[k] && list_open[pick_list_q[k]] &&
+          !(history_valid[0] && history_list[0] == pick_list_q[k]) &&
+          !(history_valid[1] && history_list[1] == pick_list_q[k]);
+      exec_mask |= pick_onehot_q[k];
+      if (exec_valid[k]) exec_close |= pick_onehot_q[k];
+    end
+  end
+
+  // Look up the ray's list
+  list_t              cur_list;
+  logic               cur_open;
+  logic   [CTX_W-1:0] cur_owner;
+  entry_t             cur_head;
+  entry_t             cur_tail;
+  count_t             cur_count;
+  logic               cur_due;
+  logic               picked;
+  logic               joins;
+  logic               conflict;
+  logic               reaches;
+  count_t             count_new;
+  stamp_t             deadline_new;
+  stamp_t             deadline_gap;
+
+  assign cur_list  = {intake.epoch, intake.bin[LIST_BIN_W-1:0]};
+  assign cur_open  = list_open[cur_list];
+  assign cur_owner = list_owner[cur_list];
+  assign cur_head  = list_head[cur_list];
+  assign cur_tail  = list_tail[cur_list];
+  assign cur_count = list_count[cur_list];
+  assign cur_due   = list_due[cur_list];
+
+  always_comb begin
+    picked = 1'b0;
+    for (int k = 0; k < RELEASES; k++) begin
+      if (exec_valid[k] && pick_list_q[k] == cur_list) picked = 1'b1;
+    end
+  end
+
+  // A list being released this cycle takes no more rays
+  assign joins = cur_open && !picked && (cur_owner == intake.ray.ctx);
+  assign conflict = cur_open && !picked && (cur_owner != intake.ray.ctx);
+  assign count_new = joins ? cur_count + 1'b1 : count_t'(1);
+  assign reaches = joins && (count_new >= intake.threshold);
+
+  // A deadline the list cannot see any more is moved to the next cycle
+  assign deadline_gap = intake.deadline - now;
+  assign deadline_new = (deadline_gap == '0 || deadline_gap[TIME_W-1]) ? now + 1'b1 : intake.deadline;
+
+  // Store write and link array writes
+  assign write_valid = intake_go;
+  assign write_word = '{epoch: intake.epoch, bin: intake.bin, ray: intake.ray};
+  assign append_valid = intake_go && joins;
+  assign append_entry = cur_tail;
+  assign append_next = alloc_entry;
+  assign count_valid = intake_go;
+  assign count_entry = joins ? cur_head : alloc_entry;
+  assign count_value = count_new;
+  assign list_opened = intake_go && !joins;
+  assign intake_list = cur_list;
+
+  // Remember the lists opened in the last two cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      history_valid <= '0;
+    end else begin
+      history_valid <= {history_valid[0], list_opened};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_list <= {history_list[0], cur_list};
+  end
+
+  // Releases of the execute stage
+  for (genvar k = 0; k < RELEASES; k++) begin : g_exec
+    assign release_valid[k]  = exec_valid[k];
+    assign release_ctx[k]    = list_owner[pick_list_q[k]];
+    assign release_head[k]   = list_head[pick_list_q[k]];
+    assign release_tail[k]   = list_tail[pick_list_q[k]];
+    assign release_count[k]  = list_count[pick_list_q[k]];
+    assign release_list[k]   = pick_list_q[k];
+    assign release_reason[k] = pick_reason_q[k];
+  end
+
+  // Threshold and conflict releases of the intake; an earlier reason that also holds names it
+  logic    intake_release;
+  reason_e intake_reason;
+
+  assign intake_release = intake_go && (conflict || reaches);
+
+  always_comb begin
+    if (cur_due) intake_reason = REASON_AGE;
+    else if (abort[cur_owner]) intake_reason = REASON_ABORT;
+    else if (conflict) intake_reason = REASON_CONFLICT;
+    else intake_reason = REASON_THRESHOLD;
+  end
+
+  assign release_valid[INTAKE_SLOT]  = intake_release;
+  assign release_ctx[INTAKE_SLOT]    = cur_owner;
+  assign release_head[INTAKE_SLOT]   = cur_head;
+  assign release_tail[INTAKE_SLOT]   = conflict ? cur_tail : alloc_entry;
+  assign release_count[INTAKE_SLOT]  = conflict ? cur_count : count_new;
+  assign release_list[INTAKE_SLOT]   = cur_list;
+  assign release_reason[INTAKE_SLOT] = intake_reason;
+
+  // List state updates
+  logic [LISTS-1:0] due_hit;
+  logic [LISTS-1:0] intake_close;
+
+  for (genvar i = 0; i < LISTS; i++) begin : g_list
+    logic intake_here;
+    logic open_here;
+    logic grow_here;
+    logic close_here;
+    logic list_epoch;
+
+    assign list_epoch = 1'(i >> LIST_BIN_W);
+    assign intake_here = intake_go && (cur_list == list_t'(i));
+    assign open_here = intake_here && !joins;
+    assign grow_here = intake_here && joins && !reaches;
+    assign intake_close[i] = intake_here && (reaches || conflict);
+    assign close_here = (intake_here && reaches) || exec_close[i];
+    assign due_hit[i] = list_open[i] && (list_deadline[i] == now);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        list_open[i]   <= 1'b0;
+        list_due[i]    <= 1'b0;
+        list_flush[i]  <= 1'b0;
+        list_commit[i] <= 1'b0;
+      end else if (open_here) begin
+        list_open[i]   <= 1'b1;
+        list_due[i]    <= 1'b0;
+        list_flush[i]  <= 1'b0;
+        list_commit[i] <= 1'b0;
+      end else if (close_here) begin
+        list_open[i]   <= 1'b0;
+        list_due[i]    <= 1'b0;
+        list_flush[i]  <= 1'b0;
+        list_commit[i] <= 1'b0;
+      end else begin
+        list_due[i] <= list_due[i] || due_hit[i];
+        list_flush[i] <= list_flush[i] || (list_open[i] && flush[list_owner[i]]);
+        list_commit[i] <= list_commit[i] ||
+            (list_open[i] && commit[list_owner[i]] && (epoch[list_owner[i]] == list_epoch));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (open_here) begin
+        list_owner[i]    <= intake.ray.ctx;
+        list_head[i]     <= alloc_entry;
+        list_tail[i]     <= alloc_entry;
+        list_count[i]    <= count_t'(1);
+        list_deadline[i] <= deadline_new;
+      end else if (grow_here) begin
+        list_tail[i]  <= alloc_entry;
+        list_count[i] <= count_new;
+      end
+    end
+  end
+
+  // Deadline queue
+  logic [DUE_DEPTH-1:0][DUE_W-1:0] due_stamp;
+  logic [DUE_PTR_W-1:0]            due_wptr;
+  logic [DUE_PTR_W-1:0]            due_rptr;
+  logic [  DUE_PTR_W:0]            due_count;
+  logic                            due_push;
+  logic [  DUE_PTR_W:0]            due_pops;
+  logic [ RELEASES-1:0][DUE_W-1:0] due_head;
+  logic [ RELEASES-1:0]            due_head_valid;
+
+  assign due_push = (due_hit != '0) && (due_count != (DUE_PTR_W + 1)'(DUE_DEPTH));
+  assign due_overflow = (due_hit != '0) && !due_push;
+
+  for (genvar k = 0; k < RELEASES; k++) begin : g_due_head
+    assign due_head[k] = due_stamp[due_rptr+DUE_PTR_W'(k)];
+    assign due_head_valid[k] = due_count > (DUE_PTR_W + 1)'(k);
+  end
+
+  always_ff @(posedge clk) begin
+    if (due_push) due_stamp[due_wptr] <= now[DUE_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      due_wptr  <= '0;
+      due_rptr  <= '0;
+      due_count <= '0;
+    end else begin
+      due_wptr  <= due_wptr + DUE_PTR_W'(due_push);
+      due_rptr  <= due_rptr + DUE_PTR_W'(due_pops);
+      due_count <= due_count + (DUE_PTR_W + 1)'(due_push) - due_pops;
+    end
+  end
+
+  // Release classes, registered, in picker order
+  logic [  CLASSES-1:0][LISTS-1:0] class_d;
+  logic [  CLASSES-1:0][LISTS-1:0] class_q;
+  logic [DUE_PTR_W-1:0]            class_base_q;
+  logic [ RELEASES-1:0]            class_head_valid_q;
+  logic [    LISTS-1:0]            waiting;
+  logic [    LISTS-1:0]            calm;
+  logic [    LISTS-1:0]            aborting;
+  logic [    LISTS-1:0]            oldest;
+  logic                            over_hwm_q;
+
+  for (genvar i = 0; i < LISTS; i++) begin : g_aborting
+    assign aborting[i] = abort[list_owner[i]];
+  end
+
+  assign waiting = list_open & list_due & ~exec_mask;
+  assign calm = list_open & ~list_due & ~exec_mask;
+
+  always_comb begin
+    logic [LISTS-1:0] grouped;
+    logic [LISTS-1:0] rest;
+    grouped = '0;
+    for (int k = 0; k < RELEASES; k++) begin
+      for (int i = 0; i < LISTS; i++) begin
+        class_d[k][i] = waiting[i] && due_head_valid[k] &&
+            (list_deadline[i][DUE_W-1:0] == due_head[k]);
+      end
+      grouped |= class_d[k];
+    end
+    class_d[CLASS_LATE] = waiting & ~grouped;
+    class_d[CLASS_ABORT] = calm & aborting;
+    class_d[CLASS_HWM] = over_hwm_q ? oldest : '0;
+    rest = calm & ~aborting & ~class_d[CLASS_HWM];
+    class_d[CLASS_FLUSH] = rest & list_flush;
+    class_d[CLASS_COMMIT] = rest & ~list_flush & list_commit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      class_q    <= '0;
+      over_hwm_q <= 1'b0;
+    end else begin
+      class_q    <= class_d;
+      over_hwm_q <= (STORE_IDX_W + 1)'(used) > store_hwm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    class_base_q       <= due_rptr;
+    class_head_valid_q <= due_head_valid;
+  end
+
+  // Oldest list for the high watermark, ordered by opening
+  bhr_age_matrix #(
+      .N(LISTS)
+  ) u_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .insert      (list_opened),
+      .insert_index(cur_list),
+      .remove      (exec_close | intake_close),
+      .request     (calm & ~aborting),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The matrix's valid bits duplicate the open bits of the lists
+      .valid       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .oldest      (oldest)
+  );
+
+  // Pick up to RELEASES lists, the due lists first in deadline order
+  logic [     RELEASES-1:0][CLASSES*LISTS-1:0] grant;
+  logic [      CLASSES-1:0]                    overflow;
+  logic [CLASSES*LISTS-1:0]                    request;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) request[c*LISTS+:LISTS] = class_q[c] & ~exec_mask;
+  end
+
+  bhr_bin_pick #(
+      .WIDTH   (CLASSES * LISTS),
+      .PICKS   (RELEASES),
+      .SEGMENTS(CLASSES)
+  ) u_pick (
+      .request(request),
+      .grant(grant),
+      .overflow(overflow)
+  );
+
+  logic    [RELEASES-1:0]            pick_valid_d;
+  logic    [RELEASES-1:0][LISTS-1:0] pick_onehot_d;
+  reason_e [RELEASES-1:0]            pick_reason_d;
+
+  always_comb begin
+    for (int p = 0; p < RELEASES; p++) begin
+      pick_onehot_d[p] = '0;
+      pick_reason_d[p] = REASON_AGE;
+      for (int c = 0; c < CLASSES; c++) begin
+        pick_onehot_d[p] |= grant[p][c*LISTS+:LISTS];
+        if (grant[p][c*LISTS+:LISTS] != '0) begin
+          if (c == CLASS_ABORT) pick_reason_d[p] = REASON_ABORT;
+          else if (c == CLASS_HWM) pick_reason_d[p] = REASON_HWM;
+          else if (c == CLASS_FLUSH) pick_reason_d[p] = REASON_FLUSH;
+          else if (c == CLASS_COMMIT) pick_reason_d[p] = REASON_COMMIT;
+        end
+      end
+      pick_valid_d[p] = pick_onehot_d[p] != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q  <= '0;
+      pick_onehot_q <= '0;
+    end else begin
+      pick_valid_q  <= pick_valid_d;
+      pick_onehot_q <= pick_onehot_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RELEASES; p++) begin
+      pick_list_q[p] <= encode(pick_onehot_d[p]);
+    end
+    pick_reason_q <= pick_reason_d;
+  end
+
+  // Retire the deadline groups that this pick empties, less those retired since the classes were read
+  always_comb begin
+    logic [DUE_PTR_W:0] emptied;
+    logic [DUE_PTR_W:0] retired;
+    emptied = '0;
+    for (int k = 0; k < RELEASES; k++) begin
+      if (class_head_valid_q[k] && !overflow[k]) emptied = (DUE_PTR_W + 1)'(k + 1);
+    end
+    retired  = (DUE_PTR_W + 1)'(due_rptr - class_base_q);
+    due_pops = (emptied > retired) ? emptied - retired : '0;
+  end
+
+  // Flushes still releasing
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_flush_busy
+    logic [LISTS-1:0] owned;
+
+    for (genvar i = 0; i < LISTS; i++) begin : g_owned
+      assign owned[i] = list_owner[i] == CTX_W'(c);
+    end
+
+    assign flush_busy[c] = flush[c] || ((list_flush & owned) != '0);
+  end
+
+  // Serialize age releases into one event per cycle
+  logic [BACKLOG_W-1:0] age_backlog;
+  logic [BACKLOG_W-1:0] age_new;
+
+  always_comb begin
+    age_new = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (release_valid[s] && release_reason[s] == REASON_AGE) age_new = age_new + 1'b1;
+    end
+  end
+
+  assign age_release = age_backlog != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_backlog <= '0;
+    end else begin
+      age_backlog <= age_backlog + age_new - BACKLOG_W'(age_release);
+    end
+  end
+
+endmodule

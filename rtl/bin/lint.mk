@@ -1,0 +1,13 @@
+# Lint of the bin manager, one unit per build
+LINT_UNITS += bin_full bin_sort
+
+bin_full_LINT_F := dv/bin/bin_lint.f
+bin_full_LINT_TOP := bhr_bin_lint
+bin_full_LINT_PARAMS := BUILD_SELECT=0
+
+bin_sort_LINT_F := dv/bin/bin_lint.f
+bin_sort_LINT_TOP := bhr_bin_lint
+bin_sort_LINT_PARAMS := BUILD_SELECT=1
+
+# The harness holds whole interfaces of which the bin manager uses a part
+lint-bin_full lint-bin_sort: LINT_WAIVERS += dv/bin/bin_lint.vlt
