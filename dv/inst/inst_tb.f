@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/fp/fp.f
+-f rtl/setup/setup.f
+-f rtl/inst/inst.f
+dv/inst/bhr_inst_tb.sv

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/fp/fp.f
+-f rtl/setup/setup.f
+-f rtl/sched/sched.f
+dv/sched/bhr_sched_lint.sv

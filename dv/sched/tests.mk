@@ -1,0 +1,37 @@
+# Tests of the traversal scheduler against its traversal model, with stand-ins for the rest
+SCHED_RAYS := 1500
+
+TESTS += sched_traverse
+sched_traverse_F := dv/sched/sched_tb.f
+sched_traverse_TOP := bhr_sched_tb
+sched_traverse_SEEDS := 1 2
+sched_traverse_RANDOM_INIT := bhr_sched
+sched_traverse_ARGS := +test=traverse +rays=$(SCHED_RAYS)
+
+# Fill faults, spill write errors and refill read errors
+TESTS += sched_errors
+sched_errors_F := dv/sched/sched_tb.f
+sched_errors_TOP := bhr_sched_tb
+sched_errors_SEEDS := 1 2
+sched_errors_ARGS := +test=errors +rays=$(SCHED_RAYS)
+
+# A spill area of two groups, so deep rays push past it
+TESTS += sched_overflow
+sched_overflow_F := dv/sched/sched_tb.f
+sched_overflow_TOP := bhr_sched_tb
+sched_overflow_SEEDS := 1
+sched_overflow_ARGS := +test=overflow +rays=$(SCHED_RAYS)
+
+# Abort of one context while its rays traverse
+TESTS += sched_abort
+sched_abort_F := dv/sched/sched_tb.f
+sched_abort_TOP := bhr_sched_tb
+sched_abort_SEEDS := 1
+sched_abort_ARGS := +test=abort +rays=$(SCHED_RAYS)
+
+# Issue rate with every context at its quota and short stand-in latencies; prints the steps a cycle
+TESTS += sched_rate
+sched_rate_F := dv/sched/sched_tb.f
+sched_rate_TOP := bhr_sched_tb
+sched_rate_SEEDS := 1
+sched_rate_ARGS := +test=rate +rays=5000

@@ -1,0 +1,3 @@
+rtl/inst/bhr_inst_row.sv
+rtl/inst/bhr_inst.sv
+rtl/inst/bhr_inst_chk.sv

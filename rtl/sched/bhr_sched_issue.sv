@@ -1,0 +1,118 @@
+// Step issue to the two cache banks
+module bhr_sched_issue
+  import bhr_pkg::*;
+  import bhr_sched_pkg::*;
+(
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic         [READY_QUEUES-1:0]             filled,
+    input  logic         [READY_QUEUES-1:0][SLOT_W-1:0] head,
+    input  slot_state_t                                 state       [NUM_SLOTS],
+    output logic         [READY_QUEUES-1:0]             pop,
+           bhr_vr_if.src                                lookup_bank0,
+           bhr_vr_if.src                                lookup_bank1
+);
+
+  localparam int BOX0 = int'(QUEUE_BOX0);
+  localparam int BOX1 = int'(QUEUE_BOX1);
+  localparam int LEAF0 = int'(QUEUE_LEAF0);
+  localparam int LEAF1 = int'(QUEUE_LEAF1);
+
+  // Output register per bank
+
+  logic        [1:0] out_valid;
+  lookup_req_t [1:0] out_data;
+  logic        [1:0] out_ready;
+  logic        [1:0] out_free;
+
+  assign out_ready[0]       = lookup_bank0.ready;
+  assign out_ready[1]       = lookup_bank1.ready;
+  assign lookup_bank0.valid = out_valid[0];
+  assign lookup_bank0.data  = out_data[0];
+  assign lookup_bank1.valid = out_valid[1];
+  assign lookup_bank1.data  = out_data[1];
+  assign out_free           = ~out_valid | out_ready;
+
+  // Pair a box step with a leaf step of the other bank, alternating on a tie
+
+  logic       pair_box0;
+  logic       prefer_box0;
+  logic [1:0] box_ready;
+  logic [1:0] leaf_ready;
+  logic [1:0] pair_score;
+  logic [1:0] other_score;
+
+  assign box_ready[0]  = filled[BOX0] && out_free[0];
+  assign box_ready[1]  = filled[BOX1] && out_free[1];
+  assign leaf_ready[0] = filled[LEAF0] && out_free[0];
+  assign leaf_ready[1] = filled[LEAF1] && out_free[1];
+  assign pair_score    = 2'(box_ready[0]) + 2'(leaf_ready[1]);
+  assign other_score   = 2'(box_ready[1]) + 2'(leaf_ready[0]);
+
+  always_comb begin
+    if (pair_score != other_score) begin
+      pair_box0 = pair_score > other_score;
+    end else begin
+      pair_box0 = prefer_box0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_box0 <= 1'b1;
+    end else if (pair_score == other_score && pair_score != '0) begin
+      prefer_box0 <= !prefer_box0;
+    end
+  end
+
+  always_comb begin
+    pop = '0;
+    pop[BOX0] = pair_box0 && box_ready[0];
+    pop[LEAF1] = pair_box0 && leaf_ready[1];
+    pop[BOX1] = !pair_box0 && box_ready[1];
+    pop[LEAF0] = !pair_box0 && leaf_ready[0];
+  end
+
+  // Build the requests from the steps of the head slots
+
+
+  logic        [1:0]             issue;
+  lookup_req_t [1:0]             request;
+  logic        [1:0][SLOT_W-1:0] slot;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      int   box_queue;
+      int   leaf_queue;
+      logic box_turn;
+      box_queue = (b == 0) ? BOX0 : BOX1;
+      leaf_queue = (b == 0) ? LEAF0 : LEAF1;
+      box_turn = pop[box_queue];
+      issue[b] = pop[box_queue] || pop[leaf_queue];
+      slot[b] = box_turn ? head[box_queue] : head[leaf_queue];
+      request[b] = '{
+          slot: slot[b],
+          level: state[slot[b]].step.level,
+          kind: step_kind_e'(state[slot[b]].step.work),
+          line: state[slot[b]].step.line
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (out_free[b]) out_valid[b] <= issue[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (issue[b]) out_data[b] <= request[b];
+    end
+  end
+
+endmodule
