@@ -36,7 +36,7 @@ module bhr_fifo_chk #(
   else $error("free %0d does not match count %0d", free, count);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count == $past(next_count))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == $past(next_count))
   else $error("count moved by other than push minus pop");
 
   // Overflow and underflow
@@ -54,11 +54,11 @@ module bhr_fifo_chk #(
 
   // Output handshake
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stalled |=> !rst_n || out_valid)
   else $error("output valid dropped while stalled");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled |=> $stable(out_data))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stalled |=> !rst_n || $stable(out_data))
   else $error("output data changed while stalled");
 
   a_known_controls :
