@@ -1,0 +1,5 @@
+-f rtl/bhr_full.f
+dv/model/bhr_model_pkg.sv
+-f dv/bfm/bfm.f
++incdir+dv/top
+dv/top/tb_top.sv
