@@ -20,7 +20,7 @@ not exist yet says so.
        way 0, and the lookup then reads the new line's data as its node.
      - high
      - An install into a set waits while a lookup of that set is between its tag read and its data read.
-     - Node cache protocol models (``make model``); node cache test not yet written.
+     - Node cache protocol models (``make model``); ``ncache_fill_hit_set``.
    * - 2
      - An MSHR frees when its last waiter replays. A lookup that missed the tags one cycle before the install
        reaches the MSHR search after the free, allocates a second MSHR and installs the line in a second way.
@@ -29,73 +29,79 @@ not exist yet says so.
      - An MSHR stays open for merging until every lookup that read the tags before its install has passed the
        search, and waiters merged in that window are replayed. An allocation is visible to the next cycle's
        search.
-     - Node cache protocol models (``make model``); node cache test not yet written.
+     - Node cache protocol models (``make model``); ``ncache_install_window`` and ``ncache_same_line``, with the
+       checker's assertion that a line is never valid in two ways.
    * - 3
      - A driver commits a new root in buffer B, the old epoch in buffer A retires, the driver rebuilds the next
        frame in A and commits, and rays hit stale cached lines of A.
      - high
      - A commit drops the context's cached lines. MSHRs opened before the commit serve their waiters, take no
        new merges of that context and do not install for it.
-     - Node cache protocol models (``make model``); top-level test not yet written.
+     - ``ncache_commit`` and the top-level ``full_rewrite``.
    * - 4
      - A ray spills on one write ID, ends and returns. Its slot takes a new ray that spills to the same address
        on another ID. The first write lands last, and a late SLVERR on it would end the wrong ray.
      - high
      - A slot is not reused until its outstanding spill count is zero. A spill error faults the ray at its next
        step, or only updates the fault record if the ray has returned.
-     - Top-level test not yet written.
+     - ``sched_errors`` (late spill errors, slot reuse held by outstanding spills) and the top-level
+       ``full_spill`` and ``full_errors``.
    * - 5
      - Sort-only: the ring write pointer is kept per epoch bank, and after a commit the new epoch's packets
        overwrite unread entries of the old epoch.
      - high
      - One ring per context with issue and completion pointers outside the banks.
-     - ``mem`` unit test (ring pointers across packets of several contexts).
+     - ``mem_sort`` and the top-level ``sort_commit``.
    * - 6
      - Sort-only: packet *k* gets SLVERR while packet *k* + 1 completes. The pointer skips the failed entry and
        the failed rays' in-flight counts fall twice.
      - high
      - On an error the writer stops the context, waits for its packets in flight, returns FAULT for the failed
        and every later packet, and rewinds the issue pointer. A ray's count falls exactly once.
-     - ``mem`` unit test (SLVERR on one packet among several in flight).
+     - ``mem_sort`` (SLVERR on one packet among several in flight) and the top-level ``sort_ring_error``.
    * - 7
      - Two contexts share bins. One is over quota with a full release queue and commits. The other's ray lands
        in a bin the first owns, whose release waits for the full queue, and the intake stalls for every
        context.
      - high
      - Release queues are chains through the store's next pointers, so a release never waits for space.
-     - ``bin`` unit test (context conflicts with a stalled drain).
+     - ``bin_full`` and ``bin_sort`` (isolation scenario: overlapping bins, a context that is never taken, a
+       commit, zero intake stall).
    * - 8
      - Four contexts with age limits 48, 32 and 16 cycles apart open 64 single-ray lists in 64 cycles, and with
        one release per cycle the last lists leave 50 cycles late.
      - high
      - Two releases per cycle (three in the sort-only build, finding 15), age first. Releases never wait. A
        commit releases the old epoch's lists.
-     - ``bin`` unit test (aligned deadlines, both builds, worst overshoot printed).
+     - ``bin_full`` and ``bin_sort`` (aligned deadlines, worst overshoot 19 and 9 cycles; every list due at
+       once, 35 and 25 cycles) and the top-level ``sort_age``.
    * - 9
      - Both banks' oldest ready steps are box steps, so one bank idles and box issue falls below 0.75 per
        cycle. Two fills replaying together send 32 box lines in 16 cycles to a tester that takes 16.
      - high
      - Per bank a box and a leaf ready queue; one box and one leaf step per cycle from different banks.
        Tester input queues with credits taken by lookups and replays.
-     - Box-utilization target test not yet written.
+     - ``full_perf_box`` (measures 71%, below the 75% target; see the README's known issues) and
+       ``ncache_siblings``.
    * - 10
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high
      - 32 MSHRs shared by both banks, freed after the install window; waiters replay from a replay queue.
-     - Not yet written (miss-heavy stream measuring read bytes per cycle).
+     - ``ncache_perf``: 15.98 read bytes per cycle and 31.0 busy MSHRs on an all-miss stream.
    * - 11
      - The hit RAM needs two reads per cycle, the stack two pops per cycle, and the box-ray and tri-ray RAMs
        1.25 writes per cycle.
      - medium
      - Closest ``t`` in flops; the stack keeps up with one box and one leaf result per cycle; separate world
        and instance ray RAMs.
-     - Not yet written (assertions on RAM port use).
+     - The scheduler checker's RAM-collision assertions, ``sched_rate`` and ``full_perf_box``.
    * - 12
      - The oldest of 128 lists by a comparator tree is about seven compare levels, too slow for 2.5 ns, and
        cannot be pipelined because the chosen list must drop out the next cycle.
      - medium
      - An age matrix updated when a list opens.
-     - ``bin`` unit test (watermark releases oldest first); synthesis timing not yet run.
+     - ``bin_full`` and ``bin_sort`` (watermark releases oldest first). ``make synth`` of the bin manager
+       needs a raised memory limit and its timing is not closed (``doc/timing.rst``).
    * - 13
      - Sort-only: a context's ring is empty but ten old-epoch rays are still in bins. A commit moves the ring,
        the old rays' packet goes to the old ring and moves the shared pointer, and software reads an entry of
@@ -103,30 +109,32 @@ not exist yet says so.
      - high
      - A commit that changes the ring base or size is held until the context is idle: both in-flight counts
        zero and the ring empty. The ring registers then change with the commit.
-     - ``ctx`` unit test (commit with a ring change held until idle).
+     - ``ctx_full`` and ``ctx_sort`` (commit with a ring change held until idle).
    * - 14
      - A ray with origin (-2^-130, 0.5, 0) and direction (2^-130, 0, 1) hits the child box x 0 to 1, y 0 to 1,
        z 2 to 3 in float64, but the FP32 reciprocal of 2^-130 overflows to infinity and the child is culled.
      - high
      - Where a nonzero component's reciprocal overflows, each slab distance is formed with both infinity and
        the largest finite value, the smaller used for entry and the larger for exit.
-     - ``box`` unit test (directed denormal cases and the float64 slab check).
+     - ``box`` (directed denormal cases and the float64 slab check).
    * - 15
      - Sort-only: contexts with different epoch bits use disjoint bins, so all 256 lists are open, and four
        lists expire in every cycle for 64 cycles. At two releases per cycle the last leaves 65 cycles late.
      - high
      - Three releases per cycle in the sort-only build; the last list of that pattern leaves about 22 cycles
        after its deadline.
-     - ``bin`` unit test (aligned deadlines in the sort-only build).
+     - ``bin_sort`` (aligned deadlines, worst overshoot 9 cycles; every list due at once, 25 cycles).
    * - 16
      - An abort of a context with many open lists outranks age releases, so another context's expired list
        waits more than 60 cycles.
      - high
      - Age releases rank above abort releases.
-     - ``bin`` unit test (abort with another context's list expiring).
+     - Not yet written as a directed case. The bin checker's age assertion runs through the random scenario,
+       which aborts contexts while others' lists expire.
    * - 17
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.
      - high
      - One valid bit per context in every line and MSHR. A commit clears only its own context's bits.
-     - Node cache protocol models (``make model``); node cache test not yet written.
+     - Not built yet. The node cache keeps the per-context valid bits, but lookups carry no context, so a
+       commit still clears every context's bits (README, known issues).
