@@ -330,7 +330,7 @@
     queue_scene();
     wait_sent();
     drain("full_errors random");
-    u_mem.read_error_permille = 0;
+    u_mem.read_error_permille  = 0;
     u_mem.write_error_permille = 0;
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -453,11 +453,16 @@
       if (u_apb.done_cycle != init_cycle) fail("APB read held through reset completed late");
       if (data != BHR_ID_VALUE) fail("ID read across reset");
       if (first_after_reset != init_cycle) fail("ray held through reset accepted late");
-      note($sformatf("verdict held through reset taken %0d cycles after initialization ended",
-                     verdict_taken - init_cycle));
+      note($sformatf(
+           "verdict held through reset taken %0d cycles after initialization ended",
+           verdict_taken - init_cycle
+           ));
       if ((verdict_taken < init_cycle) || (verdict_taken > init_cycle + VERDICT_AFTER_INIT)) begin
-        fail($sformatf("verdict held through reset taken at cycle %0d, initialization ended at %0d",
-                       verdict_taken, init_cycle));
+        fail($sformatf(
+             "verdict held through reset taken at cycle %0d, initialization ended at %0d",
+             verdict_taken,
+             init_cycle
+             ));
       end
       check_reset_regs();
       full_setup();
@@ -490,9 +495,13 @@
     drain("full_perf_sort");
     read_perf(PERF_NODE_FETCHES, perf_end, when);
     fetches = u_mem.node_reads;
-    note($sformatf("%s, %s rays: %0d node-line reads with ID below 32, PERF_4 %0d",
-                   bypass ? "bypass" : "sorted", (only_kind < 0) ? "all" : "bounce",
-                   u_mem.node_reads, perf_end - perf_start));
+    note($sformatf(
+         "%s, %s rays: %0d node-line reads with ID below 32, PERF_4 %0d",
+         bypass ? "bypass" : "sorted",
+         (only_kind < 0) ? "all" : "bounce",
+         u_mem.node_reads,
+         perf_end - perf_start
+         ));
     if (longint'(perf_end - perf_start) != u_mem.node_reads) begin
       fail("PERF_4 differs from the reads the memory saw");
     end
@@ -511,10 +520,13 @@
     perf_fetches(1'b0, KIND_SECONDARY, bounce_sorted);
     perf_fetches(1'b1, KIND_SECONDARY, bounce_bypassed);
     cut = (bypassed == 0) ? 0.0 : 1.0 - real'(sorted) / real'(bypassed);
-    bounce_cut = (bounce_bypassed == 0) ? 0.0 :
-        1.0 - real'(bounce_sorted) / real'(bounce_bypassed);
-    note($sformatf("sorting cut node-line fetches by %0.1f%% over all rays (target at least %0.0f%%), by %0.1f%% over the bounce rays alone",
-                   100.0 * cut, 100.0 * SORT_CUT_TARGET, 100.0 * bounce_cut));
+    bounce_cut = (bounce_bypassed == 0) ? 0.0 : 1.0 - real'(bounce_sorted) / real'(bounce_bypassed);
+    note($sformatf(
+         "sorting cut node-line fetches by %0.1f%% over all rays (target at least %0.0f%%), by %0.1f%% over the bounce rays alone",
+         100.0 * cut,
+         100.0 * SORT_CUT_TARGET,
+         100.0 * bounce_cut
+         ));
     if (cut < SORT_CUT_TARGET) fail("sorting cut node-line fetches by less than the target");
     check_idle_regs();
   endtask
@@ -624,14 +636,22 @@
 
   task automatic queue_deep(int rays, logic [NUM_CTX-1:0] mask = '1);
     ray_t ray;
-    int ctx;
+    int   ctx;
     for (int i = 0; i < rays; i++) begin
       do ctx = $urandom_range(NUM_CTX - 1, 0); while (!mask[ctx]);
       ray = '0;
       ray.org = vec_make(fp_bits(0.5 + 7.0 * u_ray.uniform()), fp_bits(0.5 + 7.0 * u_ray.uniform()),
                          fp_bits(-1.0));
-      ray.dir = vec_make(fp_bits(0.02 * (u_ray.uniform() - 0.5)),
-                         fp_bits(0.02 * (u_ray.uniform() - 0.5)), fp_bits(1.0));
+      ray.dir = vec_make(
+          fp_bits(
+              0.02 * (u_ray.uniform() - 0.5)
+          ),
+          fp_bits(
+              0.02 * (u_ray.uniform() - 0.5)
+          ),
+          fp_bits(
+              1.0)
+      );
       ray.tmin = FP_POS_ZERO;
       ray.tmax = fp_bits(100.0);
       ray.mask = 8'hff;
@@ -654,8 +674,8 @@
     check_reset_regs();
     load_scene("scene");
     leaves = deep_tree();
-    note($sformatf("deep tree of %0d levels over %0d triangles at %h", DEEP_LEVELS, leaves,
-                   DEEP_ROOT));
+    note($sformatf("deep tree of %0d levels over %0d triangles at %h", DEEP_LEVELS, leaves, DEEP_ROOT
+         ));
     full_setup();
     for (int c = 0; c < NUM_CTX; c++) set_root(c, DEEP_ROOT);
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -672,8 +692,8 @@
     drain("full_spill clean");
     read_perf(PERF_SPILLS, spills[1], when);
     read_perf(PERF_REFILLS, refills[1], when);
-    note($sformatf("64 rays: %0d stack spills, %0d refills", spills[1] - spills[0],
-                   refills[1] - refills[0]));
+    note($sformatf(
+         "64 rays: %0d stack spills, %0d refills", spills[1] - spills[0], refills[1] - refills[0]));
     if ((spills[1] == spills[0]) || (refills[1] == refills[0])) begin
       fail("no stack spill or refill on the deep tree");
     end
@@ -688,8 +708,10 @@
     wait_sent();
     drain("full_spill refill errors");
     u_mem.clear_error_rules();
-    note($sformatf("%0d of 32 rays ended with FAULT with every refill failing",
-                   status_count[ST_FAULT] - faults_before));
+    note($sformatf(
+         "%0d of 32 rays ended with FAULT with every refill failing",
+         status_count[ST_FAULT] - faults_before
+         ));
     if (status_count[ST_FAULT] - faults_before != 32) begin
       fail("a ray whose refill failed did not end with FAULT");
     end
@@ -720,10 +742,15 @@
     wait_sent();
     drain("full_spill overflow");
     read_reg(creg(0, CREG_FAULT_INFO), info);
-    note($sformatf("%0d of 32 rays ended with FAULT with no spill area, context 0 FAULT_INFO %h",
-                   status_count[ST_FAULT] - faults_before, info));
-    if (status_count[ST_FAULT] - faults_before != 32) fail("a ray with no spill area did not end with FAULT");
-    if (info[4:0] != {2'b00, FAULT_OVERFLOW}) fail($sformatf("overflow fault kind %0d, response %0d", info[2:0], info[4:3]));
+    note($sformatf(
+         "%0d of 32 rays ended with FAULT with no spill area, context 0 FAULT_INFO %h",
+         status_count[ST_FAULT] - faults_before,
+         info
+         ));
+    if (status_count[ST_FAULT] - faults_before != 32)
+      fail("a ray with no spill area did not end with FAULT");
+    if (info[4:0] != {2'b00, FAULT_OVERFLOW})
+      fail($sformatf("overflow fault kind %0d, response %0d", info[2:0], info[4:3]));
     full_finish("full_spill");
   endtask
 

@@ -61,6 +61,10 @@ in `tools/` (see `tools/README.rst`). The register header for software is `inclu
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 71.0% | `make test TESTS=full_perf_box` |
+| Node-line fetches cut by sorting, team scene, one-bounce rays | at least 30% | 0.1% | `make test TESTS=full_perf_sort` |
+| Intake stall of other contexts during a commit, sort-only | 0 cycles | 0 cycles over 8 commits | `make test TESTS=sort_commit` |
+| Commit to first new-epoch ray, sort-only | at most 8 cycles | at most 3 cycles | `make test TESTS=sort_commit` |
+| Age overshoot at the top level, sort-only | at most 40 cycles | at most 21 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot, aligned deadlines, full / sort-only | at most 40 cycles | 19 / 9 cycles | `make test TESTS="bin_full bin_sort"` |
 | Worst age overshoot, every list due at once, full / sort-only | at most 40 cycles | 35 / 25 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.98 | `make test TESTS=ncache_perf` |
@@ -72,6 +76,15 @@ were placed and routed with no violations (`make pnr`). The block as a whole doe
 
 ## Known issues
 
+- A reset in mid-traffic of the full build is not clean: checkers in the key generator and the context
+  manager fire, and the hit port later returns results for tags that are not open, some more than once
+  (`full_reset`). The sort-only build passes the same sequence. This is data corruption and blocks a release.
+- Under a saturated traversal drain the bin manager's checker reports lists far past their age limit (2,874
+  cycles against a limit of 1,024 in `full_perf_box`), so the age bound does not hold in the full build at
+  full load. The bin manager's own tests meet it.
+- `full_perf_sort` measures a 0.1% cut in node-line fetches from sorting, against the 30% target. The team
+  scene's rays read nearly every line of the image either way, so this workload may be dominated by first
+  reads; it has not been diagnosed further.
 - `full_perf_box` measures the box tester busy on 71.0% of cycles, below the 75% target. The cache banks hold
   their lookup ready low on 40 to 45% of cycles in that test, which appears to be the limit.
 - Lookups carry no context, so a commit clears the cached lines of every context, not only its own.
