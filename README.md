@@ -64,7 +64,7 @@ in `tools/` (see `tools/README.rst`). The register header for software is `inclu
 | Node-line fetches cut by sorting, team scene, one-bounce rays | at least 30% | 0.1% | `make test TESTS=full_perf_sort` |
 | Intake stall of other contexts during a commit, sort-only | 0 cycles | 0 cycles over 8 commits | `make test TESTS=sort_commit` |
 | Commit to first new-epoch ray, sort-only | at most 8 cycles | at most 3 cycles | `make test TESTS=sort_commit` |
-| Age overshoot at the top level, sort-only | at most 40 cycles | at most 21 cycles | `make test TESTS=sort_age` |
+| Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 21 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot, aligned deadlines, full / sort-only | at most 40 cycles | 19 / 9 cycles | `make test TESTS="bin_full bin_sort"` |
 | Worst age overshoot, every list due at once, full / sort-only | at most 40 cycles | 35 / 25 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.98 | `make test TESTS=ncache_perf` |
