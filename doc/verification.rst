@@ -329,3 +329,285 @@ Two kills are narrow. The bound checker of ``bhr_key``, not the testbench's own 
 (one more invalid ray admitted than the queue holds), and only with seed 3 of ``key_full``. The mutant
 ``m011`` reads past the single row of a macro tiling. Slang refuses that select, but the simulator builds it,
 and the RAM testbench catches the unknown read data.
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``tb_top`` (``dv/top/tb_top.sv``) drives ``bhr_top`` through its flat ports with four
+bus-functional models and checks every port against the reference model. The parameter ``BUILD_SEL`` selects
+the build (0 full, 1 sort-only). The file lists ``dv/top/tb_full.f`` and ``dv/top/tb_sort.f`` compile it
+with ``rtl/bhr_full.f`` or ``rtl/bhr_sort.f``, and ``+test=NAME`` picks the test. It runs in the simulator
+and keeps to the constructs that Verilator (``--binary --timing``) runs, for coverage.
+
+Bus-functional models
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Port
+     - What it does
+   * - ``bhr_ray_bfm``
+     - ray intake
+     - Queues rays per context and sends them warp by warp, with random idle cycles. ``queue_coherent_warp``
+       builds a warp of up to 32 rays, ``queue_ordered`` sends rays in an exact order, and ``hold`` keeps a
+       context's rays back. It hands out the tags and gets them back when a ray has its outcome. It makes
+       invalid rays of each kind (a NaN in any field, ``tmin`` above ``tmax``, a zero direction of any sign).
+   * - ``bhr_hit_sink``
+     - hit return, candidate, verdict
+     - Takes results and candidates with random ready, checks that a presented result or candidate does not
+       change until it is taken, and answers every candidate with the verdict of the shared
+       ``bhr_verdict_policy`` after a random delay, in any order. Verdicts of a context can be held back.
+   * - ``bhr_axi_mem_bfm``
+     - AXI4 master
+     - Slave over a ``bhr_mem_image`` that the model shares. Each burst gets a latency of 60 to 200 cycles.
+       Read data of different IDs returns in any order and interleaves beat by beat, and each ID keeps its
+       order. Every channel has random ready or valid gaps. Errors (SLVERR or DECERR) are injected on address
+       windows, a given number of times, or at a rate on a range of IDs, and every injected error is logged.
+       It checks the master's side: INCR bursts of 16-byte beats, cache 0b0011 and prot 0, no 4 KB crossing,
+       the burst length and alignment of each ID range, IDs inside the map, one line read per fill ID, at
+       most 16 refills and 16 spills outstanding, WLAST on the last beat, and request channels held stable
+       until ready. It drops every transaction when the block is reset.
+   * - ``bhr_apb_bfm``
+     - APB4
+     - ``write``, ``read``, ``expect_read``, ``write_expect_error`` and ``read_expect_error``. Each access
+       returns the cycle of the edge that completed it, which the commit checks use.
+
+The ray model follows the multicast traffic model of *Performance Modelling of the Multicast Balanced Gamma
+Switch*, section III. A warp first draws its fanout, the number of distinct sort keys it touches, from the
+truncated geometric law of equation (3). The parameter ``q`` of the law is solved from the mean fanout by
+bisection on equation (2), with ``N`` the warp size. The rays then come in ON bursts whose lengths follow
+equation (1), and every ray of a burst shares one key (an origin cell, an octant and a major axis), as the
+cells of a burst share their destinations. Each key of the warp gets at least one burst, so the warp touches
+exactly its fanout of keys. OFF periods of idle cycles between bursts follow equation (1) as well. The test
+``bfm_loop`` checks the mean of both laws over 20,000 draws and the fanout of every warp.
+
+Scoreboard
+~~~~~~~~~~
+
+The testbench keeps a software copy of the registers. It records every commit with the cycle from which rays
+carry the new epoch, and every abort as a window of cycles. A commit that is free to fire (the bank that it
+overwrites holds no ray, which an INFLIGHT read shows) is written while rays flow, and rays accepted from two
+cycles after the write on carry the new epoch. Other commits are written with the context's rays held, and
+the testbench polls COMMIT_PENDING.
+
+Every accepted ray is tracked by tag until its one outcome. At acceptance the model gives its validity and
+its bin under the bank of its (context, epoch). The testbench then checks:
+
+- every result is for an open tag, of the ray's context and epoch, with zero reserved bits and zero hit
+  fields for any status but HIT;
+- a candidate is for an open tag, or for a ray that returned ABORTED, whose candidate may already have been
+  queued (the tag of such a ray is not reused until the end of the test);
+- INVALID only for an invalid ray, ABORTED only inside an abort window, and every valid ray accepted two or
+  more cycles into an abort is ABORTED;
+- HIT and MISS match the model (``allows``) bit for bit, every candidate is one that the ray can present
+  (``allows_candidate``), and every ray aimed at a shared edge or vertex that float64 hits returns HIT;
+- FAULT only after an injected error (sort-only: only for a ray written into an entry after an error on its
+  context's writes, and always for a ray of an entry whose write failed);
+- sort-only: every ring entry write has the burst length of its count, full strobes, the address of its
+  sequence number, a header that names the context, the epoch and the model's bin of every ray, reserved
+  bytes zero, and only rays of that context and epoch, unchanged in every bit. The rays are the next rays of
+  their (context, epoch, bin) in arrival order, and no ray is written twice. No entry is written at or past
+  RING_RPTR plus the ring size;
+- sort-only: a software process reads RING_WPTR at random times, checks every entry it has passed in memory
+  and hands the slots back through RING_RPTR. A ray is done when its entry is published.
+
+A reset cancels every open tag. At the end of a test every ray has its outcome, INFLIGHT0 and INFLIGHT1 read
+zero, EPOCH_SEQ and RETIRED_SEQ match the commits, and every ring is empty.
+
+The port rules are checked every cycle: while ``rst_n`` is low (from the second edge of reset, which is the
+first that a synchronous reset acts on) and until ``ray_ready`` first rises, ``ray_ready``,
+``verdict_ready``, ``pready``, ``hit_valid``, ``cand_valid``, ``irq``, every AXI valid and ``rready`` and
+``bready`` are low, and initialization ends within 1,100 (full) or 2,100 (sort-only) cycles. In the
+sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low.
+
+The cycle watchdog ends a run when no transfer happens on any port for 30,000 cycles while rays are open,
+when initialization does not end, or at 3,000,000 cycles (``+max_cycles``).
+
+Queue occupancy
+~~~~~~~~~~~~~~~
+
+Tests that measure occupancy print the mean occupancy of the finite-queue Markov chain of the reference paper
+(``markov_queue`` of the model) beside a measurement at the ports:
+
+- Release chains: the chain has the store size as its places, the measured rate of accepted valid rays as
+  ``p``, and one minus the drain rate as ``q`` (one ray in three cycles in the sort-only build, as the AXI
+  write port allows, and the measured drain rate in the full build). The measurement is the mean number of
+  valid rays accepted and not yet written into a ring entry (sort-only) or returned (full). It includes rays
+  in open lists, which the chain does not model, so it lies above the prediction when lists wait for their
+  threshold.
+- Intake queue: the chain has the 16 places of the intake queue, the fraction of cycles with ``ray_valid``
+  high as ``p``, and the fraction of those with ``ray_ready`` low as ``q``. The queue itself is not visible at
+  the ports, so the measurement printed beside it is the mean number of rays held at the port.
+
+Tests
+~~~~~
+
+``make test TESTS=NAME`` runs one test on its seeds. The sort-only tests are declared once
+``rtl/bhr_sort.f`` exists and the full-build tests once ``rtl/bhr_full.f`` exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Requirement, invariant or corner case
+   * - ``bfm_loop``
+     - The models against each other and small stand-ins: results, candidates and verdicts, reads with data,
+       order per ID, interleaving and errors, writes, a deliberate 4 KB crossing, reset of the memory, the
+       APB tasks, and the traffic laws
+     - Testbench requirements
+   * - ``sort_basic``
+     - Coherent warps on four contexts (two with overlapping bin ranges), 3% invalid rays, backpressure on
+       every port, reset values of registers
+     - Every ray one outcome; arrival order per bin; no mixing of contexts or epochs; context conflicts
+   * - ``sort_order``
+     - Threshold and flush releases only; every packet is a threshold group except the last; bypass keeps one
+       bin in arrival order; no age release with the age limit at its maximum
+     - Rays leave each bin in arrival order
+   * - ``sort_commit``
+     - Eight commits changing grid, bin range, threshold and age while every context sends rays back to back;
+       a commit held by old-epoch rays refuses shadow writes and ignores a second COMMIT; retire bits
+     - Commit target (zero stall cycles for the other contexts, first new-epoch ray within 8 cycles); a
+       commit while a packet is mid-issue
+   * - ``sort_abort``
+     - Three aborts mid-traffic with rays still arriving; a commit written during the abort fires after it
+     - Every ray one outcome across aborts; commit and abort ordering
+   * - ``sort_flush``
+     - A flush of one context writes all its open lists and none of the others'
+     - Flush rules
+   * - ``sort_ring_error``
+     - SLVERR and DECERR on chosen ring entries and at a rate; FAULT results, fault records, fault interrupt
+     - Every ray one outcome across bus errors; an SLVERR never hangs
+   * - ``sort_ring_full``
+     - A ring of four entries left unread stops its context only; ring interrupt at the watermark; RING_RPTR
+       may not move back or pass RING_WPTR; the ring drains when RING_RPTR moves
+     - Ring full and drain
+   * - ``sort_reset``
+     - Three resets in mid-traffic; a ray, an APB read and ``hit_ready`` held through reset are taken in the
+       first cycle of ``ray_ready``; register reset values
+     - Reset alone, in mid-traffic, and an access in the first cycle after it
+   * - ``sort_invalid``
+     - A NaN of four kinds in each field, every signed zero direction, ``tmin`` above ``tmax``; valid edge
+       cases (``tmin`` equal to ``tmax``, signed zero ``t``, infinities, denormal directions, origins outside
+       the scene)
+     - Invalid rays; directions with signed zero or denormal components
+   * - ``sort_age``
+     - Sparse rays with age limits of 60 to 510 cycles; every packet is written within its age limit plus 40
+       cycles of its first ray's intake, not counting cycles in which the write port carried other packets
+     - Age target
+   * - ``sort_store_full``
+     - One bin in bypass with an unread ring until the store is full and the intake stalls; then a high
+       watermark of 256 with the writes held releases open lists below the threshold
+     - All rays hashing to one bin until the store is full; the free list and lists account for every entry
+   * - ``sort_random_init``
+     - ``sort_basic`` with the block started from random two-state values
+     - Random initial state
+   * - ``full_scene``
+     - The small team scene on four contexts with backpressure everywhere and 2% invalid rays
+     - Closest hit bit for bit; TLAS of instances over several BLASes
+   * - ``full_edges``
+     - Rays through every edge and vertex of closed meshes
+     - Rays aimed at shared edges never miss
+   * - ``full_zero_dirs``
+     - Axis-aligned rays with signed zero and denormal components through exact edges, and scene rays with
+       components replaced
+     - Directions with signed zero or denormal components
+   * - ``full_verdicts``
+     - Non-opaque triangles, procedural leaves, instance flags and masks, ray flags, verdicts after random
+       delays
+     - Candidates and verdicts
+   * - ``full_abort``
+     - An abort while verdicts of the context are held back; the late verdicts are discarded
+     - An abort while rays await verdicts
+   * - ``full_errors``
+     - A root that always answers DECERR (every ray FAULT, FILL record with the root's address and
+       DECERR), then random errors on line reads, refills and spills
+     - Every ray one outcome across bus errors; fault records
+   * - ``full_spill``
+     - A tree of identical boxes built by the testbench, four levels deep, so that every ray spills and
+       refills (PERF_9 and PERF_10 must move); then every refill answers an error (every ray FAULT, REFILL
+       record), spill writes fail at a rate (SPILL record), and with no spill area every ray ends with
+       FAULT and records OVERFLOW
+     - A stack spill whose refill returns SLVERR; stack spills and refills
+   * - ``full_rewrite``
+     - Every triangle of the scene rewritten in place after its epoch drained, then a commit: results follow
+       the new memory, RETIRED_SEQ shows the old epoch
+     - Rewriting a freed structure in place between commits
+   * - ``full_reset``
+     - Resets in mid-traffic; a ray and an APB read held through reset are taken in the first cycle of
+       ``ray_ready``, a held verdict within four cycles
+     - Reset alone, in mid-traffic, and an access in the first cycle after it
+   * - ``full_perf_sort``
+     - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
+       with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below
+       32 and PERF_4, which must agree. The bounce rays alone are measured too, for information.
+     - Sorting cuts node-line fetches by at least 30%
+   * - ``full_perf_box``
+     - The team scene three times over on four contexts with a fixed 100-cycle memory; PERF_5 over 20,000
+       cycles once more rays are open than there are slots
+     - Box tester busy at least 75%
+   * - ``full_random_init``
+     - ``full_scene`` from random two-state values
+     - Random initial state
+
+Results
+~~~~~~~
+
+These figures come from ``make test`` runs of the tests named, on the seeds in ``dv/top/tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result (``make test`` target)
+     - Value
+   * - Model loopback (``bfm_loop``)
+     - 3 of 3 runs passed
+   * - Sort-only tests (``sort_basic`` to ``sort_store_full`` and ``sort_random_init``)
+     - 22 of 22 runs passed
+   * - Intake stall cycles in the 40 cycles around each of eight commits (``sort_commit``)
+     - 0 on every seed (target 0)
+   * - First new-epoch ray of the committing context after the COMMIT write (``sort_commit``)
+     - at most 3 cycles (target 8)
+   * - Packet write after the age limit, write port free (``sort_age``)
+     - at most 21 cycles (target 40)
+   * - Full-build tests (``full_scene`` to ``full_perf_box`` and ``full_random_init``)
+     - 11 of 15 runs passed; ``full_errors``, ``full_reset``, ``full_perf_sort`` and ``full_perf_box``
+       fail, as listed below
+   * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
+     - 448 and 448
+   * - Node-line fetches, team scene, all 2,048 rays, sorted against bypassed (``full_perf_sort``)
+     - 6,130 against 6,135, a cut of 0.1% (target 30%)
+   * - The same, the 1,024 bounce rays alone (``full_perf_sort``)
+     - 4,508 against 4,220, 6.8% more with sorting
+   * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
+     - 71.0% (target 75%)
+   * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
+     - 0.1 beside 12.8 rays; the measurement includes rays in open lists
+   * - Intake queue, Markov mean (``sort_age`` seed 1)
+     - 0.00 rays with no stall cycle, 0.000 rays held at the port
+
+The four full-build tests fail for these reasons:
+
+- ``full_errors``: every line read of the failing root is answered DECERR, but FAULT_INFO of the context
+  records response 2 (SLVERR) with kind FILL and the right address.
+- ``full_reset``: after a reset in mid-traffic with 395 rays open, the bound checkers of the key generator
+  (intake and invalid credits unknown), its invalid-ray queue and the context manager (in-flight count of
+  context 3 falling below zero) fire, and the hit port then returns results for tags that are not open,
+  the same result several times. The sort-only build passes the same reset sequence.
+- ``full_perf_sort``: the sort cut is 0.1%, and 0.0% and -0.2% with 3 and 2 grid bits. Both orders fetch
+  about as many lines as the image has (6,913), so this workload is dominated by lines that are read the
+  first time.
+- ``full_perf_box``: 71.0% busy, and the bin manager's own checker reports a list 2,874 cycles old with an
+  age limit of 1,024. ``full_perf_sort`` shows the same checker failures.
+
+A verdict held through reset is taken one cycle after ``ray_ready`` rises. The specification does not ask for
+the same cycle, and ``full_reset`` allows four.
+
+In Verilator the testbench and its models built and ran with a small stand-in for the top level. With the
+real sort-only top, Verilator's C++ compile ran out of memory twice: the age matrix of the bin manager's 256
+lists becomes one function of 32 MB of C++. So no Verilator run with the real top is shown here.
+
+``full_perf_sort`` takes ``+grid=N`` to set the grid bits of every context (4, the reset value, unless
+given). The cuts with 3 and 2 bits above come from runs with that plusarg.
