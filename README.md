@@ -52,8 +52,8 @@ verification environment is described in `doc/verification.rst`.
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
 and runs the same targets, lint and elab as parallel jobs. `make help` lists the other targets, among them
-`make model` (protocol models of the node cache), `make formal`, `make coverage`, `make synth` and
-`make pnr`, which run outside CI. Everything that names a particular simulator, synthesis or layout tool is
+`make model` (protocol models of the node cache), `make synth` and `make pnr`, which run outside CI. Line
+and branch coverage and formal proofs are not set up yet. Everything that names a particular simulator, synthesis or layout tool is
 in `tools/` (see `tools/README.rst`). The register header for software is `include/bhr_regs.h`.
 
 ## Measured results
