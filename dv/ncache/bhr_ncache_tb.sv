@@ -51,7 +51,7 @@ module bhr_ncache_tb;
   bhr_credit_if #(.T(box_in_t)) box_in ();
   bhr_credit_if #(.T(tri_in_t)) tri_in ();
   bhr_credit_if #(.T(inst_in_t)) inst_in ();
-  bhr_pipe_if #(.T(logic [SLOT_W-1:0])) fill_fault ();
+  bhr_pipe_if #(.T(fill_fault_t)) fill_fault ();
   bhr_axi_rd_if fill_rd ();
   bhr_cfg_if cfg ();
   bhr_evt_if evt ();

@@ -76,7 +76,7 @@ module bhr_sched_lint
   bhr_pipe_if #(.T(box_res_t)) box_result ();
   bhr_pipe_if #(.T(inst_res_t)) inst_result ();
   bhr_pipe_if #(.T(leaf_done_t)) leaf_done ();
-  bhr_pipe_if #(.T(logic [SLOT_W-1:0])) fill_fault ();
+  bhr_pipe_if #(.T(fill_fault_t)) fill_fault ();
   bhr_pipe_if #(.T(logic [SLOT_W-1:0])) slot_free ();
   bhr_pipe_if #(.T(proc_req_t)) proc_req ();
   bhr_pipe_if #(.T(finish_t)) finish ();
@@ -118,7 +118,7 @@ module bhr_sched_lint
   assign leaf_done.valid    = done_valid;
   assign leaf_done.data     = done_data;
   assign fill_fault.valid   = fault_valid;
-  assign fill_fault.data    = fault_slot;
+  assign fill_fault.data    = '{slot: fault_slot, resp: AXI_SLVERR};
   assign slot_free.valid    = free_valid;
   assign slot_free.data     = free_slot;
   assign proc_valid         = proc_req.valid;

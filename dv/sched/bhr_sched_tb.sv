@@ -31,7 +31,7 @@ module bhr_sched_tb;
   bhr_pipe_if #(.T(box_res_t)) box_result ();
   bhr_pipe_if #(.T(inst_res_t)) inst_result ();
   bhr_pipe_if #(.T(leaf_done_t)) leaf_done ();
-  bhr_pipe_if #(.T(logic [SLOT_W-1:0])) fill_fault ();
+  bhr_pipe_if #(.T(fill_fault_t)) fill_fault ();
   bhr_pipe_if #(.T(logic [SLOT_W-1:0])) slot_free ();
   bhr_pipe_if #(.T(proc_req_t)) proc_req ();
   bhr_pipe_if #(.T(finish_t)) finish ();
@@ -828,7 +828,7 @@ module bhr_sched_tb;
         expect_fault(rays[slot_ray[response.slot]].ctx, FAULT_FILL, AXI_SLVERR, {response.line, 6'd0
                      });
         fill_fault.valid <= 1'b1;
-        fill_fault.data  <= SLOT_W'(response.slot);
+        fill_fault.data  <= '{slot: SLOT_W'(response.slot), resp: AXI_SLVERR};
       end
     end
 

@@ -388,10 +388,17 @@ package bhr_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [CTX_W-1:0]  ctx;
     logic              level;
     step_kind_e        kind;
     line_ptr_t         line;
   } lookup_req_t;
+
+  // Fill error, one per waiting slot
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    axi_resp_e         resp;
+  } fill_fault_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;

@@ -224,7 +224,7 @@ bind bhr_ncache bhr_ncache_chk u_ncache_chk (
     .to_tri         (to_tri),
     .to_inst        (to_inst),
     .fault_valid    (fill_fault.valid),
-    .fault_slot     (fill_fault.data),
+    .fault_slot     (fill_fault.data.slot),
     .ar_valid       (fill_rd.ar_valid),
     .ar_ready       (fill_rd.ar_ready),
     .ar_id          (fill_rd.ar_id),

@@ -344,7 +344,7 @@ module bhr_ncache_mshr
   end
 
   assign fill_fault.valid = fault_nonempty;
-  assign fill_fault.data  = fault_first;
+  assign fill_fault.data  = '{slot: fault_first, resp: AXI_SLVERR};
 
   // Links of the waiting lists, written at the old tails
   always_ff @(posedge clk) begin

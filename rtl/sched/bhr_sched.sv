@@ -66,7 +66,7 @@ module bhr_sched
     arrival_write[1].slot       = inst_res.data.slot;
     arrival_write[1].event_kind = EVENT_INST;
     arrival_write[2].valid      = fill_fault.valid;
-    arrival_write[2].slot       = fill_fault.data;
+    arrival_write[2].slot       = fill_fault.data.slot;
     arrival_write[2].event_kind = EVENT_FILL_FAULT;
   end
 
@@ -184,7 +184,7 @@ module bhr_sched
   assign push[PUSH_FILL_FAULT] = '{
           valid: fill_fault.valid,
           target: QUEUE_EVENT,
-          slot: fill_fault.data
+          slot: fill_fault.data.slot
       };
 
   always_comb begin

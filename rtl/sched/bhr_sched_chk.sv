@@ -508,7 +508,7 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .inst_valid        (inst_res.valid),
     .inst_slot         (inst_res.data.slot),
     .fault_valid       (fill_fault.valid),
-    .fault_slot        (fill_fault.data),
+    .fault_slot        (fill_fault.data.slot),
     .free_valid        (slot_free.valid),
     .free_slot         (slot_free.data),
     .finish_valid      (finish.valid),

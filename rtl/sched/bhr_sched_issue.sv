@@ -92,6 +92,7 @@ module bhr_sched_issue
       slot[b] = box_turn ? head[box_queue] : head[leaf_queue];
       request[b] = '{
           slot: slot[b],
+          ctx: state[slot[b]].ctx,
           level: state[slot[b]].step.level,
           kind: step_kind_e'(state[slot[b]].step.work),
           line: state[slot[b]].step.line

@@ -243,7 +243,7 @@ module bhr_top
     bhr_credit_if #(.T(box_in_t)) box_in ();
     bhr_credit_if #(.T(tri_in_t)) tri_in ();
     bhr_credit_if #(.T(inst_in_t)) inst_in ();
-    bhr_pipe_if #(.T(logic [SLOT_W-1:0])) fill_fault ();
+    bhr_pipe_if #(.T(fill_fault_t)) fill_fault ();
     bhr_pipe_if #(.T(box_res_t)) box_res ();
     bhr_pipe_if #(.T(inst_res_t)) inst_res ();
     bhr_pipe_if #(.T(ray_setup_wr_t)) world_setup ();
