@@ -1240,6 +1240,7 @@ module tb_top;
 
   `include "tb_sort_tests.svh"
   `include "tb_full_tests.svh"
+  `include "tb_full_perf.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
