@@ -25,6 +25,8 @@ include $(wildcard dv/*/tests.mk)
 include $(wildcard rtl/*/lint.mk)
 -include dv/mutants/mutants.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
+-include dv/coverage/coverage.mk
 
 # Shipped builds, linted once their file lists exist
 full_LINT_F := rtl/bhr_full.f

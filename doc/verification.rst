@@ -611,3 +611,319 @@ lists becomes one function of 32 MB of C++. So no Verilator run with the real to
 
 ``full_perf_sort`` takes ``+grid=N`` to set the grid bits of every context (4, the reset value, unless
 given). The cuts with 3 and 2 bits above come from runs with that plusarg.
+
+Formal proofs
+-------------
+
+The formal proofs check, at small sizes, the rules that random simulation reaches least often: order,
+nothing lost or duplicated, exclusive ownership of entries and progress within a bound. Each proof is a
+harness around the unchanged unit (``dv/formal/<unit>_formal.sv``). It drives the unit's inputs freely,
+restricts them only by assumptions, and compares the unit with a small reference model written from the
+unit's document (``dv/formal/bhr_ref_*.sv``). Yosys reads the harness through slang, so every property is
+an immediate assumption or a clocked ``assert property`` of one expression. SymbiYosys runs each proof as a
+task of the unit's ``.sby`` file. Every harness starts in reset and leaves ``rst_n`` free afterwards, so a
+reset can come in any later cycle.
+
+An unbounded proof uses the PDR engine of ABC, which either finds an inductive invariant or a
+counterexample. Plain k-induction with the SMT engine failed on the FIFO and the context without extra
+invariants, which is why PDR is used. A bounded proof checks every cycle up to its depth from reset,
+and the depth is written in its ``.sby`` file and in the table below. Each ``.sby`` file also has a cover
+task that must reach named states, which shows that the assumptions leave the cases of the proof open.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs every task, ``JOBS`` at a time. It prints a line when each task starts and ends, and
+closes with ``N passed, N failed``. A task passes only when SymbiYosys reports PASS. A failure, an
+undecided proof, the 300-second limit set in each ``.sby`` file, the wall-clock limit ``FORMAL_TIMEOUT``
+(600 seconds) and a missing tool all count as failed. The log of each task is ``build/formal/<task>.log``,
+its work folder is ``build/formal/<task>/`` and the results are collected in ``build/formal/results.tsv``.
+``make formal-list`` lists the tasks.
+
+To run one task yourself:
+
+.. code-block:: sh
+
+   sby -f dv/formal/bhr_fifo.sby -d build/formal/fifo depth3
+
+A failing assertion is named in the log, and its trace is in ``engine_0/trace.vcd`` of the work folder.
+The scripts map memories to flops before the proof (``memory_map``), because this version of SymbiYosys
+cannot convert a PDR counterexample of a design that still holds a memory, and reports an error instead.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property (``make formal``)
+     - Unit
+     - Size
+     - Depth
+     - Result
+     - Time
+   * - Output in the order taken with nothing lost or duplicated, and ``count``, ``free``, ``out_valid``
+       and ``in_ready`` as the occupancy gives them (``bhr_fifo.depth3``, ``bhr_fifo.depth4``)
+     - ``bhr_fifo``
+     - 3 and 4 entries, 4-bit data
+     - Unbounded
+     - Pass
+     - 5 s, 8 s
+   * - Output in the order taken with nothing lost or duplicated, and ``in_ready`` low only with two
+       entries held (``bhr_skid.prove``)
+     - ``bhr_skid``
+     - 4-bit data
+     - Unbounded
+     - Pass
+     - 4 s
+   * - At most one grant, only to a requester and always when one requests. A requester that keeps
+       requesting loses at most N - 1 grants (``bhr_rr_arb.n3``, ``bhr_rr_arb.n4``).
+     - ``bhr_rr_arb``
+     - N = 3 and 4
+     - Unbounded
+     - Pass
+     - 4 s, 4 s
+   * - ``valid`` follows inserts and removals. ``oldest`` is one-hot when a valid entry requests, zero
+       otherwise, and is the earliest-inserted valid request (``bhr_age_matrix.n4``,
+       ``bhr_age_matrix.n5``).
+     - ``bhr_age_matrix``
+     - N = 4 and 5
+     - Unbounded
+     - Pass
+     - 6 s, 23 s
+   * - Write addresses leave in the order taken, with the specified size, burst, cache and prot, and
+       beats leave in the order taken. WLAST marks the last beat of each burst. A beat is taken only for
+       a burst already taken, in address order, and at most four bursts wait for data. Nothing moves on
+       AXI before initialization, and write responses reach the owner of their ID (``bhr_mem.full``,
+       ``bhr_mem.sort``).
+     - ``bhr_mem``
+     - Full build, and sort-only build with the packet writer's outputs free; bursts of 1 to 4 beats
+     - Unbounded
+     - Pass
+     - 36 s, 40 s
+   * - Ring entries of a context are published in the order they started, and RING_WPTR counts the
+       publications. An entry starts only with room in its ring. Each entry's burst has the right ID and
+       length, and its header beat comes in start order. A publication follows an OKAY response of its
+       context (``bhr_mem_writer.bounded``).
+     - ``bhr_mem_writer``
+     - Two contexts, rings of four entries, packets of one or two rays, OKAY responses
+     - 16 cycles
+     - Pass
+     - 47 s
+   * - The in-flight count of each epoch is exact. A commit fires in exactly the cycles that the commit
+       rule allows, so only when the other bank has no ray in flight. EPOCH, COMMIT_PENDING, ABORT_BUSY,
+       the retire, the active ring and RING_RPTR follow the specification (``bhr_ctx.prove``).
+     - ``bhr_ctx_context``
+     - One context at full size
+     - Unbounded
+     - Pass
+     - 42 s
+   * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
+       in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
+     - ``bhr_bin_free``
+     - 4 entries
+     - Unbounded
+     - Pass
+     - 43 s
+   * - The same properties (``bhr_bin_free.depth8``)
+     - ``bhr_bin_free``
+     - 8 entries
+     - 20 cycles
+     - Pass
+     - 18 s
+
+The times are the wall time of each task in one run of ``make formal`` with ``JOBS=8``, 56 seconds in
+all. The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, in 3 to 12
+seconds each. Within 12 to 30 cycles they reach a full FIFO that takes and gives in one cycle, a full skid
+buffer that drains, the last grant a requester may lose, a full age matrix whose oldest request is not
+entry 0, four bursts waiting for their data, a commit held by rays of the other bank, a retire after the
+commit cycle, a free list emptied and refilled, and two entries of each of two contexts in flight while
+one is published.
+
+Assumptions and reductions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumptions
+   * - ``bhr_age_matrix``
+     - An insert uses an index below N whose entry is free or removed in the same cycle.
+   * - ``bhr_mem``
+     - A requester holds a request and its payload until it is taken. Burst lengths are below 4.
+       ``cfg.init_done`` stays set until the next reset. The read channels are idle.
+   * - ``bhr_mem_writer``
+     - Packets of one or two rays of contexts 0 and 1, the first ray with ``sop``, each ray held until
+       taken. Rings of four entries at address 0, read by a model of software one entry at a time. The
+       slave answers only a burst whose address and last beat it has taken, always with OKAY.
+   * - ``bhr_ctx_context``
+     - Register writes use aligned offsets. The in-flight counts stay within 0 to 4,095.
+   * - ``bhr_bin_free``
+     - The store frees only entries it holds, and uses the list only after the fill.
+
+In the ``bhr_mem`` proofs the outputs of the four-entry order queue are cut and tied by assumptions to a
+reference queue. The ``bhr_fifo`` proof shows that the FIFO behaves as that queue, and its logic does not
+depend on its data (9 bits there, 4 bits in the FIFO proof). Without the cut, PDR did not finish the WLAST
+and burst-count properties in 300 seconds. The ``bhr_mem`` harness also proves helper assertions
+(``h_*``) that tie the reference queues to the port's skid buffers and beat counter. In the sort-only
+build the packet writer's address and data outputs are cut, so the port is proved for any writer that
+holds its requests, and the writer has its own proof. That proof cuts the read data of the tag RAM, so the
+RAM drops out and FAULT results are not checked.
+
+Simulation of the properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property of the table is also written as concurrent SVA in a checker bound to the unit
+(``dv/formal/<unit>_sva.sv``), on the same reference model. The assumptions become ``assume property``
+and so are checked against the testbench. The helper assertions and the order-queue cut of ``bhr_mem``
+are proof devices and are not in the checkers. The checkers run in the units' own testbenches, with
+their file lists extended in ``dv/formal``. The writer's checker also follows a context through a write
+error, where its open entries are dropped when the writer rewinds its issue pointer, because the
+testbench injects errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Testbench
+     - Seeds
+     - Result
+   * - ``formal_fifo``, ``formal_skid``, ``formal_rr_arb``, ``formal_age_matrix``
+     - ``dv/common`` testbenches, at their own sizes (up to 64 entries)
+     - 1, 2
+     - Pass
+   * - ``formal_mem_full``, ``formal_mem_sort``
+     - ``tb_mem_full``, ``tb_mem_sort`` (port and packet writer checkers)
+     - 1, 2
+     - Pass
+   * - ``formal_ctx``
+     - ``bhr_ctx_tb``, four contexts
+     - 1, 2
+     - Pass
+   * - ``formal_bin_free``
+     - ``bhr_bin_tb``, full build, two free lists of 512 entries
+     - 1
+     - Pass
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+To show that the proofs can fail, each of these deliberate test bugs was applied by hand to a copy of the
+RTL in the build folder, never to the design, and the named task was run on the copy. Every one failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Deliberate test bug
+     - Task
+     - Assertion that failed
+   * - ``bhr_fifo``
+     - ``in_ready`` without ``out_ready``
+     - ``depth3``
+     - ``a_in_ready``
+   * - ``bhr_fifo``
+     - Read pointer not wrapped at DEPTH - 1
+     - ``depth3``
+     - ``a_order``
+   * - ``bhr_fifo``
+     - Count falls on a pop with a push
+     - ``depth4``
+     - ``a_count``
+   * - ``bhr_skid``
+     - Output loaded only on ``out_ready``
+     - ``prove``
+     - ``a_in_ready``
+   * - ``bhr_skid``
+     - Skid entry loaded without ``in_ready``
+     - ``prove``
+     - ``a_order``
+   * - ``bhr_rr_arb``
+     - Priority mask keeps the winner
+     - ``n4``
+     - ``a_fair``
+   * - ``bhr_age_matrix``
+     - Blocking bit read transposed
+     - ``n4``
+     - ``a_earliest``
+   * - ``bhr_age_matrix``
+     - Removal wins over an insert of the same entry
+     - ``n4``
+     - ``a_earliest``
+   * - ``bhr_mem``
+     - WLAST one beat early
+     - ``full``
+     - ``a_w_after_aw``
+   * - ``bhr_mem``
+     - Address taken with the order queue full
+     - ``full``
+     - ``a_four_bursts``
+   * - ``bhr_mem``
+     - Spill beat taken for a packet burst
+     - ``sort``
+     - ``a_w_after_aw``
+   * - ``bhr_mem``
+     - Wrong strobes on packet beats
+     - ``sort``
+     - ``a_w_order``
+   * - ``bhr_mem_writer``
+     - Publication reads the wrong table entry
+     - ``bounded``
+     - ``a_publish_order``
+   * - ``bhr_mem_writer``
+     - Ring room checked with ``<=``
+     - ``bounded``
+     - ``a_ring_room``
+   * - ``bhr_mem_writer``
+     - Burst length one too long
+     - ``bounded``
+     - ``a_aw``
+   * - ``bhr_mem_writer``
+     - Header count one too high
+     - ``bounded``
+     - ``a_header``
+   * - ``bhr_ctx_context``
+     - Commit waits for the current bank instead of the other
+     - ``prove``
+     - ``a_commit_drained``
+   * - ``bhr_ctx_context``
+     - ABORT_BUSY clears when epoch 0 alone is empty
+     - ``prove``
+     - ``a_abort``
+   * - ``bhr_ctx_context``
+     - A publication of 16 rays not counted
+     - ``prove``
+     - ``a_abort``
+   * - ``bhr_ctx_context``
+     - Ring empty ignores the issue pointer
+     - ``prove``
+     - ``a_commit_rule``
+   * - ``bhr_bin_free``
+     - Prefetch buffer allowed to overfill
+     - ``depth8``
+     - ``a_count``
+   * - ``bhr_bin_free``
+     - A freed entry written with its lowest bit flipped
+     - ``depth4``
+     - ``a_offer_held``
+
+The prefetch overfill cannot happen with 4 entries, because the prefetch buffer then holds the whole
+list, so only the bounded 8-entry task finds it.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The bin manager's lists and release chains are not proved, so the rule that the free list, the lists
+  and the chains account for every store entry is checked only in simulation, by ``a_accounting`` of
+  ``bhr_bin_chk``. The store depth, the number of lists and the release slots follow ``BUILD`` through
+  the shared package, so the unit cannot be reduced without changing its RTL, and at full size (1,024
+  entries and 128 lists) a proof does not finish in minutes. Only the free list is proved.
+- The 8-entry free list is bounded at 20 cycles, because PDR did not finish it in 300 seconds.
+- The packet writer is bounded at 16 cycles. Its four contexts and 32-bit ring pointers are fixed by
+  the package, and neither PDR nor a deeper bounded run finished in 300 seconds. Write errors, the rewind
+  of the issue pointer and the FAULT results are not in the proof, only in its simulation checker.
+- The read path of ``bhr_mem`` is not proved. Each build has a single write source, so the arbitration
+  between spills and ring entries never happens and is not proved either.
+- Of the context manager, only one context's count, commit, abort and retire logic is proved. The APB
+  decoding of ``bhr_ctx``, the fault records, the counters, the ring watermark and the interrupt are not.

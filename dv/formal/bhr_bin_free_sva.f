@@ -1,0 +1,3 @@
+-f dv/bin/bin_tb.f
+dv/formal/bhr_ref_free.sv
+dv/formal/bhr_bin_free_sva.sv

@@ -1,0 +1,3 @@
+-f dv/ctx/ctx_tb.f
+dv/formal/bhr_ref_ctx.sv
+dv/formal/bhr_ctx_sva.sv
