@@ -18,6 +18,7 @@ module bhr_ncache_lint
     input  logic                        inst_credit,
     output logic                        fault_valid,
     output logic        [   SLOT_W-1:0] fault_slot,
+    output axi_resp_e                   fault_resp,
     output logic                        ar_valid,
     input  logic                        ar_ready,
     output axi_id_t                     ar_id,
@@ -58,7 +59,8 @@ module bhr_ncache_lint
   assign inst_data        = inst_in.data;
   assign inst_in.credit   = inst_credit;
   assign fault_valid      = fill_fault.valid;
-  assign fault_slot       = fill_fault.data;
+  assign fault_slot       = fill_fault.data.slot;
+  assign fault_resp       = fill_fault.data.resp;
   assign ar_valid         = fill_rd.ar_valid;
   assign fill_rd.ar_ready = ar_ready;
   assign ar_id            = fill_rd.ar_id;

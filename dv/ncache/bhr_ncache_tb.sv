@@ -9,18 +9,32 @@ module bhr_ncache_tb;
   localparam int SHOW_ERRORS = 20;
 
   typedef struct {
-    line_ptr_t  line;
-    step_kind_e kind;
-    logic       level;
+    line_ptr_t        line;
+    step_kind_e       kind;
+    logic             level;
+    logic [CTX_W-1:0] ctx;
   } want_t;
 
   typedef struct {
-    logic       busy;
-    line_ptr_t  line;
-    step_kind_e kind;
-    logic       level;
-    longint     issued;
+    logic             busy;
+    line_ptr_t        line;
+    step_kind_e       kind;
+    logic             level;
+    logic [CTX_W-1:0] ctx;
+    longint           issued;
   } slot_rec_t;
+
+  // Memory versions at a commit; lookups of the context issued after it must see at least these
+  typedef struct {
+    longint cycle;
+    int     versions[line_ptr_t];
+  } commit_rec_t;
+
+  // A read that ended in an error
+  typedef struct {
+    longint    cycle;
+    axi_resp_e resp;
+  } failure_t;
 
   typedef struct {
     axi_id_t   id;
@@ -104,8 +118,10 @@ module bhr_ncache_tb;
 
   int                          version          [ line_ptr_t];
   int                          fetches          [ line_ptr_t];
-  longint                      error_done       [ line_ptr_t];
-  int                          inject_error     [ line_ptr_t];
+  failure_t                    failures         [ line_ptr_t] [$];
+  axi_resp_e                   inject_error     [ line_ptr_t] [$];
+  commit_rec_t                 commits          [    NUM_CTX] [$];
+  longint                      fault_count      [ axi_resp_e];
   burst_t                      bursts           [          $];
   logic      [           63:0] id_busy;
   int                          latency_min;
@@ -189,6 +205,7 @@ module bhr_ncache_tb;
           slots[slot].line   = lookup_data[bank].line;
           slots[slot].kind   = lookup_data[bank].kind;
           slots[slot].level  = lookup_data[bank].level;
+          slots[slot].ctx    = lookup_data[bank].ctx;
           slots[slot].issued = cycle;
           outstanding++;
         end
@@ -199,6 +216,7 @@ module bhr_ncache_tb;
             lookup_valid[bank] <= 1'b1;
             lookup_data[bank] <= '{
                 slot: SLOT_W'(free_slots.pop_front()),
+                ctx: want.ctx,
                 level: want.level,
                 kind: want.kind,
                 line: want.line
@@ -212,10 +230,26 @@ module bhr_ncache_tb;
     end
   end
 
+  // The oldest version a lookup may return: the version at the latest commit of its context that
+  // came before it. A lookup taken in the cycle of the commit already reads for the new epoch.
+  function automatic int oldest_version(int slot);
+    line_ptr_t line;
+    int ctx;
+    line = slots[slot].line;
+    ctx  = int'(slots[slot].ctx);
+    for (int index = commits[ctx].size() - 1; index >= 0; index--) begin
+      if (commits[ctx][index].cycle + 1 <= slots[slot].issued) begin
+        return commits[ctx][index].versions.exists(line) ? commits[ctx][index].versions[line] : 0;
+      end
+    end
+    return 0;
+  endfunction
+
   // Check an answer against the slot's request and the memory
   task automatic take_answer(int tester, int slot, logic level, line_t data);
     step_kind_e expected_kind;
-    line_t expected;
+    logic matched;
+    int oldest;
     if (!slots[slot].busy) begin
       fail($sformatf("answer for idle slot %0d", slot));
       return;
@@ -228,9 +262,14 @@ module bhr_ncache_tb;
     if (tester != 2 && level != slots[slot].level) begin
       fail($sformatf("slot %0d level changed", slot));
     end
-    expected = line_data(slots[slot].line, version_of(slots[slot].line));
-    if (data !== expected) begin
-      fail($sformatf("slot %0d line %h: data of another line or version", slot, slots[slot].line));
+    oldest  = oldest_version(slot);
+    matched = 1'b0;
+    for (int line_version = oldest; line_version <= version_of(slots[slot].line); line_version++) begin
+      if (data === line_data(slots[slot].line, line_version)) matched = 1'b1;
+    end
+    if (!matched) begin
+      fail($sformatf("slot %0d context %0d line %h: data of another line or of a version before %0d",
+                     slot, slots[slot].ctx, slots[slot].line, oldest));
     end
     slots[slot].busy = 1'b0;
     free_slots.push_back(slot);
@@ -267,16 +306,28 @@ module bhr_ncache_tb;
   always @(posedge clk) begin
     if (rst_n && fill_fault.valid) begin
       int slot;
-      slot = int'(fill_fault.data);
+      slot = int'(fill_fault.data.slot);
       if (!slots[slot].busy) begin
         fail($sformatf("fault for idle slot %0d", slot));
       end else begin
         line_ptr_t line;
-        line = slots[slot].line;
-        if (!error_done.exists(line) || error_done[line] < slots[slot].issued) begin
-          fail($sformatf(
-               "fault for slot %0d, line %h had no failed read since its lookup", slot, line));
+        logic found;
+        line  = slots[slot].line;
+        found = 1'b0;
+        if (failures.exists(line)) begin
+          foreach (failures[line][index]) begin
+            if (failures[line][index].cycle >= slots[slot].issued &&
+                failures[line][index].resp == fill_fault.data.resp) begin
+              found = 1'b1;
+            end
+          end
         end
+        if (!found) begin
+          fail($sformatf("fault %s for slot %0d, line %h had no read failing so since its lookup",
+                         fill_fault.data.resp.name(), slot, line));
+        end
+        fault_count[fill_fault.data.resp] = fault_count.exists(fill_fault.data.resp) ?
+            fault_count[fill_fault.data.resp] + 1 : 1;
         slots[slot].busy = 1'b0;
         free_slots.push_back(slot);
         outstanding--;
@@ -307,8 +358,8 @@ module bhr_ncache_tb;
         burst.sent = 0;
         burst.error_beat = -1;
         burst.error_resp = AXI_SLVERR;
-        if (inject_error.exists(line) && inject_error[line] > 0) begin
-          inject_error[line]--;
+        if (inject_error.exists(line) && inject_error[line].size() != 0) begin
+          burst.error_resp = inject_error[line].pop_front();
           burst.error_beat = $urandom_range(3);
         end else if ($urandom_range(999) < error_permille) begin
           burst.error_beat = $urandom_range(3);
@@ -345,7 +396,9 @@ module bhr_ncache_tb;
         beats_sent++;
         bursts[index].sent++;
         if (beat == 3) begin
-          if (bursts[index].error_beat >= 0) error_done[bursts[index].line] = cycle + 1;
+          if (bursts[index].error_beat >= 0) begin
+            failures[bursts[index].line].push_back('{cycle + 1, bursts[index].error_resp});
+          end
           id_busy[bursts[index].id] = 1'b0;
           bursts_done++;
           bursts.delete(index);
@@ -370,9 +423,10 @@ module bhr_ncache_tb;
     return {27'(tag), 6'(set), 1'(bank)};
   endfunction
 
-  task automatic want(int bank, line_ptr_t line, step_kind_e kind = STEP_BOX, logic level = 1'b0);
+  task automatic want(int bank, line_ptr_t line, step_kind_e kind = STEP_BOX, logic level = 1'b0,
+                      int ctx = 0);
     if (line[0] != 1'(bank)) $fatal(1, "line %h does not belong to bank %0d", line, bank);
-    wants[bank].push_back('{line: line, kind: kind, level: level});
+    wants[bank].push_back('{line: line, kind: kind, level: level, ctx: CTX_W'(ctx)});
   endtask
 
   function automatic step_kind_e random_kind();
@@ -396,9 +450,18 @@ module bhr_ncache_tb;
     repeat (8) @(posedge clk);
   endtask
 
+  // Commit and record the memory versions that the contexts must see from now on
   task automatic do_commit(logic [NUM_CTX-1:0] mask);
     @(posedge clk);
     commit <= mask;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (mask[ctx]) begin
+        commit_rec_t record;
+        record.cycle = cycle;
+        record.versions = version;
+        commits[ctx].push_back(record);
+      end
+    end
     @(posedge clk);
     commit <= '0;
   endtask
@@ -579,7 +642,7 @@ module bhr_ncache_tb;
     wait_idle();
     for (int round = 0; round < NUM_CTX; round++) begin
       rewrite_and_commit(lines, round);
-      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, round);
       wait_idle();
       foreach (lines[index]) begin
         if (fetch_count(lines[index]) != round + 2) begin
@@ -600,19 +663,21 @@ module bhr_ncache_tb;
     lines = lines[0:23];
     foreach (lines[index]) begin
       lines[index] = make_line(index % 2, index, 800);
-      want(int'(lines[index][0]), lines[index], random_kind());
+      want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, 2);
     end
     repeat (60) @(posedge clk);
     do_commit(4'b0100);
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, 2);
     wait_idle();
     foreach (lines[index]) begin
-      if (fetch_count(lines[index]) < 2) begin
-        fail($sformatf(
-             "line %h installed from a read that was in flight at the commit", lines[index]));
+      // A third read follows when the older read lands last and clears the context again
+      if (fetch_count(lines[index]) < 2 || fetch_count(lines[index]) > 3) begin
+        fail($sformatf("line %h fetched %0d times, expected once on each side of the commit",
+                       lines[index], fetch_count(lines[index])));
       end
     end
     rewrite_and_commit(lines, 1);
-    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind());
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, 1);
     wait_idle();
     $display("commit: commits in the cycles around installs, with reads of the same lines");
     latency_min = 60;
@@ -620,14 +685,16 @@ module bhr_ncache_tb;
     for (int round = 0; round < 20; round++) begin
       line_ptr_t line;
       line = make_line(round % 2, 50 + round % 10, 900 + round);
-      for (int index = 0; index < 40; index++) want(round % 2, line);
+      for (int index = 0; index < 40; index++) begin
+        want(round % 2, line, STEP_BOX, 1'b0, (round + index) % NUM_CTX);
+      end
       repeat (55 + $urandom_range(150)) @(posedge clk);
       do_commit(NUM_CTX'(1) << (round % NUM_CTX));
       wait_idle();
       one.delete();
       one.push_back(line);
       rewrite_and_commit(one, round % NUM_CTX);
-      for (int index = 0; index < 4; index++) want(round % 2, line);
+      for (int index = 0; index < 4; index++) want(round % 2, line, STEP_BOX, 1'b0, round % NUM_CTX);
       wait_idle();
     end
   endtask
@@ -639,7 +706,7 @@ module bhr_ncache_tb;
       line_ptr_t line;
       longint faults_before;
       line = make_line(round % 2, 30 + round, 600);
-      inject_error[line] = 1;
+      inject_error[line].push_back((round % 4 < 2) ? AXI_SLVERR : AXI_DECERR);
       faults_before = faults;
       for (int index = 0; index < 8; index++) want(round % 2, line, random_kind());
       wait_idle();
@@ -660,7 +727,7 @@ module bhr_ncache_tb;
       int bank;
       bank = round % 2;
       line = make_line(bank, 12 + round, 650);
-      inject_error[line] = 1;
+      inject_error[line].push_back(round[0] ? AXI_DECERR : AXI_SLVERR);
       latency_min = 60 + 15 * round;
       latency_max = latency_min;
       for (int index = 0; index < 200; index++) want(bank, line, random_kind());
@@ -702,26 +769,123 @@ module bhr_ncache_tb;
     $display("reuse_blocked: an older read installs over a newer one after a commit");
     for (int round = 0; round < 4; round++) begin
       line_ptr_t line;
-      line = make_line(round % 2, 9 + round, 670);
-      want(round % 2, line);
+      int first;
+      int second;
+      line   = make_line(round % 2, 9 + round, 670);
+      first  = round;
+      second = (round + 1) % NUM_CTX;
+      want(round % 2, line, STEP_BOX, 1'b0, first);
       wait_idle();
-      do_commit(NUM_CTX'(1) << round);
+      do_commit(NUM_CTX'(1) << first);
       latency_min = 200;
       latency_max = 200;
-      want(round % 2, line);
+      want(round % 2, line, STEP_BOX, 1'b0, first);
       repeat (30) @(posedge clk);
-      do_commit(NUM_CTX'(1) << ((round + 1) % NUM_CTX));
+      do_commit(NUM_CTX'(1) << second);
       latency_min = 60;
       latency_max = 60;
-      want(round % 2, line);
+      want(round % 2, line, STEP_BOX, 1'b0, second);
       wait_idle();
-      // The older read leaves the line invalid for the later commit, so its waiter reads again
-      if (fetch_count(line) != 4) begin
-        fail($sformatf("line %h fetched %0d times, expected 4", line, fetch_count(line)));
+      if (fetch_count(line) != 3) begin
+        fail($sformatf("line %h fetched %0d times, expected 3", line, fetch_count(line)));
       end
-      want(round % 2, line);
+      // The older read leaves the line invalid for the context committed after it opened
+      want(round % 2, line, STEP_BOX, 1'b0, second);
+      wait_idle();
+      if (fetch_count(line) != 4) begin
+        fail($sformatf("line %h fetched %0d times, expected a fourth read for context %0d", line,
+                       fetch_count(line), second));
+      end
+      want(round % 2, line, STEP_BOX, 1'b0, second);
+      want(round % 2, line, STEP_BOX, 1'b0, first);
       wait_idle();
       if (fetch_count(line) != 4) fail($sformatf("line %h missed after its fresh install", line));
+    end
+  endtask
+
+  // Lines of one context survive the commits of the others
+  task automatic test_ctx_lines();
+    line_ptr_t lines[$];
+    line_ptr_t late [$];
+    $display("ctx_lines: 32 lines read by all four contexts are fetched once");
+    for (int index = 0; index < 32; index++) lines.push_back(make_line(index % 2, index, 710));
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, ctx);
+    end
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) != 1) begin
+        fail($sformatf("line %h fetched %0d times by four contexts", lines[index],
+                       fetch_count(lines[index])));
+      end
+    end
+    $display("ctx_lines: a commit of context 0 leaves the lines of contexts 1 to 3");
+    do_commit(4'b0001);
+    for (int ctx = 1; ctx < NUM_CTX; ctx++) begin
+      foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, ctx);
+    end
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) != 1) begin
+        fail($sformatf("line %h fetched again by a context that did not commit", lines[index]));
+      end
+    end
+    foreach (lines[index]) want(int'(lines[index][0]), lines[index], random_kind(), 1'b0, 0);
+    wait_idle();
+    foreach (lines[index]) begin
+      if (fetch_count(lines[index]) != 2) begin
+        fail($sformatf("line %h fetched %0d times, expected a second read for context 0",
+                       lines[index], fetch_count(lines[index])));
+      end
+    end
+    $display("ctx_lines: a commit while reads are open, merges before and after it");
+    latency_min = 200;
+    latency_max = 200;
+    for (int index = 0; index < 16; index++) begin
+      late.push_back(make_line(index % 2, 40 + index, 720));
+      want(index % 2, late[index], STEP_BOX, 1'b0, 0);
+      want(index % 2, late[index], STEP_TRI, 1'b0, 1);
+    end
+    repeat (60) @(posedge clk);
+    do_commit(4'b0001);
+    repeat (20) @(posedge clk);
+    foreach (late[index]) begin
+      want(int'(late[index][0]), late[index], STEP_BOX, 1'b0, 1);
+      want(int'(late[index][0]), late[index], STEP_TRI, 1'b0, 0);
+    end
+    wait_idle();
+    foreach (late[index]) begin
+      if (fetch_count(late[index]) != 2) begin
+        fail($sformatf("line %h fetched %0d times, expected once for each side of the commit",
+                       late[index], fetch_count(late[index])));
+      end
+    end
+    latency_min = 60;
+    latency_max = 200;
+    foreach (late[index]) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) want(int'(late[index][0]), late[index], STEP_BOX,
+                                                   1'b0, ctx);
+    end
+    wait_idle();
+    foreach (late[index]) begin
+      if (fetch_count(late[index]) != 2) fail($sformatf("line %h missed after both reads", late[index]));
+    end
+    $display("ctx_lines: memory of context 2 rewritten and committed while context 3 reads its lines");
+    for (int round = 0; round < 8; round++) begin
+      line_ptr_t own[$];
+      for (int index = 0; index < 8; index++) begin
+        own.push_back(make_line(index % 2, 8 * (round % 4) + index, 730 + round));
+        want(index % 2, own[index], random_kind(), 1'b0, 2);
+        want(index % 2, lines[index], random_kind(), 1'b0, 3);
+      end
+      wait_idle();
+      foreach (own[index]) version[own[index]] = version_of(own[index]) + 1;
+      for (int index = 0; index < 24; index++) begin
+        want(index % 2, lines[index], random_kind(), 1'b0, 3);
+        if (index == 4) do_commit(4'b0100);
+        if (index > 8) want(index % 2, own[index % 8], random_kind(), 1'b0, 2);
+      end
+      wait_idle();
     end
   endtask
 
@@ -767,27 +931,51 @@ module bhr_ncache_tb;
     wait_idle();
   endtask
 
-  // Mixed random traffic with errors, commits and a contended set
+  // Mixed random traffic with errors, commits, resets and a contended set. Each context has lines
+  // of its own, which it rewrites and commits under traffic, and all of them read a few shared
+  // lines that are never rewritten.
+  function automatic line_ptr_t random_line(int bank, int ctx);
+    int set;
+    set = ($urandom_range(3) == 0) ? 0 : $urandom_range(15);
+    if ($urandom_range(4) == 0) return make_line(bank, set, 100 + $urandom_range(1));
+    return make_line(bank, set, NUM_CTX * $urandom_range(set == 0 ? 2 : 1) + ctx);
+  endfunction
+
   task automatic test_random(int count);
-    $display("random: %0d lookups over a small line pool with errors and commits", count);
+    $display("random: %0d lookups over a small line pool with errors, commits and resets", count);
     error_permille = 10;
     for (int tester = 0; tester < NUM_TESTERS; tester++)
       pop_percent[tester] = 10 + $urandom_range(90);
     for (int index = 0; index < count; index++) begin
       int bank;
-      int set;
-      int tag;
+      int ctx;
       bank = $urandom_range(1);
-      set  = ($urandom_range(3) == 0) ? 0 : $urandom_range(15);
-      tag  = $urandom_range(set == 0 ? 11 : 5);
-      want(bank, make_line(bank, set, tag), random_kind(), 1'($urandom_range(1)));
-      if ($urandom_range(999) == 0) begin
-        wait_idle(60000);
-        do_commit(NUM_CTX'(1) << $urandom_range(NUM_CTX - 1));
+      ctx  = $urandom_range(NUM_CTX - 1);
+      want(bank, random_line(bank, ctx), random_kind(), 1'($urandom_range(1)), ctx);
+      if ($urandom_range(299) == 0) begin
+        int target;
+        target = $urandom_range(NUM_CTX - 1);
+        if ($urandom_range(1) == 0) begin
+          for (int line_bank = 0; line_bank < NUM_BANKS; line_bank++) begin
+            for (int set = 0; set < 16; set++) begin
+              for (int step = 0; step < 3; step++) begin
+                line_ptr_t line;
+                line = make_line(line_bank, set, NUM_CTX * step + target);
+                version[line] = version_of(line) + 1;
+              end
+            end
+          end
+        end
+        do_commit(NUM_CTX'(1) << target);
+      end
+      if ($urandom_range(3999) == 0) begin
+        $display("random: reset at lookup %0d", index);
+        reset_in_traffic();
       end
       if (index % 2000 == 1999) begin
         for (int tester = 0; tester < NUM_TESTERS; tester++)
         pop_percent[tester] = 10 + $urandom_range(90);
+        ar_ready_percent = 30 + $urandom_range(70);
       end
       if (wants[bank].size() > 64) @(posedge clk);
     end
@@ -885,6 +1073,7 @@ module bhr_ncache_tb;
       "fault_window": test_fault_window();
       "hold": test_hold();
       "reuse_blocked": test_reuse_blocked();
+      "ctx_lines": test_ctx_lines();
       "reset": test_reset();
       "random": test_random(20000);
       "perf": test_perf();

@@ -54,7 +54,6 @@ module bhr_ncache
   logic        [NUM_TESTERS-1:0]               credit_return;
 
   // Bank and MSHR connections
-  logic        [  NUM_BANKS-1:0]               tag_write_busy;
   logic        [  NUM_BANKS-1:0]               fill_read;
   mshr_id_t                                    fill_mshr          [NUM_BANKS];
   line_t                                       fill_line;
@@ -79,19 +78,17 @@ module bhr_ncache
   logic                                        reissue_ok;
   logic        [  NUM_BANKS-1:0]               reissue;
   line_ptr_t                                   mshr_line          [ NUM_MSHR];
-  ctx_mask_t                                   mshr_ctxs          [ NUM_MSHR];
   ctx_mask_t                                   mshr_blocked       [ NUM_MSHR];
   logic        [   NUM_MSHR-1:0]               mshr_open;
   logic                                        done_valid;
   mshr_id_t                                    done_mshr;
   logic                                        done_failed;
+  axi_resp_e                                   done_resp;
   ctx_mask_t                                   commit;
 
   assign commit = cfg.commit;
 
-  // Take each lookup port through a skid buffer, so that ready comes from a flop. Lookups carry
-  // no context, so each reads for every context, and a commit of any context then drops the lines
-  // for all of them.
+  // Take each lookup port through a skid buffer, so that ready comes from a flop
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_port
     logic skid_ready;
 
@@ -114,16 +111,16 @@ module bhr_ncache
     );
 
     assign new_request[bank].slot  = lookup_data[bank].slot;
+    assign new_request[bank].ctx   = lookup_data[bank].ctx;
     assign new_request[bank].level = lookup_data[bank].level;
     assign new_request[bank].kind  = lookup_data[bank].kind;
     assign new_request[bank].line  = lookup_data[bank].line;
-    assign new_request[bank].ctxs  = '1;
   end
 
   // Pick one install at a time, because both banks share the fill buffer read port
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      want_install[bank] = install_valid[bank] && !tag_write_busy[bank];
+      want_install[bank] = install_valid[bank];
     end
     install_grant = want_install;
     if (want_install == '1) begin
@@ -134,8 +131,7 @@ module bhr_ncache
   // A bank with held misses sends only those, one at a time, while a free MSHR exists
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      want_reissue[bank] = hold_valid[bank] && reissue_ok && !tag_write_busy[bank] &&
-          !install_grant[bank];
+      want_reissue[bank] = hold_valid[bank] && reissue_ok && !install_grant[bank];
     end
     reissue_grant = want_reissue;
     if (want_reissue == '1) begin
@@ -148,9 +144,7 @@ module bhr_ncache
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       candidate[bank] = '0;
       candidate_internal[bank] = 1'b0;
-      if (tag_write_busy[bank]) begin
-        candidate[bank].valid = 1'b0;
-      end else if (install_grant[bank]) begin
+      if (install_grant[bank]) begin
         candidate[bank] = install_head[bank];
         candidate_internal[bank] = 1'b1;
       end else if (hold_valid[bank]) begin
@@ -277,9 +271,7 @@ module bhr_ncache
         .clk           (clk),
         .rst_n         (rst_n),
         .issue         (issue[bank]),
-        .tag_write_busy(tag_write_busy[bank]),
         .commit        (commit),
-        .mshr_ctxs     (mshr_ctxs),
         .mshr_blocked  (mshr_blocked),
         .fill_read     (fill_read[bank]),
         .fill_mshr     (fill_mshr[bank]),
@@ -315,12 +307,12 @@ module bhr_ncache
       .search_hit    (search_hit),
       .hold_push     (hold_push),
       .mshr_line     (mshr_line),
-      .mshr_ctxs     (mshr_ctxs),
       .mshr_blocked  (mshr_blocked),
       .open          (mshr_open),
       .done_valid    (done_valid),
       .done_mshr     (done_mshr),
       .done_failed   (done_failed),
+      .done_resp     (done_resp),
       .fill_fault    (fill_fault)
   );
 
@@ -333,6 +325,7 @@ module bhr_ncache
       .done_valid (done_valid),
       .done_mshr  (done_mshr),
       .done_failed(done_failed),
+      .done_resp  (done_resp),
       .read_enable(fill_read_any),
       .read_mshr  (fill_read_mshr),
       .read_line  (fill_line)

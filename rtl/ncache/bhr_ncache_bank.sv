@@ -7,12 +7,10 @@ module bhr_ncache_bank
     input logic rst_n,
 
     // Issue into the tag read stage
-    input  op_t  issue,
-    output logic tag_write_busy,
+    input op_t issue,
 
     // Context state
     input ctx_mask_t commit,
-    input ctx_mask_t mshr_ctxs   [NUM_MSHR],
     input ctx_mask_t mshr_blocked[NUM_MSHR],
 
     // Fill buffer read for the install in the compare stage
@@ -43,17 +41,19 @@ module bhr_ncache_bank
   op_t                                                     data_op;
   logic                                                    data_hit;
   logic       [      WAY_W-1:0]                            data_way;
+  set_tags_t                                               data_tags;
 
   // Per-set state in flops
   logic       [   NUM_SETS-1:0][NUM_WAYS-1:0][NUM_CTX-1:0] valid;
   logic       [   NUM_SETS-1:0][   WAY_W-1:0]              victim;
 
   // Tag array
-  logic                                                    tag_en;
+  logic                                                    tag_re;
   logic                                                    tag_we;
-  logic       [      SET_W-1:0]                            tag_addr;
-  logic       [     TAGS_W-1:0]                            tag_wdata;
-  logic       [     TAGS_W-1:0]                            tag_rdata;
+  logic       [      SET_W-1:0]                            tag_waddr;
+  set_tags_t                                               tag_wdata;
+  set_tags_t                                               tag_rdata;
+  logic                                                    tag_forward;
   cache_tag_t [   NUM_WAYS-1:0]                            tags;
 
   // Compare stage
@@ -68,9 +68,9 @@ module bhr_ncache_bank
   logic       [      WAY_W-1:0]                            target_way;
   logic                                                    present;
   ctx_mask_t                                               blocked_now;
-  ctx_mask_t                                               install_ctxs;
-  ctx_mask_t                                               keep_ctxs;
   ctx_mask_t                                               new_valid;
+  logic                                                    install_write;
+  logic                                                    data_install;
 
   // Data array
   logic                                                    data_en;
@@ -79,27 +79,31 @@ module bhr_ncache_bank
   line_t                                                   data_rdata;
 
   assign compare_install = compare_op.valid && (compare_op.kind == OP_INSTALL);
-  assign tag_write_busy  = compare_install;
 
-  // Read the tags at issue, write them back from the compare stage of an install. The enables
-  // are held low in reset, where the stage registers start unknown.
-  assign tag_en          = rst_n && (issue.valid || compare_install);
-  assign tag_we          = rst_n && compare_install;
-  assign tag_addr        = compare_install ? compare_set : set_of(issue.request.line);
+  // Read the tags at issue and write them from the compare stage of an install. The enables are
+  // held low in reset, where the stage registers start unknown.
+  assign tag_re = rst_n && issue.valid;
+  assign tag_we = rst_n && install_write;
+  assign tag_waddr = compare_set;
 
-  bhr_ram_1p #(
+  bhr_ram_1r1w #(
       .WIDTH(TAGS_W),
       .DEPTH(NUM_SETS)
   ) u_tags (
       .clk  (clk),
-      .en   (tag_en),
+      .re   (tag_re),
+      .raddr(set_of(issue.request.line)),
+      .rdata(tag_rdata),
       .we   (tag_we),
-      .addr (tag_addr),
-      .wdata(tag_wdata),
-      .rdata(tag_rdata)
+      .waddr(tag_waddr),
+      .wdata(tag_wdata)
   );
 
-  assign tags = tag_rdata;
+  // Forward the tags that an install one stage ahead wrote in the cycle of this tag read, which
+  // the array does not return yet
+  assign tag_forward = data_op.valid && (data_op.kind == OP_INSTALL) && data_install &&
+      (set_of(data_op.request.line) == compare_set);
+  assign tags = tag_forward ? data_tags : tag_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,15 +121,14 @@ module bhr_ncache_bank
     end
   end
 
-  // Compare the tags with the valid bits of the lookup's contexts
+  // Compare the tags and the valid bit of the lookup's context
   assign compare_set = set_of(compare_op.request.line);
   assign compare_tag = tag_of(compare_op.request.line);
 
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       tag_match[way] = (tags[way] == compare_tag);
-      hit_ways[way] = tag_match[way] &&
-          ((valid[compare_set][way] & compare_op.request.ctxs) == compare_op.request.ctxs);
+      hit_ways[way] = tag_match[way] && valid[compare_set][way][compare_op.request.ctx];
       present_ways[way] = tag_match[way] && (valid[compare_set][way] != '0);
     end
   end
@@ -139,14 +142,14 @@ module bhr_ncache_bank
     end
   end
 
-  // Install into the way that holds the line for another context, else into the victim.
-  // Contexts committed since the fetch lose their bits, because the data predates their commit.
-  assign present      = (present_ways != '0);
-  assign target_way   = present ? present_way : victim[compare_set];
-  assign blocked_now  = mshr_blocked[compare_op.mshr] | commit;
-  assign install_ctxs = mshr_ctxs[compare_op.mshr] & ~blocked_now;
-  assign keep_ctxs    = present ? valid[compare_set][present_way] : '0;
-  assign new_valid    = (install_ctxs | keep_ctxs) & ~blocked_now;
+  // Install into the way that holds the line for any context, else into the victim. The line
+  // becomes valid for every context that has not committed since the read was opened, because it
+  // was read after that context's latest commit. With every context committed it is dropped.
+  assign present       = (present_ways != '0);
+  assign target_way    = present ? present_way : victim[compare_set];
+  assign blocked_now   = mshr_blocked[compare_op.mshr] | commit;
+  assign new_valid     = ~blocked_now;
+  assign install_write = compare_install && (new_valid != '0);
 
   always_comb begin
     cache_tag_t [NUM_WAYS-1:0] new_tags;
@@ -169,7 +172,7 @@ module bhr_ncache_bank
           valid[set][way] <= valid[set][way] & ~commit;
         end
       end
-      if (compare_install) begin
+      if (install_write) begin
         valid[compare_set][target_way] <= new_valid;
         if (!present) begin
           victim[compare_set] <= victim[compare_set] + 1'b1;
@@ -193,13 +196,15 @@ module bhr_ncache_bank
       data_op.request <= compare_op.request;
       data_hit        <= !compare_install && (hit_ways != '0);
       data_way        <= compare_install ? target_way : hit_way;
+      data_tags       <= tag_wdata;
+      data_install    <= install_write;
     end
   end
 
   // Search stage: a hit reads its way, an install writes the fill
   assign search_op  = data_op;
   assign search_hit = data_op.valid && data_hit;
-  assign data_we    = rst_n && data_op.valid && (data_op.kind == OP_INSTALL);
+  assign data_we    = rst_n && data_op.valid && (data_op.kind == OP_INSTALL) && data_install;
   assign data_en    = rst_n && (search_hit || data_we);
   assign data_addr  = {set_of(data_op.request.line), data_way};
 

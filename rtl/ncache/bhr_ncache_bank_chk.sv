@@ -13,11 +13,10 @@ module bhr_ncache_bank_chk
     input logic      [            NUM_WAYS-1:0]                            hit_ways,
     input logic      [            NUM_WAYS-1:0]                            present_ways,
     input logic      [               WAY_W-1:0]                            target_way,
-    input ctx_mask_t                                                       blocked_now,
-    input ctx_mask_t                                                       new_valid,
     input logic                                                            tag_we,
-    input logic      [               SET_W-1:0]                            tag_addr,
+    input logic      [               SET_W-1:0]                            tag_waddr,
     input logic      [NUM_WAYS*CACHE_TAG_W-1:0]                            tag_wdata,
+    input logic      [NUM_WAYS*CACHE_TAG_W-1:0]                            compare_tags,
     input logic      [            NUM_SETS-1:0][NUM_WAYS-1:0][NUM_CTX-1:0] valid,
     input logic                                                            data_valid,
     input op_kind_e                                                        data_kind,
@@ -44,7 +43,7 @@ module bhr_ncache_bank_chk
   end
 
   always @(posedge clk) begin
-    if (tag_we) shadow_tags[tag_addr] <= tag_wdata;
+    if (tag_we) shadow_tags[tag_waddr] <= tag_wdata;
     if (data_we) begin
       shadow_line[data_addr] <= data_line;
       shadow_written[data_addr] <= 1'b1;
@@ -53,7 +52,7 @@ module bhr_ncache_bank_chk
 
   // After each install, look for a line present in two ways of its set
   always @(posedge clk) begin
-    checked_install <= rst_n && compare_install;
+    checked_install <= rst_n && tag_we;
     checked_set     <= set_of(compare_line);
   end
 
@@ -92,14 +91,11 @@ module bhr_ncache_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) compare_install |-> $onehot0(present_ways))
   else $error("installed line present in more than one way");
 
-  a_install_not_blocked :
+  // The compare stage sees every tag written before it, through the array or the forward
+  a_compare_current_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      compare_install |-> (new_valid & blocked_now) == '0)
-  else $error("install sets a context committed since the read");
-
-  a_no_issue_on_tag_write :
-  assert property (@(posedge clk) disable iff (!rst_n) compare_install |-> !issue_valid)
-  else $error("issue in the cycle of a tag write");
+      compare_valid |-> compare_tags === shadow_tags[set_of(compare_line)])
+  else $error("compare of set %0d used stale tags", set_of(compare_line));
 
   a_install_target_known :
   assert property (@(posedge clk) disable iff (!rst_n) compare_install |-> !$isunknown(target_way))
@@ -132,11 +128,10 @@ bind bhr_ncache_bank bhr_ncache_bank_chk u_bank_chk (
     .hit_ways       (hit_ways),
     .present_ways   (present_ways),
     .target_way     (target_way),
-    .blocked_now    (blocked_now),
-    .new_valid      (new_valid),
     .tag_we         (tag_we),
-    .tag_addr       (tag_addr),
+    .tag_waddr      (tag_waddr),
     .tag_wdata      (tag_wdata),
+    .compare_tags   (tags),
     .valid          (valid),
     .data_valid     (data_op.valid),
     .data_kind      (data_op.kind),

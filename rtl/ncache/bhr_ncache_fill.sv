@@ -16,6 +16,7 @@ module bhr_ncache_fill
     output logic     done_valid,
     output mshr_id_t done_mshr,
     output logic     done_failed,
+    output axi_resp_e done_resp,
 
     // Fill buffer read for an install
     input  logic     read_enable,
@@ -31,11 +32,13 @@ module bhr_ncache_fill
   logic                                 ar_load;
   logic      [NUM_MSHR-1:0][BEAT_W-1:0] beats;
   logic      [NUM_MSHR-1:0]             failed;
+  axi_resp_e                            failed_resp[NUM_MSHR];
   mshr_id_t                             beat_mshr;
   logic                                 beat_error;
   logic                                 beat_valid;
   logic                                 beat_last;
   axi_data_t                            beat_data;
+  axi_resp_e                            beat_resp;
 
   // Send the lowest pending read; an MSHR waits at most one pass of the others
   assign pending_first = pending & (~pending + 1'b1);
@@ -90,10 +93,11 @@ module bhr_ncache_fill
       beat_data  <= fill_rd.r_data;
       beat_last  <= fill_rd.r_last;
       beat_error <= (fill_rd.r_resp == AXI_SLVERR) || (fill_rd.r_resp == AXI_DECERR);
+      beat_resp  <= fill_rd.r_resp;
     end
   end
 
-  // Count the beats of each MSHR and remember an error on any of them
+  // Count the beats of each MSHR and remember the first error response among them
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beats  <= '0;
@@ -110,6 +114,12 @@ module bhr_ncache_fill
   end
 
   always_ff @(posedge clk) begin
+    if (beat_valid && beat_error && !failed[beat_mshr]) begin
+      failed_resp[beat_mshr] <= beat_resp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
     end else begin
@@ -121,6 +131,7 @@ module bhr_ncache_fill
     if (beat_valid && beat_last) begin
       done_mshr   <= beat_mshr;
       done_failed <= failed[beat_mshr] || beat_error;
+      done_resp   <= failed[beat_mshr] ? failed_resp[beat_mshr] : beat_resp;
     end
   end
 

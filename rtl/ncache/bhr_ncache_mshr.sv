@@ -27,7 +27,6 @@ module bhr_ncache_mshr
 
     // MSHR state
     output line_ptr_t mshr_line   [NUM_MSHR],
-    output ctx_mask_t mshr_ctxs   [NUM_MSHR],
     output ctx_mask_t mshr_blocked[NUM_MSHR],
 
     // Line reads
@@ -35,6 +34,7 @@ module bhr_ncache_mshr
     input  logic                    done_valid,
     input  mshr_id_t                done_mshr,
     input  logic                    done_failed,
+    input  axi_resp_e               done_resp,
 
     bhr_pipe_if.src fill_fault
 );
@@ -45,6 +45,8 @@ module bhr_ncache_mshr
 
   // MSHR table
   logic     [    NUM_MSHR-1:0] busy;
+  logic     [    NUM_MSHR-1:0] failed;
+  axi_resp_e                   failed_resp          [ NUM_MSHR];
   slot_t                       head                 [ NUM_MSHR];
   slot_t                       tail                 [ NUM_MSHR];
   slot_t                       next_slot            [NUM_SLOTS];
@@ -76,14 +78,16 @@ module bhr_ncache_mshr
   logic     [   NUM_BANKS-1:0] replay_link;
   stored_t                     stored               [NUM_BANKS];
 
-  // Fault list
+  // Failed MSHRs and the walk of their waiting lists
+  logic                        fault_push;
+  logic                        fault_queued;
+  mshr_id_t                    fault_next;
+  logic                        fault_load;
+  logic                        fault_active;
+  mshr_id_t                    fault_mshr;
+  slot_t                       fault_slot;
+  logic                        fault_last;
   logic                        fault_nonempty;
-  slot_t                       fault_first;
-  slot_t                       fault_last;
-  logic                        fault_splice;
-  logic                        fault_link;
-  slot_t                       fault_splice_last;
-  logic                        fault_keeps;
 
   assign free_mshrs = ~busy;
 
@@ -94,7 +98,8 @@ module bhr_ncache_mshr
     end
   end
 
-  // Search the MSHRs for the missed line; an MSHR blocked for a context takes no merge of it
+  // Search the MSHRs for the missed line. A failed MSHR takes no merge, and one blocked for a
+  // context takes none of that context.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       logic found;
@@ -104,8 +109,8 @@ module bhr_ncache_mshr
           !search_hit[bank];
       install_done[bank] = search_op[bank].valid && (search_op[bank].kind == OP_INSTALL);
       for (int mshr = NUM_MSHR - 1; mshr >= 0; mshr--) begin
-        if (busy[mshr] && (mshr_line[mshr] == search_op[bank].request.line) &&
-            ((mshr_blocked[mshr] & search_op[bank].request.ctxs) == '0)) begin
+        if (busy[mshr] && !failed[mshr] && (mshr_line[mshr] == search_op[bank].request.line) &&
+            !mshr_blocked[mshr][search_op[bank].request.ctx]) begin
           found = 1'b1;
           match_id[bank] = MSHR_W'(mshr);
         end
@@ -167,28 +172,18 @@ module bhr_ncache_mshr
     end
   end
 
-  // A failed line hands its waiters to the fault list, and a merge in the same cycle goes along
-  assign fault_splice = done_valid && done_failed;
-
-  always_comb begin
-    fault_splice_last = tail[done_mshr];
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      if (merge[bank] && (match_id[bank] == done_mshr)) begin
-        fault_splice_last = search_op[bank].request.slot;
-      end
-    end
-  end
-
-  // Update the MSHR table
+  // Update the MSHR table. A failed MSHR stays busy until its last waiter has been faulted, so
+  // that its response is still there for each of them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= '0;
+      busy   <= '0;
+      failed <= '0;
       for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
         mshr_line[mshr]    <= '0;
-        mshr_ctxs[mshr]    <= '0;
         mshr_blocked[mshr] <= '0;
         head[mshr]         <= '0;
         tail[mshr]         <= '0;
+        failed_resp[mshr]  <= AXI_OKAY;
       end
     end else begin
       for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
@@ -200,21 +195,24 @@ module bhr_ncache_mshr
         if (grant[bank]) begin
           busy[alloc_id[bank]]         <= 1'b1;
           mshr_line[alloc_id[bank]]    <= search_op[bank].request.line;
-          mshr_ctxs[alloc_id[bank]]    <= search_op[bank].request.ctxs;
           mshr_blocked[alloc_id[bank]] <= commit;
           head[alloc_id[bank]]         <= search_op[bank].request.slot;
           tail[alloc_id[bank]]         <= search_op[bank].request.slot;
         end
         if (merge[bank]) begin
-          tail[match_id[bank]]      <= search_op[bank].request.slot;
-          mshr_ctxs[match_id[bank]] <= mshr_ctxs[match_id[bank]] | search_op[bank].request.ctxs;
+          tail[match_id[bank]] <= search_op[bank].request.slot;
         end
         if (install_done[bank]) begin
           busy[search_op[bank].mshr] <= 1'b0;
         end
       end
-      if (fault_splice) begin
-        busy[done_mshr] <= 1'b0;
+      if (fault_push) begin
+        failed[done_mshr]      <= 1'b1;
+        failed_resp[done_mshr] <= done_resp;
+      end
+      if (fault_active && fault_last) begin
+        busy[fault_mshr]   <= 1'b0;
+        failed[fault_mshr] <= 1'b0;
       end
     end
   end
@@ -295,10 +293,10 @@ module bhr_ncache_mshr
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_requests
     stored_t written;
 
+    assign written.ctx   = accept_request[bank].ctx;
     assign written.level = accept_request[bank].level;
     assign written.kind  = accept_request[bank].kind;
     assign written.line  = accept_request[bank].line;
-    assign written.ctxs  = accept_request[bank].ctxs;
 
     bhr_ram_1r1w #(
         .WIDTH($bits(stored_t)),
@@ -315,36 +313,58 @@ module bhr_ncache_mshr
 
     assign replay_valid[bank]      = replay_nonempty[bank];
     assign replay_head[bank].slot  = replay_first[bank];
+    assign replay_head[bank].ctx   = stored[bank].ctx;
     assign replay_head[bank].level = stored[bank].level;
     assign replay_head[bank].kind  = stored[bank].kind;
     assign replay_head[bank].line  = stored[bank].line;
-    assign replay_head[bank].ctxs  = stored[bank].ctxs;
   end
 
-  // Fault list: one slot a cycle to the scheduler
-  assign fault_keeps = fault_nonempty && (fault_first != fault_last);
-  assign fault_link  = fault_splice && fault_keeps;
+  // Queue the failed MSHRs. Each is queued at most once while busy, so the queue never fills.
+  assign fault_push = done_valid && done_failed;
+
+  bhr_fifo #(
+      .T    (mshr_id_t),
+      .DEPTH(NUM_MSHR)
+  ) u_faults (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fault_push),
+      // verilator lint_off PINCONNECTEMPTY
+      .in_ready (),
+      // verilator lint_on PINCONNECTEMPTY
+      .in_data  (done_mshr),
+      .out_valid(fault_queued),
+      .out_ready(fault_load),
+      .out_data (fault_next),
+      // verilator lint_off PINCONNECTEMPTY
+      .count    (),
+      .free     ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // Walk the waiting list of one failed MSHR at a time, one slot a cycle to the scheduler, and
+  // start the next one in the cycle after its last slot
+  assign fault_last = (fault_slot == tail[fault_mshr]);
+  assign fault_load = fault_queued && (!fault_active || fault_last);
+  assign fault_nonempty = fault_active || fault_queued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fault_nonempty <= 1'b0;
-      fault_first    <= '0;
-      fault_last     <= '0;
-    end else begin
-      fault_nonempty <= fault_keeps || fault_splice;
-      if (fault_splice) begin
-        fault_last <= fault_splice_last;
-      end
-      if (fault_splice && !fault_keeps) begin
-        fault_first <= head[done_mshr];
-      end else if (fault_nonempty) begin
-        fault_first <= next_slot[fault_first];
-      end
+      fault_active <= 1'b0;
+      fault_mshr   <= '0;
+      fault_slot   <= '0;
+    end else if (fault_load) begin
+      fault_active <= 1'b1;
+      fault_mshr   <= fault_next;
+      fault_slot   <= head[fault_next];
+    end else if (fault_active) begin
+      fault_active <= !fault_last;
+      fault_slot   <= next_slot[fault_slot];
     end
   end
 
-  assign fill_fault.valid = fault_nonempty;
-  assign fill_fault.data  = '{slot: fault_first, resp: AXI_SLVERR};
+  assign fill_fault.valid = fault_active;
+  assign fill_fault.data  = '{slot: fault_slot, resp: failed_resp[fault_mshr]};
 
   // Links of the waiting lists, written at the old tails
   always_ff @(posedge clk) begin
@@ -360,9 +380,6 @@ module bhr_ncache_mshr
         if (replay_link[bank]) begin
           next_slot[replay_last[bank]] <= head[search_op[bank].mshr];
         end
-      end
-      if (fault_link) begin
-        next_slot[fault_last] <= head[done_mshr];
       end
     end
   end

@@ -21,8 +21,10 @@ module bhr_ncache_mshr_chk
     input mshr_id_t                  done_mshr,
     input logic                      done_failed,
     input logic                      fault_nonempty,
-    input logic      [   SLOT_W-1:0] fault_first,
+    input logic                      fault_active,
+    input logic      [   SLOT_W-1:0] fault_slot,
     input logic      [ NUM_MSHR-1:0] busy,
+    input logic      [ NUM_MSHR-1:0] failed,
     input line_ptr_t                 mshr_line      [ NUM_MSHR],
     input ctx_mask_t                 mshr_blocked   [ NUM_MSHR],
     input logic                      reserve_active
@@ -137,9 +139,9 @@ module bhr_ncache_mshr_chk
         end
         if (waiters == 0) empty_mshr <= 1'b1;
       end
-      if (fault_nonempty) begin
+      if (fault_active) begin
         int slot;
-        slot = int'(fault_first);
+        slot = int'(fault_slot);
         if (place[slot] != AT_FAULT) begin
           misplaced <= 1'b1;
           problem = $sformatf("slot %0d faulted from %s", slot, place[slot].name());
@@ -167,8 +169,8 @@ module bhr_ncache_mshr_chk
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (grant[bank]) begin
         for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
-          if (busy[mshr] && mshr_line[mshr] == search_op[bank].request.line &&
-              (mshr_blocked[mshr] & search_op[bank].request.ctxs) == '0) begin
+          if (busy[mshr] && !failed[mshr] && mshr_line[mshr] == search_op[bank].request.line &&
+              !mshr_blocked[mshr][search_op[bank].request.ctx]) begin
             double_mshr = 1'b1;
           end
         end
@@ -202,8 +204,9 @@ module bhr_ncache_mshr_chk
   else $error("bank 1 allocated a busy or shared MSHR");
 
   a_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> busy[done_mshr])
-  else $error("read completed for a free MSHR");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> busy[done_mshr] && !failed[done_mshr])
+  else $error("read completed for a free or failed MSHR");
 
   a_install_busy :
   assert property (@(posedge clk) disable iff (!rst_n) install_done[0] |-> busy[search_op[0].mshr])
@@ -215,7 +218,7 @@ module bhr_ncache_mshr_chk
 
   a_known_controls :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {busy, merge, grant, hold_push, replay_nonempty, fault_nonempty, reserve_active}
+      {busy, failed, merge, grant, hold_push, replay_nonempty, fault_nonempty, reserve_active}
   ))
   else $error("unknown MSHR control");
 
@@ -239,8 +242,10 @@ bind bhr_ncache_mshr bhr_ncache_mshr_chk u_mshr_chk (
     .done_mshr      (done_mshr),
     .done_failed    (done_failed),
     .fault_nonempty (fault_nonempty),
-    .fault_first    (fault_first),
+    .fault_active   (fault_active),
+    .fault_slot     (fault_slot),
     .busy           (busy),
+    .failed         (failed),
     .mshr_line      (mshr_line),
     .mshr_blocked   (mshr_blocked),
     .reserve_active (reserve_active)

@@ -27,6 +27,7 @@ package bhr_ncache_pkg;
   typedef logic [NUM_CTX-1:0] ctx_mask_t;
   typedef logic [CACHE_TAG_W-1:0] cache_tag_t;
   typedef logic [MSHR_W-1:0] mshr_id_t;
+  typedef logic [CACHE_TAG_W*NUM_WAYS-1:0] set_tags_t;
 
   typedef enum logic [1:0] {
     TESTER_BOX  = 2'd0,
@@ -34,21 +35,21 @@ package bhr_ncache_pkg;
     TESTER_INST = 2'd2
   } tester_e;
 
-  // A lookup with the contexts it reads for
+  // A lookup and the context it reads for
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [CTX_W-1:0]  ctx;
     logic              level;
     step_kind_e        kind;
     line_ptr_t         line;
-    ctx_mask_t         ctxs;
   } request_t;
 
   // What a slot needs to replay, kept per slot
   typedef struct packed {
-    logic       level;
-    step_kind_e kind;
-    line_ptr_t  line;
-    ctx_mask_t  ctxs;
+    logic [CTX_W-1:0] ctx;
+    logic             level;
+    step_kind_e       kind;
+    line_ptr_t        line;
   } stored_t;
 
   typedef enum logic [1:0] {

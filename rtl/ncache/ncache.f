@@ -7,3 +7,4 @@ rtl/ncache/bhr_ncache.sv
 rtl/ncache/bhr_ncache_bank_chk.sv
 rtl/ncache/bhr_ncache_mshr_chk.sv
 rtl/ncache/bhr_ncache_chk.sv
+rtl/ncache/bhr_ncache_stats.sv
