@@ -717,6 +717,10 @@ module bhr_ncache_tb;
       wait_idle();
       if (fetch_count(line) != 2) fail("line with a failed read was installed");
     end
+    if (fault_count[AXI_SLVERR] != 32 || fault_count[AXI_DECERR] != 32) begin
+      fail($sformatf("%0d SLVERR and %0d DECERR faults, expected 32 of each",
+                     fault_count[AXI_SLVERR], fault_count[AXI_DECERR]));
+    end
   endtask
 
   // A lookup of a line in every cycle across the completion of its failed read
@@ -1030,6 +1034,29 @@ module bhr_ncache_tb;
     rate = real'(answered - start_cycle) / real'(cycle - start_bursts - 8);
     $display("perf: %0.2f lookups per cycle answered, 2 expected", rate);
     if (rate < 1.95) fail("hits do not sustain one lookup per bank per cycle");
+    $display("perf: one new line in sixteen lookups, box lookups in one bank and leaf lookups in the other");
+    for (int index = 0; index < 12000; index++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (index % 16 == 15) begin
+          want(bank, make_line(bank, (index / 16) % 64, 5000 + index), bank ? STEP_TRI : STEP_BOX);
+        end else begin
+          want(bank, make_line(bank, index % 64, 3000), bank ? STEP_TRI : STEP_BOX);
+        end
+      end
+    end
+    repeat (2000) @(posedge clk);
+    u_dut.u_ncache_stats.clear();
+    repeat (6000) @(posedge clk);
+    u_dut.u_ncache_stats.report("perf");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      real used;
+      used = real'(u_dut.u_ncache_stats.lookups[bank] + u_dut.u_ncache_stats.replays[bank] +
+                   u_dut.u_ncache_stats.installs[bank]) / real'(u_dut.u_ncache_stats.cycles);
+      $display("perf: bank %0d issues in %0.3f of cycles, %0.3f of them installs", bank, used,
+               real'(u_dut.u_ncache_stats.installs[bank]) / real'(u_dut.u_ncache_stats.cycles));
+      if (used < 0.99) fail($sformatf("bank %0d left issue cycles empty while lookups waited", bank));
+    end
+    wait_idle(100000);
   endtask
 
   // Sequence
@@ -1081,6 +1108,8 @@ module bhr_ncache_tb;
     endcase
 
     if (outstanding != 0) fail($sformatf("%0d lookups never answered", outstanding));
+    foreach (fault_count[resp]) $display("bhr_ncache_tb: %0d faults with %s", fault_count[resp], resp.name());
+    u_dut.u_ncache_stats.report("bhr_ncache_tb");
     $display(
         "bhr_ncache_tb: %0d answers, %0d faults, %0d line reads, %0d hits and %0d misses counted",
         answered, faults, total_fetches(), hit_pulses, miss_pulses);

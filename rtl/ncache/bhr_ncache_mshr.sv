@@ -46,7 +46,6 @@ module bhr_ncache_mshr
   // MSHR table
   logic     [    NUM_MSHR-1:0] busy;
   logic     [    NUM_MSHR-1:0] failed;
-  axi_resp_e                   failed_resp          [ NUM_MSHR];
   slot_t                       head                 [ NUM_MSHR];
   slot_t                       tail                 [ NUM_MSHR];
   slot_t                       next_slot            [NUM_SLOTS];
@@ -78,10 +77,16 @@ module bhr_ncache_mshr
   logic     [   NUM_BANKS-1:0] replay_link;
   stored_t                     stored               [NUM_BANKS];
 
-  // Failed MSHRs and the walk of their waiting lists
+  // Failed MSHRs with their responses, and the walk of their waiting lists
+  typedef struct packed {
+    mshr_id_t  mshr;
+    axi_resp_e resp;
+  } failure_t;
+
   logic                        fault_push;
   logic                        fault_queued;
-  mshr_id_t                    fault_next;
+  failure_t                    fault_next;
+  axi_resp_e                   fault_resp;
   logic                        fault_load;
   logic                        fault_active;
   mshr_id_t                    fault_mshr;
@@ -183,7 +188,6 @@ module bhr_ncache_mshr
         mshr_blocked[mshr] <= '0;
         head[mshr]         <= '0;
         tail[mshr]         <= '0;
-        failed_resp[mshr]  <= AXI_OKAY;
       end
     end else begin
       for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
@@ -207,8 +211,7 @@ module bhr_ncache_mshr
         end
       end
       if (fault_push) begin
-        failed[done_mshr]      <= 1'b1;
-        failed_resp[done_mshr] <= done_resp;
+        failed[done_mshr] <= 1'b1;
       end
       if (fault_active && fault_last) begin
         busy[fault_mshr]   <= 1'b0;
@@ -323,7 +326,7 @@ module bhr_ncache_mshr
   assign fault_push = done_valid && done_failed;
 
   bhr_fifo #(
-      .T    (mshr_id_t),
+      .T    (failure_t),
       .DEPTH(NUM_MSHR)
   ) u_faults (
       .clk      (clk),
@@ -332,7 +335,7 @@ module bhr_ncache_mshr
       // verilator lint_off PINCONNECTEMPTY
       .in_ready (),
       // verilator lint_on PINCONNECTEMPTY
-      .in_data  (done_mshr),
+      .in_data  ('{mshr: done_mshr, resp: done_resp}),
       .out_valid(fault_queued),
       .out_ready(fault_load),
       .out_data (fault_next),
@@ -353,10 +356,12 @@ module bhr_ncache_mshr
       fault_active <= 1'b0;
       fault_mshr   <= '0;
       fault_slot   <= '0;
+      fault_resp   <= AXI_OKAY;
     end else if (fault_load) begin
       fault_active <= 1'b1;
-      fault_mshr   <= fault_next;
-      fault_slot   <= head[fault_next];
+      fault_mshr   <= fault_next.mshr;
+      fault_slot   <= head[fault_next.mshr];
+      fault_resp   <= fault_next.resp;
     end else if (fault_active) begin
       fault_active <= !fault_last;
       fault_slot   <= next_slot[fault_slot];
@@ -364,7 +369,7 @@ module bhr_ncache_mshr
   end
 
   assign fill_fault.valid = fault_active;
-  assign fill_fault.data  = '{slot: fault_slot, resp: failed_resp[fault_mshr]};
+  assign fill_fault.data  = '{slot: fault_slot, resp: fault_resp};
 
   // Links of the waiting lists, written at the old tails
   always_ff @(posedge clk) begin

@@ -8,6 +8,9 @@ module bhr_ncache_stats
     input logic                 rst_n,
     input logic [NUM_BANKS-1:0] lookup_valid,
     input logic [NUM_BANKS-1:0] lookup_ready,
+    input logic [NUM_BANKS-1:0] candidate_valid,
+    input logic [NUM_BANKS-1:0] issue_ok,
+    input logic [NUM_BANKS-1:0] hold_valid,
     input op_t                  search_op   [NUM_BANKS],
     input logic [NUM_BANKS-1:0] search_hit,
     input logic [ NUM_MSHR-1:0] busy,
@@ -23,6 +26,9 @@ module bhr_ncache_stats
   longint replays       [NUM_BANKS];
   longint installs      [NUM_BANKS];
   longint mshr_busy_sum [NUM_BANKS];
+  longint idle_empty    [NUM_BANKS];
+  longint idle_held     [NUM_BANKS];
+  longint idle_credit   [NUM_BANKS];
 
   function automatic void clear();
     cycles = 0;
@@ -34,6 +40,9 @@ module bhr_ncache_stats
       replays[bank]       = 0;
       installs[bank]      = 0;
       mshr_busy_sum[bank] = 0;
+      idle_empty[bank]    = 0;
+      idle_held[bank]     = 0;
+      idle_credit[bank]   = 0;
     end
   endfunction
 
@@ -62,6 +71,9 @@ module bhr_ncache_stats
       $display("%s: node cache bank %0d: lookup ready low %0.3f, stalled %0.3f, hit rate %0.3f of %0d lookups, busy MSHRs %0.2f, %0d installs over %0d cycles",
                label, bank, ready_low_fraction(bank), ratio(stalled[bank], cycles),
                hit_rate(bank), lookups[bank], mshr_occupancy(bank), installs[bank], cycles);
+      $display("%s: node cache bank %0d: issue idle %0.3f with nothing to issue, %0.3f holding misses, %0.3f without a credit or tester slot",
+               label, bank, ratio(idle_empty[bank], cycles), ratio(idle_held[bank], cycles),
+               ratio(idle_credit[bank], cycles));
     end
   endfunction
 
@@ -77,6 +89,11 @@ module bhr_ncache_stats
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (!lookup_ready[bank]) ready_low[bank]++;
         if (lookup_valid[bank] && !lookup_ready[bank]) stalled[bank]++;
+        if (!issue_ok[bank]) begin
+          if (candidate_valid[bank]) idle_credit[bank]++;
+          else if (hold_valid[bank]) idle_held[bank]++;
+          else idle_empty[bank]++;
+        end
         if (search_op[bank].valid) begin
           case (search_op[bank].kind)
             OP_LOOKUP: begin
@@ -102,6 +119,9 @@ bind bhr_ncache bhr_ncache_stats u_ncache_stats (
     .rst_n       (rst_n),
     .lookup_valid(port_valid),
     .lookup_ready(port_ready),
+    .candidate_valid(candidate_valid),
+    .issue_ok    (issue_ok),
+    .hold_valid  (hold_valid),
     .search_op   (search_op),
     .search_hit  (search_hit),
     .busy        (u_mshr.busy),
