@@ -19,16 +19,18 @@ not exist yet says so.
      - A lookup reads the tags of a set and hits way 0. In the next cycle a fill installs another line into
        way 0, and the lookup then reads the new line's data as its node.
      - high
-     - An install into a set waits while a lookup of that set is between its tag read and its data read.
-     - Node cache protocol models (``make model``); ``ncache_fill_hit_set``.
+     - Installs and lookups of a bank pass one pipeline in order, so a lookup ahead of an install reads the
+       old line whole. A lookup issued in the cycle after an install takes the install's tags by forwarding.
+     - Node cache protocol models (``make model``); ``ncache_fill_hit_set`` and ``ncache_install_window``,
+       with the checker's assertion that the compare stage sees every tag written before it.
    * - 2
      - An MSHR frees when its last waiter replays. A lookup that missed the tags one cycle before the install
        reaches the MSHR search after the free, allocates a second MSHR and installs the line in a second way.
        Two rays of one packet one cycle apart allocate two MSHRs unless allocation is bypassed.
      - high
-     - An MSHR stays open for merging until every lookup that read the tags before its install has passed the
-       search, and waiters merged in that window are replayed. An allocation is visible to the next cycle's
-       search.
+     - An MSHR stays open for merging until its install reaches the search stage, which every lookup that read
+       the tags before the install has passed, and its waiters are then replayed. An allocation is visible to
+       the next cycle's search.
      - Node cache protocol models (``make model``); ``ncache_install_window`` and ``ncache_same_line``, with the
        checker's assertion that a line is never valid in two ways.
    * - 3
@@ -87,7 +89,7 @@ not exist yet says so.
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high
      - 32 MSHRs shared by both banks, freed after the install window; waiters replay from a replay queue.
-     - ``ncache_perf``: 15.98 read bytes per cycle and 31.0 busy MSHRs on an all-miss stream.
+     - ``ncache_perf``: 15.97 read bytes per cycle and 31.1 busy MSHRs on an all-miss stream.
    * - 11
      - The hit RAM needs two reads per cycle, the stack two pops per cycle, and the box-ray and tri-ray RAMs
        1.25 writes per cycle.
@@ -136,5 +138,5 @@ not exist yet says so.
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.
      - high
      - One valid bit per context in every line and MSHR. A commit clears only its own context's bits.
-     - Not built yet. The node cache keeps the per-context valid bits, but lookups carry no context, so a
-       commit still clears every context's bits (README, known issues).
+     - ``ncache_ctx_lines`` (a commit of context 0 leaves the lines of contexts 1 to 3, reads open at the commit
+       serve the other context's merges). The top-level test is not written yet.

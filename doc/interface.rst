@@ -1025,7 +1025,9 @@ beats are all sent before the next burst's first beat.
 An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record
 (the first fault's address and kind are kept, the count increments):
 
-- On any beat of a line read: every ray waiting for the line ends with FAULT, and the line is not cached.
+- On any beat of a line read: every ray waiting on the read ends with FAULT, the record's AXI response is that
+  of the first failing beat, and the line is not cached. A ray that looks the line up after the read has
+  ended reads it again.
 - On a refill: the ray ends with FAULT.
 - On a spill: the ray ends with FAULT at its next step, or, if it has already returned, only the record is
   updated. The slot is not reused until every spill write of the slot has its response.

@@ -27,12 +27,11 @@ type
     data_version: version_t;
   end;
 
-  mshr_state_t: enum { M_FREE, M_FILL, M_FILLED, M_WINDOW };
+  mshr_state_t: enum { M_FREE, M_FILL, M_FILLED, M_WINDOW, M_FAILED };
 
   mshr_rec_t: record
     state: mshr_state_t;
     line: line_t;
-    ctxs: ctx_mask_t;
     blocked: ctx_mask_t;
     head: slot_t;
     tail: slot_t;
@@ -71,7 +70,6 @@ var
   slots: array [slot_t] of slot_rec_t;
   next_slot: array [slot_t] of slot_t;
   replay_queue: queue_t;
-  fault_queue: queue_t;
   hold_queue: queue_t;
   memory_version: version_t;
   ctx_version: array [ctx_t] of version_t;
@@ -93,10 +91,10 @@ begin
   return exists m: mshr_t do mshrs[m].state = M_FREE end;
 end;
 
--- Match an MSHR that is filling, filled, or in its merge window
+-- Match an MSHR that is filling, filled, or in its merge window; a failed one takes no merge
 function mshr_matches(m: mshr_t; s: slot_t): boolean;
 begin
-  return mshrs[m].state != M_FREE
+  return mshrs[m].state != M_FREE & mshrs[m].state != M_FAILED
        & mshrs[m].line = slots[s].line
        & !mshrs[m].blocked[slots[s].ctx];
 end;
@@ -178,7 +176,6 @@ procedure mshr_release(m: mshr_t);
 begin
   mshrs[m].state := M_FREE;
   undefine mshrs[m].line;
-  undefine mshrs[m].ctxs;
   undefine mshrs[m].blocked;
   undefine mshrs[m].head;
   undefine mshrs[m].tail;
@@ -265,8 +262,6 @@ begin
   end;
   undefine replay_queue.head;
   undefine replay_queue.tail;
-  undefine fault_queue.head;
-  undefine fault_queue.tail;
   undefine hold_queue.head;
   undefine hold_queue.tail;
   memory_version := 0;
@@ -336,7 +331,6 @@ ruleset s: slot_t; m: mshr_t do
         next_slot[mshrs[m].tail] := s;
       end;
       mshrs[m].tail := s;
-      mshrs[m].ctxs[slots[s].ctx] := true;
     end;
     search_passed(s);
   end;
@@ -355,7 +349,6 @@ ruleset s: slot_t; m: mshr_t do
     mshrs[m].state := M_FILL;
     mshrs[m].line := slots[s].line;
     for c: ctx_t do
-      mshrs[m].ctxs[c] := (c = slots[s].ctx);
       mshrs[m].blocked[c] := false;
     end;
     mshrs[m].head := s;
@@ -394,8 +387,7 @@ ruleset m: mshr_t; bad: boolean do
     if reads[m].beats_left = 0 then
       undefine reads[m].version;
       if mshrs[m].failed then
-        queue_splice(fault_queue, mshrs[m].head, mshrs[m].tail);
-        mshr_release(m);
+        mshrs[m].state := M_FAILED;
       else
         mshrs[m].state := M_FILLED;
       end;
@@ -409,10 +401,10 @@ ruleset m: mshr_t do
     mshrs[m].state = M_FILLED
     & !(exists s: slot_t do slots[s].phase = P_HIT end)
   ==>
-  var target: way_t; found: boolean; keep: ctx_mask_t; install_ctxs: ctx_mask_t;
+  var target: way_t; found: boolean; install_ctxs: ctx_mask_t;
   begin
     for c: ctx_t do
-      install_ctxs[c] := mshrs[m].ctxs[c] & !mshrs[m].blocked[c];
+      install_ctxs[c] := !mshrs[m].blocked[c];
     end;
     if any_ctx(install_ctxs) then
       found := false;
@@ -423,15 +415,12 @@ ruleset m: mshr_t do
           target := w;
         end;
       end;
-      if found then
-        keep := ways[target].valid;
-      else
+      if !found then
         target := victim;
         victim := (victim + 1) % WAY_COUNT;
-        for c: ctx_t do keep[c] := false; end;
       end;
       for c: ctx_t do
-        ways[target].valid[c] := (install_ctxs[c] | keep[c]) & !mshrs[m].blocked[c];
+        ways[target].valid[c] := install_ctxs[c];
       end;
       ways[target].tag := mshrs[m].line;
       ways[target].data_line := mshrs[m].line;
@@ -451,15 +440,24 @@ ruleset m: mshr_t do
   end;
 end;
 
--- Return the faulted waiters to the scheduler one at a time
-rule "fault"
-  !isundefined(fault_queue.head)
-==>
-var s: slot_t;
-begin
-  s := queue_pop(fault_queue);
-  assert slots[s].busy & slots[s].phase = P_NONE "fault for a slot that is not waiting";
-  slot_done(s);
+-- Return the waiters of a failed read to the scheduler one at a time, and free the MSHR after the
+-- last of them
+ruleset m: mshr_t do
+  rule "fault"
+    mshrs[m].state = M_FAILED
+  ==>
+  var s: slot_t;
+  begin
+    s := mshrs[m].head;
+    assert slots[s].busy & slots[s].phase = P_NONE "fault for a slot that is not waiting";
+    if s = mshrs[m].tail then
+      mshr_release(m);
+    else
+      mshrs[m].head := next_slot[s];
+    end;
+    undefine next_slot[s];
+    slot_done(s);
+  end;
 end;
 
 -- Clear the context's valid bits on a commit and block its open MSHRs
@@ -498,13 +496,11 @@ invariant "slot held in more or fewer than one place"
     (slots[s].busy
        -> ((slots[s].phase != P_NONE ? 1 : 0)
            + (in_list(replay_queue.head, s) ? 1 : 0)
-           + (in_list(fault_queue.head, s) ? 1 : 0)
            + (in_list(hold_queue.head, s) ? 1 : 0)
            + (exists m: mshr_t do mshrs[m].state != M_FREE & in_list(mshrs[m].head, s) end ? 1 : 0)) = 1)
     & (!slots[s].busy
        -> (slots[s].phase = P_NONE
            & !in_list(replay_queue.head, s)
-           & !in_list(fault_queue.head, s)
            & !in_list(hold_queue.head, s)
            & !(exists m: mshr_t do mshrs[m].state != M_FREE & in_list(mshrs[m].head, s) end)))
   end;
@@ -517,7 +513,6 @@ invariant "slot on two MSHR lists"
 
 invariant "list longer than the slot count"
   list_length(replay_queue.head) <= SLOT_COUNT
-  & list_length(fault_queue.head) <= SLOT_COUNT
   & list_length(hold_queue.head) <= SLOT_COUNT
   & forall m: mshr_t do list_length(mshrs[m].head) <= SLOT_COUNT end;
 
@@ -528,7 +523,8 @@ invariant "read outstanding for an MSHR that is not filling"
 
 invariant "filling MSHR without a waiter"
   forall m: mshr_t do
-    (mshrs[m].state = M_FILL | mshrs[m].state = M_FILLED) -> !isundefined(mshrs[m].head)
+    (mshrs[m].state = M_FILL | mshrs[m].state = M_FILLED | mshrs[m].state = M_FAILED)
+      -> !isundefined(mshrs[m].head)
   end;
 
 liveness "every ray finishes"

@@ -8,8 +8,7 @@ const
   CTX_COUNT: 2;
   BEAT_COUNT: 2;
   VERSION_MAX: 1;
-  WINDOW_CYCLES: 2;
-  INSTALL_WAIT_MAX: 5;
+  HOLD_DEPTH: 4;
 
 type
   slot_t: scalarset(SLOT_COUNT);
@@ -17,13 +16,14 @@ type
   way_t: 0..WAY_COUNT-1;
   mshr_t: 0..MSHR_COUNT-1;
   mshr_ref_t: 0..MSHR_COUNT;
+  mshr_count_t: 0..MSHR_COUNT;
   ctx_t: scalarset(CTX_COUNT);
   version_t: 0..VERSION_MAX;
   beat_count_t: 0..BEAT_COUNT;
-  window_t: 0..WINDOW_CYCLES;
-  wait_t: 0..INSTALL_WAIT_MAX+1;
   ctx_mask_t: array [ctx_t] of boolean;
+  tags_t: array [way_t] of line_t;
 
+  -- Tag and data arrays hold the line and the version of its read; valid bits are flops
   way_rec_t: record
     valid: ctx_mask_t;
     tag: line_t;
@@ -31,20 +31,18 @@ type
     data_version: version_t;
   end;
 
-  mshr_state_t: enum { M_FREE, M_FILL, M_FILLED, M_WINDOW };
+  -- An MSHR is filling, complete and waiting for its install, or failed and faulting its waiters
+  mshr_state_t: enum { M_FREE, M_FILL, M_INSTALL, M_FAILED };
 
   mshr_rec_t: record
     state: mshr_state_t;
     line: line_t;
-    ctxs: ctx_mask_t;
     blocked: ctx_mask_t;
     head: slot_t;
     tail: slot_t;
     beats: beat_count_t;
     failed: boolean;
     version: version_t;
-    window: window_t;
-    wait: wait_t;
   end;
 
   read_rec_t: record
@@ -64,35 +62,39 @@ type
     tail: slot_t;
   end;
 
-  action_t: enum { A_HIT, A_MERGE, A_ALLOC, A_HOLD };
-
-  -- Hold the four stage registers: tag read, compare, MSHR search, data read
-  tag_stage_t: record
-    slot: slot_t;
+  mshr_queue_t: record
+    entries: array [mshr_t] of mshr_t;
+    count: mshr_count_t;
   end;
 
-  compare_stage_t: record
-    slot: slot_t;
-    tags: array [way_t] of line_t;
-  end;
+  op_kind_t: enum { K_LOOKUP, K_REISSUE, K_INSTALL };
 
-  search_stage_t: record
+  -- The issue stage reads the tags; compare and data (with the MSHR search) are registered
+  op_t: record
+    kind: op_kind_t;
     slot: slot_t;
-    hit: boolean;
-    way: way_t;
-  end;
-
-  data_stage_t: record
-    slot: slot_t;
-    action: action_t;
-    way: way_t;
     mshr: mshr_t;
   end;
 
+  compare_stage_t: record
+    valid: boolean;
+    op: op_t;
+    tags: tags_t;
+  end;
+
+  data_stage_t: record
+    valid: boolean;
+    op: op_t;
+    hit: boolean;
+    way: way_t;
+    write: boolean;
+    tags: tags_t;
+  end;
+
 var
-  tag_stage: tag_stage_t;
+  issue_valid: boolean;
+  issue_op: op_t;
   compare_stage: compare_stage_t;
-  search_stage: search_stage_t;
   data_stage: data_stage_t;
   ways: array [way_t] of way_rec_t;
   victim: way_t;
@@ -101,8 +103,12 @@ var
   slots: array [slot_t] of slot_rec_t;
   next_slot: array [slot_t] of slot_t;
   replay_queue: queue_t;
-  fault_queue: queue_t;
   hold_queue: queue_t;
+  install_queue: mshr_queue_t;
+  fault_queue: mshr_queue_t;
+  fault_active: boolean;
+  fault_mshr: mshr_t;
+  reserve_active: boolean;
   memory_version: version_t;
   ctx_version: array [ctx_t] of version_t;
 
@@ -111,11 +117,6 @@ var
 function way_present(w: way_t): boolean;
 begin
   return exists c: ctx_t do ways[w].valid[c] end;
-end;
-
-function any_ctx(mask: ctx_mask_t): boolean;
-begin
-  return exists c: ctx_t do mask[c] end;
 end;
 
 function in_list(var head: slot_t; s: slot_t): boolean;
@@ -185,30 +186,37 @@ begin
   end;
 end;
 
+procedure mshr_queue_push(var q: mshr_queue_t; m: mshr_t);
+begin
+  assert q.count < MSHR_COUNT "MSHR queue overflow";
+  q.entries[q.count] := m;
+  q.count := q.count + 1;
+end;
+
+function mshr_queue_pop(var q: mshr_queue_t): mshr_t;
+var m: mshr_t;
+begin
+  m := q.entries[0];
+  for i: mshr_t do
+    if i + 1 < q.count then
+      q.entries[i] := q.entries[i + 1];
+    end;
+  end;
+  q.count := q.count - 1;
+  undefine q.entries[q.count];
+  return m;
+end;
+
 procedure mshr_release(m: mshr_t);
 begin
   mshrs[m].state := M_FREE;
   undefine mshrs[m].line;
-  undefine mshrs[m].ctxs;
   undefine mshrs[m].blocked;
   undefine mshrs[m].head;
   undefine mshrs[m].tail;
   undefine mshrs[m].beats;
   undefine mshrs[m].failed;
   undefine mshrs[m].version;
-  undefine mshrs[m].window;
-  undefine mshrs[m].wait;
-end;
-
--- Hand the waiting list on and open the merge window
-procedure mshr_complete(m: mshr_t; var q: queue_t);
-begin
-  queue_splice(q, mshrs[m].head, mshrs[m].tail);
-  undefine mshrs[m].head;
-  undefine mshrs[m].tail;
-  mshrs[m].state := M_WINDOW;
-  mshrs[m].window := WINDOW_CYCLES;
-  undefine mshrs[m].wait;
 end;
 
 procedure slot_done(s: slot_t);
@@ -219,12 +227,16 @@ begin
   undefine slots[s].want;
 end;
 
-function stage_holds(s: slot_t): 0..4;
+function op_holds(valid: boolean; var op: op_t; s: slot_t): boolean;
 begin
-  return ((!isundefined(tag_stage.slot) & tag_stage.slot = s) ? 1 : 0)
-       + ((!isundefined(compare_stage.slot) & compare_stage.slot = s) ? 1 : 0)
-       + ((!isundefined(search_stage.slot) & search_stage.slot = s) ? 1 : 0)
-       + ((!isundefined(data_stage.slot) & data_stage.slot = s) ? 1 : 0);
+  return valid & op.kind != K_INSTALL & op.slot = s;
+end;
+
+function stage_holds(s: slot_t): 0..3;
+begin
+  return (op_holds(issue_valid, issue_op, s) ? 1 : 0)
+       + (op_holds(compare_stage.valid, compare_stage.op, s) ? 1 : 0)
+       + (op_holds(data_stage.valid, data_stage.op, s) ? 1 : 0);
 end;
 
 function waits_on_mshr(s: slot_t): boolean;
@@ -232,14 +244,38 @@ begin
   return exists m: mshr_t do mshrs[m].state != M_FREE & in_list(mshrs[m].head, s) end;
 end;
 
--- Forget the tag and data of an empty way unless a hit in flight points at it.
--- The RAM keeps them, but no lookup can use them, and dropping them keeps the state space small.
+-- An MSHR stays busy from its allocation until its install reaches the search stage, or until its
+-- last waiter is faulted. It takes merges until it completes, and none once its read failed.
+function busy(m: mshr_t): boolean;
+begin
+  return mshrs[m].state != M_FREE;
+end;
+
+function mshr_matches(m: mshr_t; l: line_t; c: ctx_t): boolean;
+begin
+  return (mshrs[m].state = M_FILL | mshrs[m].state = M_INSTALL)
+       & mshrs[m].line = l
+       & !mshrs[m].blocked[c];
+end;
+
+function free_count(): mshr_count_t;
+var n: mshr_count_t;
+begin
+  n := 0;
+  for m: mshr_t do
+    if !busy(m) then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- Forget the tag and data of an empty way unless a hit in the data stage reads it.
+-- The arrays keep them, but no lookup can use them, and dropping them keeps the state space small.
 procedure tidy_ways();
 begin
   for w: way_t do
     if !way_present(w)
-       & !(!isundefined(search_stage.slot) & search_stage.hit & search_stage.way = w)
-       & !(!isundefined(data_stage.slot) & data_stage.action = A_HIT & data_stage.way = w) then
+       & !(data_stage.valid & data_stage.op.kind != K_INSTALL & data_stage.hit
+           & data_stage.way = w) then
       undefine ways[w].tag;
       undefine ways[w].data_line;
       undefine ways[w].data_version;
@@ -247,54 +283,27 @@ begin
   end;
 end;
 
--- Match an MSHR that is filling, or that completed in the previous cycle.
--- A merge is written one stage after the search, so the window takes merges for one cycle
--- and frees one cycle later.
-function mshr_matches(m: mshr_t; l: line_t; c: ctx_t): boolean;
-begin
-  return (mshrs[m].state = M_FILL
-          | mshrs[m].state = M_FILLED
-          | (mshrs[m].state = M_WINDOW & mshrs[m].window = WINDOW_CYCLES))
-       & mshrs[m].line = l
-       & !mshrs[m].blocked[c];
-end;
-
-function allocating(m: mshr_t): boolean;
-begin
-  return !isundefined(data_stage.slot) & data_stage.action = A_ALLOC & data_stage.mshr = m;
-end;
-
-function install_pending(): boolean;
-begin
-  return exists m: mshr_t do mshrs[m].state = M_FILLED end;
-end;
-
-function free_mshr_exists(): boolean;
-begin
-  return exists m: mshr_t do mshrs[m].state = M_FREE & !allocating(m) end;
-end;
-
--- Start a new lookup only when no install, replay or held miss is waiting.
--- An install blocks issue because a steady stream of hits to its set would otherwise hold it off for ever.
+-- Take a new lookup only when no install, held miss or replay is waiting
 function bank_takes_new(): boolean;
 begin
-  return !install_pending()
-       & isundefined(replay_queue.head)
-       & isundefined(hold_queue.head);
+  return install_queue.count = 0
+       & isundefined(hold_queue.head)
+       & isundefined(replay_queue.head);
 end;
 
 startstate
 begin
-  undefine tag_stage.slot;
-  undefine compare_stage.slot;
+  issue_valid := false;
+  undefine issue_op;
+  compare_stage.valid := false;
+  undefine compare_stage.op;
   undefine compare_stage.tags;
-  undefine search_stage.slot;
-  undefine search_stage.hit;
-  undefine search_stage.way;
-  undefine data_stage.slot;
-  undefine data_stage.action;
+  data_stage.valid := false;
+  undefine data_stage.op;
+  undefine data_stage.hit;
   undefine data_stage.way;
-  undefine data_stage.mshr;
+  undefine data_stage.write;
+  undefine data_stage.tags;
   for w: way_t do
     for c: ctx_t do ways[w].valid[c] := false; end;
     undefine ways[w].tag;
@@ -311,217 +320,227 @@ begin
     slot_done(s);
     undefine next_slot[s];
   end;
-  undefine replay_queue.head;
-  undefine replay_queue.tail;
-  undefine fault_queue.head;
-  undefine fault_queue.tail;
-  undefine hold_queue.head;
-  undefine hold_queue.tail;
+  undefine replay_queue;
+  undefine hold_queue;
+  undefine install_queue.entries;
+  install_queue.count := 0;
+  undefine fault_queue.entries;
+  fault_queue.count := 0;
+  fault_active := false;
+  undefine fault_mshr;
+  reserve_active := false;
   memory_version := 0;
   for c: ctx_t do ctx_version[c] := 0; end;
 end;
 
--- Run one clock cycle. A new lookup is added by the rule afterwards.
+-- Run one clock cycle from the registered state. A new lookup offered by the rule waits in the
+-- issue variables, and a commit is applied by the rule afterwards.
 procedure cycle(beat_mshr: mshr_ref_t; beat_bad: boolean);
 var
+  read_tags: tags_t;
   next_compare: compare_stage_t;
-  next_search: search_stage_t;
   next_data: data_stage_t;
-  next_tag: slot_t;
   s: slot_t;
-  d: slot_t;
   m: mshr_t;
   matched: boolean;
+  match: mshr_t;
+  reserved_here: boolean;
+  hold_back: boolean;
+  avail: mshr_count_t;
+  frees: mshr_count_t;
+  tags: tags_t;
+  present: boolean;
   target: way_t;
-  found: boolean;
-  keep: ctx_mask_t;
-  install_ctxs: ctx_mask_t;
-  blocked_by_lookup: boolean;
-  installed: boolean;
+  write: boolean;
+  fault_was_active: boolean;
+  fault_tail: slot_t;
   reissue_ok: boolean;
-  issue_blocked: boolean;
-  hold_waiting: boolean;
-  replay_waiting: boolean;
-  fault_waiting: boolean;
+  hold_valid: boolean;
 begin
-  reissue_ok := free_mshr_exists();
-  issue_blocked := install_pending();
-  hold_waiting := !isundefined(hold_queue.head);
-  replay_waiting := !isundefined(replay_queue.head);
-  fault_waiting := !isundefined(fault_queue.head);
-
-  -- Search the MSHR table, bypassing the allocation in the data stage
-  undefine next_data.slot;
-  undefine next_data.action;
-  undefine next_data.way;
-  undefine next_data.mshr;
-  if !isundefined(search_stage.slot) then
-    s := search_stage.slot;
-    next_data.slot := s;
-    if search_stage.hit then
-      next_data.action := A_HIT;
-      next_data.way := search_stage.way;
+  frees := free_count();
+  reissue_ok := !reserve_active & frees != 0;
+  hold_valid := !isundefined(hold_queue.head);
+  fault_was_active := fault_active;
+  if fault_active then
+    fault_tail := mshrs[fault_mshr].tail;
+  end;
+  for w: way_t do
+    if isundefined(ways[w].tag) then
+      undefine read_tags[w];
     else
+      read_tags[w] := ways[w].tag;
+    end;
+  end;
+
+  -- Issue an install, else a held miss while an MSHR is free, else a replay, else the new lookup
+  if install_queue.count != 0 then
+    assert !issue_valid "new lookup taken while an install waits";
+    issue_valid := true;
+    issue_op.kind := K_INSTALL;
+    issue_op.mshr := mshr_queue_pop(install_queue);
+  elsif hold_valid then
+    assert !issue_valid "new lookup taken while a miss is held";
+    if reissue_ok then
+      issue_valid := true;
+      issue_op.kind := K_REISSUE;
+      issue_op.slot := queue_pop(hold_queue);
+    end;
+  elsif !isundefined(replay_queue.head) then
+    assert !issue_valid "new lookup taken while a replay waits";
+    issue_valid := true;
+    issue_op.kind := K_LOOKUP;
+    issue_op.slot := queue_pop(replay_queue);
+  end;
+  if issue_valid & issue_op.kind != K_INSTALL then
+    assert slots[issue_op.slot].busy "issue for an idle slot";
+    slots[issue_op.slot].want := ctx_version[slots[issue_op.slot].ctx];
+  end;
+
+  -- Search and data stage
+  reserved_here := reserve_active & data_stage.valid & data_stage.op.kind = K_REISSUE;
+  if data_stage.valid then
+    if data_stage.op.kind = K_INSTALL then
+      -- Write the fill and hand the waiters to the replay list
+      m := data_stage.op.mshr;
+      assert mshrs[m].state = M_INSTALL "install of an MSHR that is not complete";
+      if data_stage.write then
+        ways[data_stage.way].data_line := mshrs[m].line;
+        ways[data_stage.way].data_version := mshrs[m].version;
+      end;
+      queue_splice(replay_queue, mshrs[m].head, mshrs[m].tail);
+      mshr_release(m);
+    elsif data_stage.hit then
+      s := data_stage.op.slot;
+      assert !isundefined(ways[data_stage.way].data_line) "hit read an empty way";
+      assert ways[data_stage.way].data_line = slots[s].line "hit read the data of another line";
+      assert ways[data_stage.way].data_version >= slots[s].want
+        "hit read a line fetched before its context's commit";
+      slot_done(s);
+    else
+      s := data_stage.op.slot;
       matched := false;
       for n: mshr_t do
-        if !matched
-           & (mshr_matches(n, slots[s].line, slots[s].ctx)
-              | (allocating(n) & slots[data_stage.slot].line = slots[s].line)) then
+        if !matched & mshr_matches(n, slots[s].line, slots[s].ctx) then
           matched := true;
-          next_data.action := A_MERGE;
-          next_data.mshr := n;
+          match := n;
         end;
       end;
-      if !matched then
-        for n: mshr_t do
-          if !matched & mshrs[n].state = M_FREE & !allocating(n) then
-            matched := true;
-            next_data.action := A_ALLOC;
-            next_data.mshr := n;
-          end;
-        end;
-      end;
-      if !matched then
-        next_data.action := A_HOLD;
-      end;
-    end;
-  end;
-
-  -- Compare the tags read last cycle with the valid bits of this cycle
-  undefine next_search.slot;
-  undefine next_search.hit;
-  undefine next_search.way;
-  if !isundefined(compare_stage.slot) then
-    s := compare_stage.slot;
-    next_search.slot := s;
-    next_search.hit := false;
-    for w: way_t do
-      if !isundefined(compare_stage.tags[w])
-         & compare_stage.tags[w] = slots[s].line
-         & ways[w].valid[slots[s].ctx] then
-        next_search.hit := true;
-        next_search.way := w;
-      end;
-    end;
-  end;
-
-  -- Read the tags
-  undefine next_compare.slot;
-  undefine next_compare.tags;
-  if !isundefined(tag_stage.slot) then
-    next_compare.slot := tag_stage.slot;
-    for w: way_t do
-      if !isundefined(ways[w].tag) then
-        next_compare.tags[w] := ways[w].tag;
-      end;
-    end;
-  end;
-
-  -- Block the install while a lookup is between tag read and data read
-  blocked_by_lookup :=
-      !isundefined(tag_stage.slot)
-    | (!isundefined(next_search.slot) & next_search.hit)
-    | (!isundefined(search_stage.slot) & search_stage.hit)
-    | (!isundefined(data_stage.slot) & data_stage.action = A_HIT);
-
-  -- Read the hit data, or write the merge, allocation or hold
-  if !isundefined(data_stage.slot) then
-    d := data_stage.slot;
-    switch data_stage.action
-    case A_HIT:
-      assert !isundefined(ways[data_stage.way].data_line) "hit read an empty way";
-      assert ways[data_stage.way].data_line = slots[d].line "hit read the data of another line";
-      assert ways[data_stage.way].data_version >= slots[d].want
-        "hit read a line fetched before its context's commit";
-      slot_done(d);
-    case A_MERGE:
-      m := data_stage.mshr;
-      assert mshrs[m].state != M_FREE "merge into a released MSHR";
-      assert mshrs[m].line = slots[d].line "merge into an MSHR reallocated to another line";
-      if mshrs[m].state = M_WINDOW then
-        queue_push(replay_queue, d);
+      if matched then
+        -- Merge at the tail
+        next_slot[mshrs[match].tail] := s;
+        mshrs[match].tail := s;
       else
-        if isundefined(mshrs[m].head) then
-          mshrs[m].head := d;
-        else
-          next_slot[mshrs[m].tail] := d;
-        end;
-        mshrs[m].tail := d;
-        mshrs[m].ctxs[slots[d].ctx] := true;
-      end;
-    case A_ALLOC:
-      m := data_stage.mshr;
-      assert mshrs[m].state = M_FREE & reads[m].beats_left = 0 "allocation of a busy MSHR";
-      assert !(exists n: mshr_t do n != m & mshr_matches(n, slots[d].line, slots[d].ctx) end)
-        "second MSHR for a line that is still open for merging";
-      assert !(exists w: way_t do
-                 ways[w].valid[slots[d].ctx] & ways[w].tag = slots[d].line end)
-        "second fetch of a line that is valid for the context";
-      mshrs[m].state := M_FILL;
-      mshrs[m].line := slots[d].line;
-      for c: ctx_t do
-        mshrs[m].ctxs[c] := (c = slots[d].ctx);
-        mshrs[m].blocked[c] := false;
-      end;
-      mshrs[m].head := d;
-      mshrs[m].tail := d;
-      mshrs[m].beats := 0;
-      mshrs[m].failed := false;
-      reads[m].beats_left := BEAT_COUNT;
-      reads[m].version := memory_version;
-    case A_HOLD:
-      queue_push(hold_queue, d);
-    end;
-  end;
-
-  -- Count down the windows opened in earlier cycles
-  for n: mshr_t do
-    if mshrs[n].state = M_WINDOW then
-      mshrs[n].window := mshrs[n].window - 1;
-      if mshrs[n].window = 0 then
-        mshr_release(n);
-      end;
-    end;
-  end;
-
-  -- Install the lowest filled MSHR
-  installed := false;
-  for n: mshr_t do
-    if mshrs[n].state = M_FILLED then
-      if !installed & !blocked_by_lookup then
-        installed := true;
-        for c: ctx_t do
-          install_ctxs[c] := mshrs[n].ctxs[c] & !mshrs[n].blocked[c];
-        end;
-        if any_ctx(install_ctxs) then
-          found := false;
-          for w: way_t do
-            if way_present(w) & ways[w].tag = mshrs[n].line then
-              assert !found "line present in two ways";
-              found := true;
-              target := w;
+        hold_back := reserve_active ? !reserved_here : hold_valid;
+        avail := frees;
+        if hold_back & frees != 0 then avail := avail - 1; end;
+        if avail != 0 then
+          -- Allocate the lowest free MSHR and send its read
+          matched := false;
+          for n: mshr_t do
+            if !matched & !busy(n) then
+              matched := true;
+              m := n;
             end;
           end;
-          if found then
-            keep := ways[target].valid;
-          else
-            target := victim;
-            victim := (victim + 1) % WAY_COUNT;
-            for c: ctx_t do keep[c] := false; end;
-          end;
-          for c: ctx_t do
-            ways[target].valid[c] := (install_ctxs[c] | keep[c]) & !mshrs[n].blocked[c];
-          end;
-          ways[target].tag := mshrs[n].line;
-          ways[target].data_line := mshrs[n].line;
-          ways[target].data_version := mshrs[n].version;
+          assert reads[m].beats_left = 0 "allocation of an MSHR with its read outstanding";
+          assert !(exists w: way_t do
+                     ways[w].valid[slots[s].ctx] & ways[w].tag = slots[s].line end)
+            "second fetch of a line that is valid for the context";
+          assert !(exists n: mshr_t do
+                     mshrs[n].state = M_INSTALL & mshrs[n].line = slots[s].line
+                     & !mshrs[n].blocked[slots[s].ctx] end)
+            "second fetch of a line whose fill waits for its install";
+          mshrs[m].state := M_FILL;
+          mshrs[m].line := slots[s].line;
+          for c: ctx_t do mshrs[m].blocked[c] := false; end;
+          mshrs[m].head := s;
+          mshrs[m].tail := s;
+          mshrs[m].beats := 0;
+          mshrs[m].failed := false;
+          reads[m].beats_left := BEAT_COUNT;
+          reads[m].version := memory_version;
+        else
+          assert list_length(hold_queue.head) < HOLD_DEPTH "miss finds the hold queue full";
+          queue_push(hold_queue, s);
         end;
-        mshr_complete(n, replay_queue);
-      else
-        assert mshrs[n].wait < INSTALL_WAIT_MAX "install waits without bound";
-        mshrs[n].wait := mshrs[n].wait + 1;
       end;
     end;
+  end;
+
+  -- Compare stage, with the tags that an install one stage ahead wrote at this op's tag read
+  undefine next_data;
+  next_data.valid := compare_stage.valid;
+  if compare_stage.valid then
+    next_data.op := compare_stage.op;
+    if data_stage.valid & data_stage.op.kind = K_INSTALL & data_stage.write then
+      tags := data_stage.tags;
+    else
+      tags := compare_stage.tags;
+    end;
+    if compare_stage.op.kind = K_INSTALL then
+      -- Reuse the way that holds the line for any context, else take the victim
+      m := compare_stage.op.mshr;
+      present := false;
+      for w: way_t do
+        if !isundefined(tags[w]) & tags[w] = mshrs[m].line & way_present(w) then
+          assert !present "line present in two ways";
+          present := true;
+          target := w;
+        end;
+      end;
+      if !present then target := victim; end;
+      write := exists c: ctx_t do !mshrs[m].blocked[c] end;
+      next_data.write := write;
+      next_data.hit := false;
+      if write then
+        next_data.way := target;
+        tags[target] := mshrs[m].line;
+        next_data.tags := tags;
+        ways[target].tag := mshrs[m].line;
+        for c: ctx_t do ways[target].valid[c] := !mshrs[m].blocked[c]; end;
+        if !present then victim := (victim + 1) % WAY_COUNT; end;
+      end;
+    else
+      s := compare_stage.op.slot;
+      next_data.hit := false;
+      for w: way_t do
+        if !isundefined(tags[w]) & tags[w] = slots[s].line & ways[w].valid[slots[s].ctx] then
+          next_data.hit := true;
+          next_data.way := w;
+        end;
+      end;
+    end;
+  end;
+
+  -- Read the tags of the issued op; the array returns them as they were before this cycle's write
+  undefine next_compare;
+  next_compare.valid := issue_valid;
+  if issue_valid then
+    next_compare.op := issue_op;
+    next_compare.tags := read_tags;
+  end;
+
+  -- Fault the head of the failed MSHR's list and free the MSHR after its last waiter, judged by
+  -- the registered tail. The next failed MSHR starts in the same cycle, and one that fails in this
+  -- cycle waits for the next.
+  if fault_was_active then
+    m := fault_mshr;
+    s := mshrs[m].head;
+    assert slots[s].busy & stage_holds(s) = 0 "fault for a slot that is not waiting";
+    if s = fault_tail then
+      undefine next_slot[s];
+      mshr_release(m);
+      fault_active := false;
+      undefine fault_mshr;
+    else
+      mshrs[m].head := next_slot[s];
+      undefine next_slot[s];
+    end;
+    slot_done(s);
+  end;
+  if !fault_active & fault_queue.count != 0 then
+    fault_active := true;
+    fault_mshr := mshr_queue_pop(fault_queue);
   end;
 
   -- Take a read beat
@@ -535,67 +554,57 @@ begin
     reads[m].beats_left := reads[m].beats_left - 1;
     if reads[m].beats_left = 0 then
       undefine reads[m].version;
+      undefine mshrs[m].beats;
       if mshrs[m].failed then
-        mshr_complete(m, fault_queue);
+        mshrs[m].state := M_FAILED;
+        mshr_queue_push(fault_queue, m);
       else
-        mshrs[m].state := M_FILLED;
-        mshrs[m].wait := 0;
+        mshrs[m].state := M_INSTALL;
+        mshr_queue_push(install_queue, m);
       end;
     end;
   end;
 
-  -- Return one fault to the scheduler
-  if fault_waiting then
-    s := queue_pop(fault_queue);
-    assert slots[s].busy & stage_holds(s) = 0 "fault for a slot that is not waiting";
-    slot_done(s);
+  -- Keep one MSHR back from the issue of a held miss until its search
+  if issue_valid & issue_op.kind = K_REISSUE then
+    reserve_active := true;
+  elsif reserved_here then
+    reserve_active := false;
   end;
 
-  -- Issue a held miss, else a replay, else a new lookup
-  undefine next_tag;
-  if !issue_blocked then
-    if hold_waiting then
-      if reissue_ok then
-        next_tag := queue_pop(hold_queue);
-      end;
-    elsif replay_waiting then
-      next_tag := queue_pop(replay_queue);
-    end;
-  end;
-  if !isundefined(next_tag) then
-    assert slots[next_tag].busy "issue for an idle slot";
-    slots[next_tag].want := ctx_version[slots[next_tag].ctx];
-  end;
-
-  if isundefined(next_tag) then
-    undefine tag_stage.slot;
-  else
-    tag_stage.slot := next_tag;
-  end;
-  compare_stage := next_compare;
-  search_stage := next_search;
+  -- Advance the stages
+  issue_valid := false;
+  undefine issue_op;
   data_stage := next_data;
+  compare_stage := next_compare;
 end;
 
--- Issue a new lookup into the tag stage the cycle has left empty
-procedure issue_new(s: slot_t; l: line_t; x: ctx_t);
+-- Offer a new lookup to the issue stage of the coming cycle
+procedure offer_new(s: slot_t; l: line_t; x: ctx_t);
 begin
-  assert isundefined(tag_stage.slot) "new lookup while the bank issues another";
   slots[s].busy := true;
   slots[s].line := l;
   slots[s].ctx := x;
-  slots[s].want := ctx_version[x];
-  tag_stage.slot := s;
+  issue_valid := true;
+  issue_op.kind := K_LOOKUP;
+  issue_op.slot := s;
 end;
 
--- Apply a commit after the cycle, so it also blocks an MSHR allocated in that cycle
+-- Apply a commit after the cycle, so it also blocks an MSHR allocated in that cycle and clears the
+-- bit that an install of that cycle set. A lookup issued in the commit cycle reads the valid bits
+-- after it, so it must see the new version.
 procedure commit(c: ctx_t);
 begin
   memory_version := memory_version + 1;
   ctx_version[c] := memory_version;
+  if compare_stage.valid & compare_stage.op.kind != K_INSTALL then
+    if slots[compare_stage.op.slot].ctx = c then
+      slots[compare_stage.op.slot].want := memory_version;
+    end;
+  end;
   for w: way_t do ways[w].valid[c] := false; end;
   for n: mshr_t do
-    if mshrs[n].state != M_FREE then
+    if busy(n) then
       mshrs[n].blocked[c] := true;
     end;
   end;
@@ -632,8 +641,8 @@ ruleset beat_mshr: mshr_ref_t; beat_bad: boolean do
       beat_allowed(beat_mshr, beat_bad) & !slots[s].busy & bank_takes_new()
     ==>
     begin
+      offer_new(s, l, x);
       cycle(beat_mshr, beat_bad);
-      issue_new(s, l, x);
       tidy_ways();
     end;
 
@@ -643,8 +652,8 @@ ruleset beat_mshr: mshr_ref_t; beat_bad: boolean do
         & memory_version < VERSION_MAX
       ==>
       begin
+        offer_new(s, l, x);
         cycle(beat_mshr, beat_bad);
-        issue_new(s, l, x);
         commit(c);
         tidy_ways();
       end;
@@ -661,8 +670,11 @@ invariant "line valid in two ways"
 
 invariant "valid line is not fresh for its context"
   forall w: way_t do forall c: ctx_t do
-    ways[w].valid[c] -> (ways[w].data_line = ways[w].tag
-                         & ways[w].data_version >= ctx_version[c])
+    -- The data of an install lands one cycle after its tag and valid bits
+    (ways[w].valid[c]
+     & !(data_stage.valid & data_stage.op.kind = K_INSTALL & data_stage.write
+         & data_stage.way = w))
+      -> (ways[w].data_line = ways[w].tag & ways[w].data_version >= ctx_version[c])
   end end;
 
 invariant "slot held in more or fewer than one place"
@@ -670,26 +682,23 @@ invariant "slot held in more or fewer than one place"
     (slots[s].busy
        -> (stage_holds(s)
            + (in_list(replay_queue.head, s) ? 1 : 0)
-           + (in_list(fault_queue.head, s) ? 1 : 0)
            + (in_list(hold_queue.head, s) ? 1 : 0)
            + (waits_on_mshr(s) ? 1 : 0)) = 1)
     & (!slots[s].busy
        -> (stage_holds(s) = 0
            & !in_list(replay_queue.head, s)
-           & !in_list(fault_queue.head, s)
            & !in_list(hold_queue.head, s)
            & !waits_on_mshr(s)))
   end;
 
 invariant "slot on two MSHR lists"
   forall s: slot_t do forall m: mshr_t do forall n: mshr_t do
-    (m != n & mshrs[m].state != M_FREE & mshrs[n].state != M_FREE)
+    (m != n & busy(m) & busy(n))
       -> !(in_list(mshrs[m].head, s) & in_list(mshrs[n].head, s))
   end end end;
 
 invariant "list longer than the slot count"
   list_length(replay_queue.head) <= SLOT_COUNT
-  & list_length(fault_queue.head) <= SLOT_COUNT
   & list_length(hold_queue.head) <= SLOT_COUNT
   & forall m: mshr_t do list_length(mshrs[m].head) <= SLOT_COUNT end;
 
@@ -698,14 +707,12 @@ invariant "read outstanding for an MSHR that is not filling"
     reads[m].beats_left > 0 -> mshrs[m].state = M_FILL
   end;
 
-invariant "filling MSHR without a waiter"
+invariant "busy MSHR without a waiter"
   forall m: mshr_t do
-    (mshrs[m].state = M_FILL | mshrs[m].state = M_FILLED) -> !isundefined(mshrs[m].head)
+    busy(m) -> !isundefined(mshrs[m].head)
   end;
 
 liveness "every ray finishes"
   forall s: slot_t do !slots[s].busy end
-  & isundefined(tag_stage.slot)
-  & isundefined(compare_stage.slot)
-  & isundefined(search_stage.slot)
-  & isundefined(data_stage.slot);
+  & !compare_stage.valid
+  & !data_stage.valid;

@@ -981,7 +981,7 @@ module bhr_ncache_tb;
         pop_percent[tester] = 10 + $urandom_range(90);
         ar_ready_percent = 30 + $urandom_range(70);
       end
-      if (wants[bank].size() > 64) @(posedge clk);
+      while (wants[bank].size() > 64) @(posedge clk);
     end
     wait_idle(200000);
     error_permille = 0;
