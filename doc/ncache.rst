@@ -1,16 +1,48 @@
-Node cache protocol
-===================
+Node cache
+==========
 
 ``bhr_ncache`` keeps the lines that traversal reads (box nodes, triangle records and instance records, 64
-bytes each) in 32 KB. It has two banks, chosen by bit 6 of the line address, each with 64 sets of 4 ways,
-and each bank starts one lookup per cycle. The cache is non-blocking. A lookup that misses leaves its ray
-waiting on one of 32 miss status holding registers (MSHRs), which both banks share, and the bank goes on with
-the next lookup. When the line arrives it is installed, and the waiting rays look it up again. This document
-gives the rules that keep lookups, fills, installs and commits consistent, and the two Murphi models that
-check them. The RTL is described in Node cache implementation.
+bytes each) in 32 KB. A line goes to bank ``line[0]`` (address bit 6) and to set ``line[6:1]``, and the rest
+of the line pointer (27 bits) is its tag. Each bank has 64 sets of 4 ways and takes one lookup per cycle, and
+it keeps taking lookups while fills are installed, because an install uses one issue cycle of its bank. The
+cache is non-blocking. A lookup that misses leaves its ray waiting on one of 32 miss status holding registers
+(MSHRs), which both banks share, and the bank goes on with the next lookup. When the line arrives it is
+installed, and the waiting rays look it up again.
 
-Organization
-------------
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Description
+   * - ``lookup[2]``
+     - ``bhr_vr_if.dst`` of ``lookup_req_t``
+     - One lookup port per bank, with the slot, context, level, kind and line. A request on port *b* must
+       have ``line[0]`` = *b*.
+   * - ``box_out``, ``tri_out``, ``inst_out``
+     - ``bhr_credit_if.src``
+     - Lines to the testers, chosen by the request's ``kind``, with 16 credits each
+   * - ``fill_fault``
+     - ``bhr_pipe_if.src`` of ``fill_fault_t``
+     - A waiting ray whose line read failed, with the read's response (SLVERR or DECERR), one per cycle
+   * - ``fill_rd``
+     - ``bhr_axi_rd_if.req``
+     - Line reads, IDs 0 to 31, four beats each
+   * - ``cfg``
+     - ``bhr_cfg_if.unit``
+     - Only ``commit`` is read
+   * - ``evt``
+     - ``bhr_evt_if.ncache``
+     - ``perf_cache_hit`` and ``perf_cache_miss``
+
+Each lookup port enters a two-entry skid buffer, so ``ready`` comes from a flop, gated low in reset. A line
+that hits reaches its tester five cycles after the lookup is taken.
+
+Storage
+-------
 
 .. list-table::
    :header-rows: 1
@@ -20,9 +52,9 @@ Organization
      - Kind
      - Contents
    * - Tags
-     - 2 banks x 64 sets x 4 ways
-     - RAM
-     - Tag of the line in each way
+     - 2 banks x 64 sets x 108 bits
+     - 1R1W RAM
+     - Tags of the four ways of a set
    * - Valid bits
      - 2 x 64 x 4 ways x 4 contexts
      - flops, reset
@@ -38,161 +70,330 @@ Organization
    * - MSHRs
      - 32
      - flops, reset
-     - Line, state, waiting list, waiter contexts, blocked contexts, beat count, error flag, window count
+     - Busy and failed flags, line, blocked contexts, head and tail of the waiting list
    * - Fill buffers
-     - 32 x 512 bits
-     - RAM
-     - Line being read for each MSHR
+     - 4 x 32 x 128 bits
+     - 1R1W RAM
+     - Beats of the line being read for each MSHR
    * - Next-slot array
      - 256 entries
-     - flops
-     - Links of every list of waiting slots
-   * - Replay, hold and fault lists
-     - one of each per bank
+     - flops, reset
+     - Links of every waiting list and replay list
+   * - Stored requests
+     - 2 x 256 entries
+     - 1R1W RAM
+     - Context, level, kind and line of each slot's lookup, read for its replay
+   * - Replay lists
+     - one per bank
      - flops, reset
      - Head and tail
+   * - Install queues
+     - one per bank, 32 entries
+     - flops, reset
+     - MSHRs whose line is complete, in completion order
+   * - Hold queues
+     - one per bank, 4 entries
+     - flops, reset
+     - Misses that found no free MSHR
+   * - Fault queue
+     - 32 entries
+     - flops, reset
+     - Failed MSHRs and their responses
 
 A way is present when at least one of its valid bits is set. The tag of a way with no valid bit set is
 ignored. A slot has at most one operation in flight, so it is on at most one list at a time, and the one
-next-slot array links the MSHR waiting lists and the replay, hold and fault lists of both banks. A whole list
-is appended to another with one link write.
+next-slot array links the MSHR waiting lists and the replay lists of both banks. A whole waiting list is
+appended to a replay list with one link write.
 
-Lookup pipeline
----------------
+Bank pipeline
+-------------
 
-A lookup passes four stages, one cycle each, and never stalls once it is issued.
+Every operation of a bank, lookup or install, passes the same four stages, one cycle each, and nothing stalls
+once it is issued.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Work
-   * - Tag read
-     - The four tags of the set are read.
+     - Lookup
+     - Install
+   * - Issue
+     - The operation is chosen and the tags of its set are read.
+     - The same.
    * - Compare
-     - The tags are compared with the line. The valid bits are read in this cycle, so a commit that clears a
-       bit after the tag read is seen. A way whose tag matches and whose bit for the ray's context is set is a
-       hit.
-   * - MSHR search
-     - A miss searches the MSHRs. A hit passes.
-   * - Data read
-     - A hit reads the data of the matched way and sends it to the tester that the request names. A miss
-       writes the outcome of its search, which is a merge, an allocation or a hold.
+     - The tags are compared with the line. A way whose tag matches and whose valid bit of the lookup's
+       context is set is a hit.
+     - The way is chosen, and the tags, the valid bits and the victim pointer are written. The fill buffers
+       are read.
+   * - Search
+     - A hit reads the data RAM. A miss searches the MSHRs and merges, allocates or is held.
+     - The data RAM is written, the MSHR's waiting list is appended to the replay list and the MSHR is freed.
+   * - Output
+     - The line is registered toward its tester.
+     -
 
-Each cycle the bank issues at most one lookup. It issues nothing while an install of the bank is pending.
-Otherwise it takes the head of the hold list when an MSHR is free (and nothing while one is held and none is
-free), then the head of the replay list, then a new lookup from the scheduler.
+The tag array has a read port for the issue stage and a write port for the install in compare, so an install
+uses one issue cycle. The valid bits are flops, read in compare. An install and a hit both use the data RAM
+in the search stage, which holds one operation, so they never meet there.
+
+Operations of one bank never overtake each other, and this keeps installs and lookups of a set consistent
+without stalling the bank:
+
+- A lookup issued before an install reaches compare and search before it, so it reads the old tags, the old
+  valid bits and, on a hit, the old data. A line that the install replaces is read whole before it is
+  overwritten.
+- A lookup issued in the cycle after an install reads the tag array in the cycle of the install's tag write,
+  which the array does not yet return. In compare it takes the tags of its set from the install, which is then
+  in the search stage, instead of from the array. Later lookups read the new tags from the array. All of them
+  read the new valid bits and, on a hit, the new data.
+- An install chooses its way in compare with the same forward, so two installs into one set in consecutive
+  cycles see each other.
+
+Issue order
+-----------
+
+Each cycle a bank issues at most one operation, in this priority:
+
+1. an install, when the bank's install queue is not empty (the two banks alternate when both have one,
+   because they share the read port of the fill buffers);
+2. the head of the hold queue, when the bank holds a miss, an MSHR is free and no other held miss is on its
+   way;
+3. the head of the bank's replay list;
+4. a new lookup from the skid buffer.
+
+While a bank holds misses it issues nothing but installs and held misses. Every operation except an install
+needs a credit of its tester, and at most one operation a cycle goes to each tester across both banks. Waiting
+work wins over a new lookup, and the banks alternate otherwise. Since both pipelines have the same length, the
+two banks never deliver to one tester in the same cycle, and the output to each tester is a register with no
+queue. A lookup takes its credit at issue and returns it in the search stage if it misses. The tester returns
+the credit of a delivered line when it pops it.
 
 MSHRs and merging
 -----------------
 
-A miss matches an MSHR that holds its line, that is not blocked for the ray's context (see Contexts and
-commits), and that either is still waiting for its line or completed in the previous cycle (see Merge
-window). Of several matches, the lowest-numbered MSHR is taken. A match merges the slot. The slot is
-appended to the MSHR's waiting list and its context is added to the MSHR's waiter contexts. If the MSHR has
-completed by the time the merge is written, the slot goes to the tail of the bank's replay list instead.
+In the search stage a miss compares its line with the 32 MSHRs. A busy MSHR of the same line matches unless it
+has failed or is blocked for the lookup's context (see Contexts and commits). Of several matches, the
+lowest-numbered MSHR is taken. A match appends the slot to the MSHR's waiting list with one next-slot write.
 
-Without a match the miss allocates the lowest-numbered free MSHR, which sends a 4-beat read with the MSHR
-number as its AXI ID. The search also compares with the allocation in the data-read stage, made by the
-previous cycle's search, and does not count that MSHR as free. An allocation is therefore visible to the
-very next cycle's search, and two lookups of one line one cycle apart share one MSHR. A miss that finds
-neither a match nor a free MSHR goes to the bank's hold list (see Replay and held misses).
+Without a match the miss allocates a free MSHR (bank 0 takes the lowest free one and bank 1 the highest),
+which sends a 4-beat read with the MSHR number as its AXI ID. The MSHR is busy from the next cycle, so two
+lookups of one line in consecutive cycles share it. A miss that finds neither a match nor a free MSHR joins
+its bank's hold queue.
 
-Fills
------
+While either bank holds a miss, every other allocation leaves one MSHR free. A held miss is issued again when
+an MSHR is free and no other held miss is on its way, and from then until its search the spare MSHR stays
+kept back. In its search the held miss is served first, so the other bank cannot starve it. A reissued held
+miss reads the tags again, because its line may have arrived while it waited. Four entries per hold queue are
+enough for the lookups that are in the pipeline behind the first held miss.
 
-Read data of different IDs arrives interleaved and in any order. The beats of one read arrive in order and
-land in the MSHR's fill buffer. An MSHR stays busy until the last beat of its read has arrived, whatever the
-responses, so its ID is never reused while a beat is outstanding. At the last beat the MSHR completes. If
-every beat was OKAY, the line waits for its install. An error is handled as described under Errors.
+An MSHR stays open for merges until its install reaches the search stage, where it is freed. Every lookup that
+read the tags before the install has passed the search by then, so a lookup either merges and is replayed or
+reads the tags after the install and hits. A replay is a new lookup of the same slot and line from the issue
+stage on, with its request read from the stored requests one cycle ahead. It normally hits. It misses if the
+line was evicted or invalidated since the install, or if the install did not set the bit of its context, and
+it then searches the MSHRs like any other miss.
 
-Install
--------
+Fills and installs
+------------------
 
-A bank installs at most one line per cycle, the lowest-numbered complete MSHR first, and writes the tag, the
-valid bits and the data of one way in that cycle.
+An allocated MSHR's read leaves on ``fill_rd`` with the MSHR number as its ID, lowest pending MSHR first. Read
+data of different IDs arrives interleaved and in any order. Each beat is registered on arrival and written to
+the fill buffer of its position, so that an install reads the whole line in one cycle. An MSHR stays busy
+until the last beat of its read has arrived, whatever the responses, so its ID is never reused while a beat is
+outstanding. When every beat was OKAY, the MSHR joins the install queue of its line's bank.
 
-An install into a set waits while a lookup of that set is between its tag read and its data read, that is,
-while a lookup is in tag read or a hit is in compare, search or data read. A lookup that misses does not hold
-the install back. While an install is pending the bank issues no lookup, so the install goes within 4 cycles,
-plus one for each install of the bank that goes before it. Without that stall a stream of hits to the set
-can hold the install off for ever (see Protocol model).
+The install takes the way whose tag matches and which is valid for any context, so a line is never valid in
+two ways of a set. Otherwise it takes the set's victim and advances the pointer. The line becomes valid for
+every context that has not committed since the MSHR was allocated, because it was read after that context's
+latest commit. When every context has committed since then, nothing is written and the pointer stays.
 
-The install reuses the present way that holds the line's tag, so a line is never present in two ways of a
-set. If there is none, it takes the set's round-robin victim, present or not, and advances the pointer. The
-new valid bits of the way are the MSHR's waiter contexts, plus the bits that the way had if it held the same
-tag, less every context that the MSHR is blocked for. If no waiter context is unblocked, nothing is written
-and the pointer stays.
+Errors
+------
 
-In the cycle of the install, or of a completion that writes nothing, the MSHR's whole waiting list is spliced
-onto the tail of the bank's replay list. A merge written into the list in the same cycle goes with it.
-
-Merge window
-------------
-
-After its install an MSHR stays open for merging until every lookup that read the tags before the install
-has passed the search and written its merge. Such a lookup is at most in compare when the install happens,
-so it searches in the next cycle and writes its merge one cycle later. The MSHR therefore matches searches
-only in the first cycle after its completion, and frees at the end of the second cycle. A merge written in
-the window goes to the replay list. The same two-cycle window follows every completion, whether the line was
-installed, skipped because every waiter context was blocked, or failed.
-
-Replay and held misses
-----------------------
-
-A replay is a new lookup of the same slot and line, from the tag read on. It normally hits. It misses if
-the line was evicted or invalidated since the install, or if the install did not set the bit of its context,
-and it then searches the MSHRs like any other miss.
-
-The hold list keeps held misses in order. While it is not empty the bank issues no replay and no new lookup.
-When an MSHR is free at the start of a cycle the bank reissues the head of the hold list, from the tag read
-on, because the line may have arrived in the meantime. One held miss is reissued per cycle, and a reissued
-miss that again finds no free MSHR goes back to the tail. The lookups that are already in the pipeline
-behind the first held miss can miss too, so a single hold register is not enough.
+A read with SLVERR or DECERR on any beat is not installed. At its last beat the MSHR is marked failed and
+queued on the fault queue with the response of the first failing beat. A failed MSHR takes no merge, so a
+lookup of the line that searches after the last beat allocates a new MSHR and reads the line again. The fault
+queue walks the waiting list of one failed MSHR at a time and sends one slot per cycle on ``fill_fault``, with
+the response. After the last waiter the MSHR is freed, and the next failed MSHR starts in the same cycle. The
+scheduler ends each faulted ray with FAULT and records the response in the context's fault record.
 
 Contexts and commits
 --------------------
 
 The tags hold no context or epoch. Each way has one valid bit per context instead, and a lookup hits only if
-the tag matches and the bit of its ray's context is set.
+the tag matches and the bit of its context is set.
 
-A commit of context *c* clears bit *c* of every way in one cycle, and marks every busy MSHR, including one
-allocated in the commit's cycle, as blocked for *c*. A blocked MSHR still serves the rays waiting on it. They
-replay when it completes, and because its install does not set bit *c*, the rays of context *c* miss and
-read the line again. The MSHR takes no new merge from context *c*. When its install reuses a way that holds
-the same tag, it clears bit *c* there, because its data may be older than the commit. Lookups of context *c*
-that were issued before the commit go on and may use data read before it.
+A commit of context *c* clears bit *c* of every way in one cycle and marks every busy MSHR, including one
+allocated in the commit's cycle, as blocked for *c*. A blocked MSHR still serves the rays waiting on it, which
+replay when it completes. Its install does not set bit *c*, so rays of context *c* among them miss and read
+the line again. The MSHR takes no new merge from context *c*. When its install reuses a way that holds the
+same tag, it clears bit *c* there, because its data may be older than the commit. Other contexts keep their
+bits and their merges. Lookups of context *c* that were issued before the commit go on and may use data read
+before it, and a lookup issued in the commit's cycle or later reads for the new epoch.
 
-Refusing the merges of a blocked context only saves a replay that would miss. Correctness rests on the
-install, which never sets a blocked context's bit and clears it when it reuses a way.
+Memory that rays of a context may read must not change until that context commits, and rewritten memory must
+be committed before rays read it (Interface specification, Commit). The cache relies on both rules, because a
+ray of the old epoch may refill a line after the commit, and an install sets the bits of contexts that did not
+ask for the line.
 
-A driver that rewrites memory must commit before rays read it, and must not rewrite memory that rays of a
-live epoch may still read.
+Performance events and statistics
+---------------------------------
 
-Errors
+``perf_cache_hit`` and ``perf_cache_miss`` count new lookups that hit or miss. Replays and held misses are not
+counted. Both banks can count in one cycle, and the event carries one pulse a cycle, so a 16-bit backlog per
+event sends the surplus in later cycles. A backlog that reaches 65,535 drops events.
+
+For simulation, ``bhr_ncache_stats`` is bound into every ``bhr_ncache`` (instance ``u_ncache_stats``) and
+counts from the end of reset. A testbench reads it by hierarchical reference, for example
+``u_dut.g_traversal.u_ncache.u_ncache_stats`` in the top-level testbench. ``clear()`` starts a measurement
+window and ``report(label)`` prints two lines per bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Per bank
+     - Meaning
+   * - ``cycles``
+     - no
+     - Cycles counted
+   * - ``ready_low``, ``ready_low_fraction(bank)``
+     - yes
+     - Cycles with the lookup port's ready low, and their fraction of ``cycles``
+   * - ``stalled``
+     - yes
+     - Cycles with the lookup port's valid high and ready low
+   * - ``lookups``, ``hits``, ``hit_rate(bank)``
+     - yes
+     - New lookups that reached the search stage, those that hit, and the ratio
+   * - ``replays``, ``installs``
+     - yes
+     - Replays and held misses, and installs, that reached the search stage
+   * - ``mshr_busy_sum``, ``mshr_occupancy(bank)``
+     - yes
+     - Sum over cycles of the busy MSHRs whose line belongs to the bank, and its mean
+   * - ``idle_empty``, ``idle_held``, ``idle_credit``, ``idle_tester``
+     - yes
+     - Cycles without an issue because nothing waited, because misses were held with no MSHR to give them,
+       because the waiting operation's tester had no credit, or because it lost its tester to the other bank
+
+Checks
 ------
 
-A read with SLVERR or DECERR on any beat is not installed. At its last beat the MSHR's waiting list is
-spliced onto the bank's fault list, which returns one slot per cycle to the scheduler, and the scheduler
-ends each ray with FAULT. The MSHR then has the same two-cycle window as after an install. A lookup that
-merges in that window is replayed rather than faulted, so it reads the line again. The memory port records
-the error in the context's fault record.
+Four checkers are bound to the cache.
 
-Protocol model
---------------
+.. list-table::
+   :header-rows: 1
 
-Two Murphi models in ``dv/murphi`` check these rules. ``make model`` runs them with rumur, compiles its C
-output with ``-O2 -mcx16``, runs each check on one thread and prints the states explored and the verdict.
-It fails on any error and on a run that takes more than five minutes. ``make model`` is not part of CI.
+   * - Checker
+     - Asserts
+   * - ``bhr_ncache_chk``
+     - Every lookup is answered exactly once, by a line or a fault, within 200,000 cycles. Lookups come on the
+       right bank with a known kind. Credits stay at most 16, no tester is sent more than its queue holds,
+       and one bank at most delivers to a tester in a cycle. Read addresses are stable, aligned and four
+       beats long, with IDs below 32 that are not reused in flight.
+   * - ``bhr_ncache_bank_chk``
+     - No line is valid in two ways of a set. The compare stage sees every tag written before it, through the
+       array or the forward. Every hit reads the data of the line whose tag it matched, in one way at most. The
+       hold queue never holds more than its four entries.
+   * - ``bhr_ncache_mshr_chk``
+     - Each slot waits in exactly one place (pipeline, hold queue, MSHR, replay list or fault walk) and leaves
+       only from there, and no slot is left on an empty list. No MSHR completes without a waiter, only free
+       MSHRs are allocated, a read completes only for a busy MSHR that has not failed, and no second MSHR opens
+       for a line that an open MSHR could take for the same context.
+   * - ``bhr_ncache_stats``
+     - Nothing. It only counts (see Performance events and statistics).
 
-``ncache_msg.m`` is the message level. The tag read of a lookup, its search or data read, each read beat,
-each install, replay, fault and commit are separate steps that interleave in any order. A beat for an MSHR
-that is not filling, a replay or fault for a slot that is not waiting, and a hit on an empty way are errors.
+Tests
+-----
 
-``ncache_pipe.m`` is the bank pipeline cycle by cycle, with the four stage registers, the tag, valid and data
-arrays, the MSHR table, the lists, the install rule, the merge window, the allocation bypass, the issue
-priority and the hold list. Each step is one clock cycle, in which the environment may issue a new lookup,
-deliver one read beat (OKAY or SLVERR) and commit one context.
+The testbench (``dv/ncache``) drives both lookup ports from a stand-in for the scheduler, keeps a queue of 16
+for each tester with a random pop rate, and models memory with 60 to 200 cycles of latency, one beat a cycle
+from any burst that is due (so IDs interleave and reorder), random address-channel backpressure, and injected
+SLVERR or DECERR. Every line that reaches a tester is compared with memory. A lookup of context *c* taken in
+the cycle of a commit of *c* or later must return at least the version that memory had at that commit. Every
+fault must follow a failed read of the line, issued after the lookup, with the same response. ``make test
+TESTS=ncache_<name>`` runs one test on three seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario
+   * - ``ncache_basic``
+     - 64 lines fill their sets, hit on the second touch (checked by the performance events) and are evicted
+       round robin
+   * - ``ncache_same_line``
+     - two lookups of one line in consecutive cycles, then sixteen, fetch the line once
+   * - ``ncache_install_window``
+     - a lookup of a missing line in every cycle from the miss through the install and after, at ten memory
+       latencies and in both banks at once, fetches the line once
+   * - ``ncache_fill_hit_set``
+     - four resident lines of a set hit in every cycle while fills of the same set evict them
+   * - ``ncache_siblings``
+     - sixteen waiters on a line in each bank, with the fills completing together, deliver 32 box lines
+       through 16 credits and a slow box tester
+   * - ``ncache_commit``
+     - memory rewritten and committed is read fresh by the committing context, lines whose reads were open at
+       a commit are read again for it, and commits fall at random points around installs
+   * - ``ncache_slverr``
+     - eight waiters on a failing read all get ``fill_fault`` with the response of the read, SLVERR in half
+       the rounds and DECERR in the others, and the line is read again afterwards
+   * - ``ncache_fault_window``
+     - a lookup of a failing line in every cycle across the fault, with merges in the cycle of the last beat
+   * - ``ncache_hold``
+     - 80 lines missing at once through 32 MSHRs, each looked up twice, fetch each line once
+   * - ``ncache_reuse_blocked``
+     - a read opened before a commit of context *a* installs into the way that a newer read filled, and leaves
+       the line invalid for *a*, which reads it once more
+   * - ``ncache_ctx_lines``
+     - lines read by four contexts are fetched once; a commit of context 0 leaves them for contexts 1 to 3 and
+       only context 0 reads them again; reads open at a commit serve merges of the other context on both
+       sides of it; a context rewrites and commits its own lines while another context hits its lines
+   * - ``ncache_reset``
+     - three resets in random traffic, each followed by a lookup taken in the first cycle after it
+   * - ``ncache_random``
+     - 20,000 lookups of four contexts over private and shared lines, with read errors, commits that rewrite a
+       context's lines under traffic, resets, and changing tester and address-channel rates
+   * - ``ncache_perf``
+     - the figures below
+
+Measured with ``make test TESTS=ncache_perf``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Read bytes per cycle, every lookup a miss, 100-cycle memory
+     - 15.97 (the port carries 16)
+   * - Mean busy MSHRs in the same stream
+     - 31.1 of 32
+   * - Lookups answered per cycle, resident lines, box and leaf lookups in different banks
+     - 1.99
+   * - Cycles in which a bank issues, one new line in sixteen lookups, box and leaf lookups in different
+       banks
+     - 1.000 in both banks, installs in 0.068 of the cycles
+
+Protocol models
+---------------
+
+Two Murphi models in ``dv/murphi`` check the protocol. ``make model`` runs them with rumur, compiles its C
+output with ``-O2 -mcx16``, runs each check on one thread and prints the states explored and the verdict. It
+fails on any error and on a run that takes more than five minutes. ``make model`` is not part of CI.
+
+``ncache_pipe.m`` is the bank pipeline above, cycle by cycle. It holds the tag array, the valid bits, the data
+array, the victim pointer, the MSHR table, the next-slot array, the replay list, the hold queue, the install
+queue, the fault queue with its walk, and the spare MSHR kept back for a held miss. Its stages are the issue
+stage, whose tag read returns the array before that cycle's write, and the compare and search registers. It
+has the RTL's issue priority and its one forward, and no other stall or bypass. Each step is one clock cycle,
+in which the environment may offer a new lookup, deliver one read beat (OKAY or SLVERR) and commit one
+context.
+
+``ncache_msg.m`` is the message level. The tag read of a lookup, its search or data read, each read beat, each
+install, replay, fault and commit are separate steps that interleave in any order. An install waits while a
+hit is between its tag read and its data read, and an MSHR takes merges until every lookup that had read the
+tags before its install has searched. These are the two rules that the pipeline's order keeps.
 
 Both models check the following:
 
@@ -204,9 +405,9 @@ Both models check the following:
   memory version rises with every commit, and a hit must return at least the version of its context's latest
   commit at its issue. Every set valid bit is checked the same way in every state.
 - No lookup allocates an MSHR for a line that is present and valid for its context. The pipeline model also
-  checks that no lookup allocates while an open MSHR could take its merge.
-- Nothing deadlocks. From every reachable state a state in which every ray has finished can be reached. The
-  pipeline model also checks that no install waits more than 5 cycles.
+  checks that no lookup allocates while a complete read of its line waits for its install and is not blocked
+  for its context, and that a miss never finds its hold queue full.
+- Nothing deadlocks. From every reachable state a state in which every ray has finished can be reached.
 
 Every run has 2 line addresses in one set and 2 contexts. Slots, lines and contexts (and MSHRs in the message
 model) are symmetric, so states that differ only in their names count once. The states and times below were
@@ -221,7 +422,6 @@ measured by ``make model`` on a shared machine, so the times vary with its load.
      - MSHRs
      - Beats
      - Commits
-     - Liveness
      - States
      - Time
    * - ``msg``
@@ -230,176 +430,86 @@ measured by ``make model`` on a shared machine, so the times vary with its load.
      - 2
      - 2
      - 2
-     - yes
-     - 214,631
-     - 15 s
+     - 50,660
+     - 4 s
    * - ``msg_3slot``
      - 3
      - 1
      - 2
      - 1
      - 1
-     - yes
-     - 97,523
-     - 10 s
+     - 33,679
+     - 3 s
    * - ``pipe``
      - 2
      - 2
      - 2
      - 2
      - 1
-     - yes
-     - 85,158
-     - 15 s
+     - 10,830
+     - 3 s
+   * - ``pipe_2commit``
+     - 2
+     - 2
+     - 2
+     - 2
+     - 2
+     - 110,754
+     - 23 s
    * - ``pipe_3slot``
+     - 3
+     - 2
+     - 2
+     - 2
+     - 1
+     - 90,032
+     - 31 s
+   * - ``pipe_3slot_1way``
      - 3
      - 1
      - 2
      - 1
      - 1
-     - no
-     - 156,746
-     - 25 s
+     - 40,238
+     - 15 s
    * - ``pipe_3slot_1mshr``
      - 3
      - 1
      - 1
      - 1
      - 1
-     - yes
-     - 47,298
-     - 14 s
+     - 9,037
+     - 3 s
 
-No run found an error.
+Every run checks liveness, and no run found an error. While the pipeline model was rewritten for this
+pipeline, its errors came from the model itself (an invariant that two MSHRs of a line may not both be open,
+which a commit makes legal, and a fault walk that read the waiting list's tail after the cycle's merges). No
+run reported an error in the pipeline as built, so no new directed test came from the models.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- They have one bank and one set. Lookups of other sets, port conflicts between an install and reads of
-  other sets, and the sharing of the MSHRs by two banks (two allocations in one cycle) are not modeled.
-- They have 2 or 3 slots, 2 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of 4,
-  and at most 2 commits in a run (1 in the pipeline model). The liveness check of ``pipe_3slot`` is left out,
-  because with it the run took 262 s instead of about 25 s.
-- Larger sizes were run once, outside ``make model``, and left out because they ran past five minutes or came
-  too close to it on the shared machine. The message model with 3 slots, 2 ways, 2 beats and 2 commits, with
-  liveness, and the pipeline model with 3 slots, 2 ways and 2 beats, without it, ran past five minutes. The
-  message model with 3 slots, 1 way, 2 beats and 2 commits (1,253,871 states, 223 s) and the pipeline model
-  with 2 slots and 2 commits (567,135 states, 206 s), both without liveness, found no error. The pipeline
-  model with 2 slots and 2 commits ran past five minutes with liveness.
-- Tester credits and queues, the scheduler, abort, reset and address-channel backpressure are not modeled.
-  DECERR is handled as SLVERR, and memory contents are a version number.
+- They have one bank and one set. Lookups of other sets, the second bank, two allocations in one cycle from
+  both ends of the MSHR table, and the alternation of two banks' installs on the fill buffer port are not
+  modeled.
+- They have 2 or 3 slots, 2 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of 4, and
+  at most 2 commits in a run.
+- Tester credits and queues, the skid buffers, the stored requests, the scheduler, abort, reset and
+  address-channel backpressure are not modeled. DECERR is handled as SLVERR, and memory contents are a
+  version number.
+- A read beat completes its MSHR in the cycle it arrives. The RTL registers the beat and completes the MSHR
+  two cycles later, which only moves the completion against the lookups.
 - Commits may fall at any time. The epoch rule, which lets a ray see at most one commit of its context, is not
   assumed.
-- In the message model a lookup's tag read and compare are one step and its search another, so a failed MSHR
-  frees at its last beat. The merge window after an error comes from pipeline timing and is checked only in
-  the pipeline model.
-- The pipeline model checks the pipeline described in this document. Node cache implementation issues each
-  install as an operation through the same four stages and writes a merge in the search stage, so the install
-  rule and the merge window hold by order there. The models have not checked that arrangement.
-
-Choices
-~~~~~~~
-
-The architecture left these points open. The models settle them as follows, and the sections above describe
-the result.
-
-- The pipeline has four stages. The valid bits are read in compare, a hit reads its data in the fourth stage,
-  and a miss writes its merge, allocation or hold in the fourth stage.
-- The lowest-numbered match wins, and an allocation takes the lowest-numbered free MSHR. The read is sent
-  when the MSHR is allocated and returns memory's version at that time.
-- A way is present when any of its valid bits is set. The install reuses the present way of the same tag and
-  otherwise takes the round-robin victim, which ignores presence and advances only when it is taken.
-- The install sets the bits of its waiter contexts, keeps the way's bits for the same tag and clears the
-  blocked contexts. It writes nothing when every waiter context is blocked.
-- A bank installs one line per cycle, the lowest-numbered complete MSHR first.
-- The waiting lists and the replay, hold and fault lists are linked through the one next-slot array. A
-  completion splices the whole list in one cycle, together with a merge written in the same cycle.
-- A merge into an MSHR that has completed goes to the replay list. A merge in the window of a failed MSHR is
-  replayed, not faulted.
-- Faults return through a fault list per bank, one per cycle.
-- A held miss blocks replays and new lookups. Held misses wait on a list, and a pending install blocks all
-  issue.
-- A commit acts at the end of its cycle. It blocks an MSHR allocated in that cycle, and a lookup issued in
-  that cycle counts as issued before it. A replay counts as a new issue for the version check.
-
-Counterexamples
-~~~~~~~~~~~~~~~
-
-The first versions of the pipeline model followed the architecture's wording, and the model found four
-counterexamples in it. A fifth came from a first version of the install's valid bits. ``make
-model-mutants`` runs each first version on a copy and expects the error shown.
-
-1. The merge window ends at the search (``ce_window_search``, "merge into a released MSHR"). Ray A misses
-   line L and allocates MSHR 0. Ray B, issued four cycles after A, is in compare when the last beat of L
-   arrives and MSHR 0 completes. B searches in the next cycle and matches MSHR 0, whose window then closes
-   because B has passed the search. B's merge is written one cycle later into a free MSHR, and B is never
-   replayed. The trace ends the read with SLVERR. With OKAY it fails the same way. Fix: the MSHR matches
-   searches only in the first cycle after completion and frees at the end of the second.
-2. A failed MSHR frees at its last beat (``ce_fault_window``, "merge into a released MSHR"). Ray A
-   allocates MSHR 0 for L. Ray B, issued three cycles after A, searches in the cycle in which the last beat
-   arrives with SLVERR, still sees MSHR 0 filling and merges. The MSHR frees at that beat, and B's merge is
-   written one cycle later into a free MSHR. Fix: every completion, failed ones included, has the same
-   two-cycle window, and a merge in the window of a failed MSHR is replayed.
-3. An install starves behind hits (``ce_install_starved``, "install waits without bound", three slots).
-   Ray C waits on MSHR 1 for L1. Rays A and B hit L0 in the same set, issued in consecutive cycles, and each
-   is issued again two cycles after its data read. In every cycle one of them is in tag read or is a hit
-   between compare and data read, so the install of L1 never goes. The pattern repeats every five cycles,
-   and the model stops it after 12 cycles of waiting. Fix: while an install is pending the bank issues no
-   lookup.
-4. A second miss finds the head of the bank taken (``ce_hold_register``, "miss finds the bank head full",
-   three slots, one MSHR). Ray A misses L1 and takes the only MSHR. Ray B misses L0 one cycle behind it,
-   finds no free MSHR and is held. Ray C, one cycle behind B, finds no free MSHR either, and the single hold
-   register is taken. The trace stops C from merging with a commit of its context. A miss of a third line
-   reaches the same state. Fix: held misses form a list through the next-slot array.
-5. A reused way keeps a blocked context's bit (``ce_reuse_keeps_blocked``, message model, "valid line is not
-   fresh for its context"). A ray of context 1 misses L and allocates MSHR 1, which reads version 0 of L.
-   Context 0 commits, which blocks MSHR 1 for context 0. A ray of context 0 misses L, allocates MSHR 0, reads
-   version 1 and installs L into way 0, valid for context 0. MSHR 1 then installs into way 0, since it holds
-   the tag, and writes version 0 while keeping context 0's bit, so context 0 would hit data older than its
-   commit. Fix: the install clears the bits of the contexts it is blocked for.
-
-Directed tests
-~~~~~~~~~~~~~~
-
-The node cache testbench must contain these tests, one per counterexample.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Counterexample
-     - Stimulus
-     - Expected outcome
-   * - 1
-     - A misses L. B looks up L so that B is in tag read, compare, search and data read in the cycle of the
-       install, one run each, and in the two cycles after it. Every run with OKAY and with SLVERR on the last
-       beat.
-     - With OKAY: one read of L, and A and B each get L exactly once. With SLVERR: A gets FAULT, and B gets
-       FAULT if it merged before the last beat, or else L from a second read. No slot is lost, and no MSHR
-       is allocated while a merge into it is in flight.
-   * - 2
-     - A misses L. The last beat of L returns SLVERR in the cycle in which B searches for L.
-     - A gets FAULT once. B is replayed, reads L again and gets it once.
-   * - 3
-     - Two or more slots hit L0 of set s back to back, each issued again as soon as its line returns. A
-       third slot misses L1 of set s, and L1 returns while the hits go on.
-     - L1 is installed within 4 cycles of its last beat (plus one per install of the bank that goes before
-       it), and the third slot gets L1.
-   * - 4
-     - All 32 MSHRs wait on held reads. Four slots miss four new lines of one bank in consecutive cycles. The
-       reads are then released one at a time.
-     - All four misses are held, in order. The bank issues nothing else while they are held. Each allocates
-       when an MSHR frees and gets its line exactly once.
-   * - 5
-     - A context-1 ray misses L and its read is held. Context 0 commits after memory rewrites L. A context-0
-       ray misses L. The context-0 read returns first, then the context-1 read with the old data.
-     - L stays in one way. After both installs the way is valid for context 1 and not for context 0. A
-       context-0 lookup of L misses and returns the new data, and a context-1 lookup hits the old data.
+- The message model takes the fault walk in any order of failed MSHRs, where the RTL takes them in order of
+  completion.
 
 Deliberate bugs
 ~~~~~~~~~~~~~~~
 
-``make model-mutants`` also applies these deliberate bugs to copies of the models, to show that each check
-can fail. Each copy must report the error shown, and every one does.
+``make model-mutants`` applies these deliberate bugs to copies of the models, to show that each check can
+fail, and expects the error shown. The last column names the ncache test that drives the same hazard in the
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -407,30 +517,69 @@ can fail. Each copy must report the error shown, and every one does.
    * - Copy
      - Bug
      - Error reported
-   * - ``bug_no_install_rule``
-     - The install ignores hits between tag read and data read.
-     - A hit reads a line fetched before its context's commit.
-   * - ``bug_no_window``
-     - The MSHR frees at its install.
+     - Test of the hazard
+   * - ``bug_no_forward``
+     - Compare uses the array's tags, without the install's forward.
      - Second fetch of a line that is valid for the context.
+     - ``ncache_install_window``, ``ncache_fill_hit_set``
    * - ``bug_no_tag_reuse``
      - The install always takes the victim.
      - Line valid in two ways.
+     - ``ncache_commit``, ``ncache_reuse_blocked``
    * - ``bug_commit_no_block``
-     - A commit does not block open MSHRs.
+     - A commit does not block busy MSHRs.
      - Valid line is not fresh for its context.
-   * - ``bug_no_bypass``
-     - The search does not see the allocation in the data-read stage.
-     - Second MSHR for a line that is still open for merging.
-   * - ``bug_tag_read_not_blocking``
-     - A lookup in tag read does not hold the install back.
-     - Second fetch of a line that is valid for the context.
+     - ``ncache_commit``, ``ncache_ctx_lines``
    * - ``bug_no_context_check``
      - A hit ignores the context's valid bit.
      - A hit reads a line fetched before its context's commit.
-   * - ``bug_free_on_error_beat``
-     - A failed read completes at its first error beat.
-     - Read outstanding for an MSHR that is not filling.
-   * - ``bug_lost_window_merge``
-     - A merge in the window is dropped.
+     - ``ncache_ctx_lines``, ``ncache_random``
+   * - ``bug_closed_at_completion``
+     - An MSHR takes no merge once its read is complete.
+     - Second fetch of a line whose fill waits for its install.
+     - ``ncache_install_window``
+   * - ``bug_failed_takes_merges``
+     - A failed MSHR takes merges.
      - Slot held in more or fewer than one place.
+     - ``ncache_fault_window``
+   * - ``bug_hold_register``
+     - The hold queue has one entry.
+     - Miss finds the hold queue full.
+     - ``ncache_hold``
+   * - ``bug_no_install_rule``
+     - (message model) The install ignores hits between tag read and data read.
+     - A hit reads a line fetched before its context's commit.
+     - ``ncache_fill_hit_set``
+   * - ``bug_no_window``
+     - (message model) The MSHR frees at its install.
+     - Second fetch of a line.
+     - ``ncache_install_window``
+   * - ``bug_free_on_error_beat``
+     - (message model) A failed read completes at its first error beat.
+     - Read outstanding for an MSHR that is not filling.
+     - ``ncache_slverr``
+   * - ``bug_lost_window_merge``
+     - (message model) A merge in the window is dropped.
+     - Slot held in more or fewer than one place.
+     - ``ncache_install_window``
+
+Six of these hazards were also applied once, by hand and outside any make target, to copies of the RTL: the
+forward removed, the way always the victim, commits not blocking MSHRs, hits ignoring the context, failed MSHRs
+taking merges, and a one-entry hold queue. On two seeds each, the tests named in the table failed on every
+copy, by a checker assertion, a testbench error or the testbench's cycle watchdog. ``ncache_slverr``, also run
+on the copy whose failed MSHRs take merges, passed there. No copy was made for an MSHR closed at completion,
+because the RTL has no separate state for a complete read to change.
+
+Limitations
+-----------
+
+- The tests start from reset only. Under a random initial state the RAM checkers report a read mismatch at the
+  first clock edge, before any control reaches them.
+- The fill buffers are four arrays of exactly 4,096 bits, which the RAM wrapper keeps in flops, so they add
+  16,384 flops where the architecture plans register-file macros.
+- A held miss stops replays and new lookups of its bank until an MSHR frees. A miss stream above the read
+  port's 16 bytes per cycle therefore holds the bank on the MSHRs, as it must.
+- ``make synth-ncache`` (the cache behind its lint harness, slow corner, layout estimate) gives 107,773 cells,
+  26,731 of them registers, and meets the 2,500 ps clock with 15 ps to spare. The worst path runs from
+  ``rst_n`` to a lookup port's ``ready``, and register to register the estimate leaves 150 ps. No layout has
+  been run.

@@ -101,6 +101,18 @@ module bhr_ncache_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) compare_install |-> !$isunknown(target_way))
   else $error("install way unknown");
 
+  // Count the held misses, which the hold queue takes without a ready
+  int held;
+
+  always @(posedge clk) begin
+    if (!rst_n) held <= 0;
+    else held <= held + int'(hold_push) - int'(hold_pop);
+  end
+
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= HOLD_DEPTH)
+  else $error("hold queue overflow, %0d held misses", held);
+
   a_hold_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) hold_pop |-> hold_valid)
   else $error("held miss issued from an empty queue");

@@ -10,6 +10,7 @@ module bhr_ncache_stats
     input logic [NUM_BANKS-1:0] lookup_ready,
     input logic [NUM_BANKS-1:0] candidate_valid,
     input logic [NUM_BANKS-1:0] issue_ok,
+    input logic [NUM_BANKS-1:0] credit_left,
     input logic [NUM_BANKS-1:0] hold_valid,
     input op_t                  search_op   [NUM_BANKS],
     input logic [NUM_BANKS-1:0] search_hit,
@@ -29,6 +30,7 @@ module bhr_ncache_stats
   longint idle_empty    [NUM_BANKS];
   longint idle_held     [NUM_BANKS];
   longint idle_credit   [NUM_BANKS];
+  longint idle_tester   [NUM_BANKS];
 
   function automatic void clear();
     cycles = 0;
@@ -43,6 +45,7 @@ module bhr_ncache_stats
       idle_empty[bank]    = 0;
       idle_held[bank]     = 0;
       idle_credit[bank]   = 0;
+      idle_tester[bank]   = 0;
     end
   endfunction
 
@@ -71,9 +74,9 @@ module bhr_ncache_stats
       $display("%s: node cache bank %0d: lookup ready low %0.3f, stalled %0.3f, hit rate %0.3f of %0d lookups, busy MSHRs %0.2f, %0d installs over %0d cycles",
                label, bank, ready_low_fraction(bank), ratio(stalled[bank], cycles),
                hit_rate(bank), lookups[bank], mshr_occupancy(bank), installs[bank], cycles);
-      $display("%s: node cache bank %0d: issue idle %0.3f with nothing to issue, %0.3f holding misses, %0.3f without a credit or tester slot",
+      $display("%s: node cache bank %0d: issue idle %0.3f with nothing to issue, %0.3f holding misses, %0.3f without a tester credit, %0.3f with the tester taken by the other bank",
                label, bank, ratio(idle_empty[bank], cycles), ratio(idle_held[bank], cycles),
-               ratio(idle_credit[bank], cycles));
+               ratio(idle_credit[bank], cycles), ratio(idle_tester[bank], cycles));
     end
   endfunction
 
@@ -90,7 +93,8 @@ module bhr_ncache_stats
         if (!lookup_ready[bank]) ready_low[bank]++;
         if (lookup_valid[bank] && !lookup_ready[bank]) stalled[bank]++;
         if (!issue_ok[bank]) begin
-          if (candidate_valid[bank]) idle_credit[bank]++;
+          if (candidate_valid[bank] && !credit_left[bank]) idle_credit[bank]++;
+          else if (candidate_valid[bank]) idle_tester[bank]++;
           else if (hold_valid[bank]) idle_held[bank]++;
           else idle_empty[bank]++;
         end
@@ -121,6 +125,7 @@ bind bhr_ncache bhr_ncache_stats u_ncache_stats (
     .lookup_ready(port_ready),
     .candidate_valid(candidate_valid),
     .issue_ok    (issue_ok),
+    .credit_left (credit_left),
     .hold_valid  (hold_valid),
     .search_op   (search_op),
     .search_hit  (search_hit),
