@@ -246,7 +246,7 @@ event sends the surplus in later cycles. A backlog that reaches 65,535 drops eve
 For simulation, ``bhr_ncache_stats`` is bound into every ``bhr_ncache`` (instance ``u_ncache_stats``) and
 counts from the end of reset. A testbench reads it by hierarchical reference, for example
 ``u_dut.g_traversal.u_ncache.u_ncache_stats`` in the top-level testbench. ``clear()`` starts a measurement
-window and ``report(label)`` prints two lines per bank.
+window and ``report(label)`` prints three lines per bank.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +272,9 @@ window and ``report(label)`` prints two lines per bank.
    * - ``mshr_busy_sum``, ``mshr_occupancy(bank)``
      - yes
      - Sum over cycles of the busy MSHRs whose line belongs to the bank, and its mean
+   * - ``issued[bank][tester]``
+     - yes
+     - Lookups, replays and held misses issued toward each tester
    * - ``idle_empty``, ``idle_held``, ``idle_credit``, ``idle_tester``
      - yes
      - Cycles without an issue because nothing waited, because misses were held with no MSHR to give them,

@@ -10,7 +10,9 @@ module bhr_ncache_stats
     input logic [NUM_BANKS-1:0] lookup_ready,
     input logic [NUM_BANKS-1:0] candidate_valid,
     input logic [NUM_BANKS-1:0] issue_ok,
+    input logic [NUM_BANKS-1:0] install,
     input logic [NUM_BANKS-1:0] credit_left,
+    input tester_e              tester      [NUM_BANKS],
     input logic [NUM_BANKS-1:0] hold_valid,
     input op_t                  search_op   [NUM_BANKS],
     input logic [NUM_BANKS-1:0] search_hit,
@@ -31,6 +33,7 @@ module bhr_ncache_stats
   longint idle_held     [NUM_BANKS];
   longint idle_credit   [NUM_BANKS];
   longint idle_tester   [NUM_BANKS];
+  longint issued        [NUM_BANKS][NUM_TESTERS];
 
   function automatic void clear();
     cycles = 0;
@@ -46,6 +49,7 @@ module bhr_ncache_stats
       idle_held[bank]     = 0;
       idle_credit[bank]   = 0;
       idle_tester[bank]   = 0;
+      for (int target = 0; target < NUM_TESTERS; target++) issued[bank][target] = 0;
     end
   endfunction
 
@@ -77,6 +81,10 @@ module bhr_ncache_stats
       $display("%s: node cache bank %0d: issue idle %0.3f with nothing to issue, %0.3f holding misses, %0.3f without a tester credit, %0.3f with the tester taken by the other bank",
                label, bank, ratio(idle_empty[bank], cycles), ratio(idle_held[bank], cycles),
                ratio(idle_credit[bank], cycles), ratio(idle_tester[bank], cycles));
+      $display("%s: node cache bank %0d: lookups and replays issued to the box, triangle and instance testers in %0.3f, %0.3f and %0.3f of cycles, installs in %0.3f",
+               label, bank, ratio(issued[bank][TESTER_BOX], cycles),
+               ratio(issued[bank][TESTER_TRI], cycles), ratio(issued[bank][TESTER_INST], cycles),
+               ratio(installs[bank], cycles));
     end
   endfunction
 
@@ -92,6 +100,7 @@ module bhr_ncache_stats
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (!lookup_ready[bank]) ready_low[bank]++;
         if (lookup_valid[bank] && !lookup_ready[bank]) stalled[bank]++;
+        if (issue_ok[bank] && !install[bank]) issued[bank][int'(tester[bank])]++;
         if (!issue_ok[bank]) begin
           if (candidate_valid[bank] && !credit_left[bank]) idle_credit[bank]++;
           else if (candidate_valid[bank]) idle_tester[bank]++;
@@ -126,6 +135,8 @@ bind bhr_ncache bhr_ncache_stats u_ncache_stats (
     .candidate_valid(candidate_valid),
     .issue_ok    (issue_ok),
     .credit_left (credit_left),
+    .tester      (candidate_tester),
+    .install     (install_pop),
     .hold_valid  (hold_valid),
     .search_op   (search_op),
     .search_hit  (search_hit),
