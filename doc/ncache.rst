@@ -496,7 +496,8 @@ What the models leave out
   both ends of the MSHR table, and the alternation of two banks' installs on the fill buffer port are not
   modeled.
 - They have 2 or 3 slots, 2 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of 4, and
-  at most 2 commits in a run.
+  at most 2 commits in a run. The pipeline model with 3 slots, 2 ways, 2 beats and 2 commits was run once
+  outside ``make model`` and ran past five minutes, so it is left out.
 - Tester credits and queues, the skid buffers, the stored requests, the scheduler, abort, reset and
   address-channel backpressure are not modeled. DECERR is handled as SLVERR, and memory contents are a
   version number.
