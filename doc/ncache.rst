@@ -316,7 +316,7 @@ from any burst that is due (so IDs interleave and reorder), random address-chann
 SLVERR or DECERR. Every line that reaches a tester is compared with memory. A lookup of context *c* taken in
 the cycle of a commit of *c* or later must return at least the version that memory had at that commit. Every
 fault must follow a failed read of the line, issued after the lookup, with the same response. ``make test
-TESTS=ncache_<name>`` runs one test on three seeds.
+TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, which runs on one.
 
 .. list-table::
    :header-rows: 1
