@@ -60,7 +60,7 @@ synth-%: $(SYNTH_OUT)/flow.env
 	@if [ -z "$(call synth_f,$*)" ]; then echo "synth $*: no file list"; exit 1; fi
 	@rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*
 	@echo "synth $*: $(call synth_top,$*) from $(call synth_f,$*)"
-	@set -f; . ./$(SYNTH_OUT)/flow.env; \
+	@set -f; . $(abspath $(SYNTH_OUT))/flow.env; \
 	  gatesyn tools/synth.tcl -top $(call synth_top,$*) -f $(call synth_f,$*) \
 	    -sdc syn/bhr_top.sdc -out $(SYNTH_OUT)/$* -threads $(SYNTH_THREADS) -define BHR_USE_MACROS \
 	    -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
