@@ -2,7 +2,10 @@
 module bhr_bin_lint
   import bhr_pkg::*;
 #(
-    parameter int BUILD_SELECT = 0
+    parameter int BUILD_SELECT = 0,
+    parameter int DEPTH = store_depth(build_e'(BUILD_SELECT)),
+    parameter int BINS = num_bins(build_e'(BUILD_SELECT)),
+    parameter int RELEASES = releases_per_cycle(build_e'(BUILD_SELECT))
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -61,7 +64,10 @@ module bhr_bin_lint
   assign perf_age_release = evt.perf_age_release;
 
   bhr_bin #(
-      .BUILD(build_e'(BUILD_SELECT))
+      .BUILD   (build_e'(BUILD_SELECT)),
+      .DEPTH   (DEPTH),
+      .BINS    (BINS),
+      .RELEASES(RELEASES)
   ) u_bin (
       .clk    (clk),
       .rst_n  (rst_n),

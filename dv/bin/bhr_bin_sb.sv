@@ -385,9 +385,15 @@ module bhr_bin_sb
         aborted_count++;
       end
 
-      // No list stays in its bin past its age limit plus the margin
+      // No list stays in its bin past its age limit plus the margin; the worst overshoot also
+      // counts lists still waiting
       for (int e = 0; e < 2; e++) begin
         for (int b = 0; b < BINS; b++) begin
+          if (waiting[e][b].size() != 0 && cycle - waiting[e][b][0].arrival - limit_of(
+                  waiting[e][b][0].ray
+              ) > worst_overshoot) begin
+            worst_overshoot = cycle - waiting[e][b][0].arrival - limit_of(waiting[e][b][0].ray);
+          end
           if (waiting[e][b].size() != 0 && cycle - waiting[e][b][0].arrival > limit_of(
                   waiting[e][b][0].ray
               ) + AGE_MARGIN) begin

@@ -320,7 +320,8 @@ module bhr_bin_tb
       @(posedge clk);
       stalled = (ray_valid && !ray_in.ready) ? stalled + 1 : 0;
     end
-    expect_that(u_sb.accepted == DEPTH + 1, $sformatf(
+    // The intake takes a ray only with a free store entry for it
+    expect_that(u_sb.accepted == DEPTH, $sformatf(
                 "%0d rays taken into a store of %0d", u_sb.accepted, DEPTH));
     expect_that(u_sb.drained == 0, "rays left while the drain was stopped");
     expect_that(u_dut.used == (STORE_IDX_W + 1)'(DEPTH), "store not full");
@@ -686,6 +687,94 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Short age limits on every context while the drain is stopped, then slow: the store passes its
+  // watermark, fills and stalls the intake, and every list must still leave in time
+  task automatic test_age_load();
+    int stalls;
+    int limit  [NUM_CTX];
+    begin_test("age_load");
+    for (int c = 0; c < NUM_CTX; c++) begin
+      limit[c] = 16 + 24 * c;
+      bank[c][0] <= make_cfg(c % 2 == 1, limit[c]);
+      bank[c][1] <= make_cfg(c % 2 == 1, limit[c]);
+    end
+    store_hwm <= (STORE_IDX_W + 1)'(DEPTH - DEPTH / 16);
+    drain_on  <= 1'b0;
+    @(posedge clk);
+    stalls = stall_cycles;
+    for (int i = 0; i < 3 * DEPTH; i++) begin
+      int c;
+      c = $urandom_range(NUM_CTX - 1);
+      send(c, (c * (BINS / NUM_CTX) + $urandom_range(BINS / NUM_CTX - 1)) % BINS);
+    end
+    while (u_dut.used != (STORE_IDX_W + 1)'(DEPTH)) @(posedge clk);
+    $display("[%0d] %s build, age_load: store full, drain stopped for %0d cycles", cycle,
+             BUILD_NAME, 4 * DEPTH);
+    repeat (4 * DEPTH) @(posedge clk);
+    expect_that(u_dut.used == (STORE_IDX_W + 1)'(DEPTH), "store not full with the drain stopped");
+    drain_on <= 1'b1;
+    take_percent <= 20;
+    ready_percent <= 25;
+    while (source.size() != 0) @(posedge clk);
+    $display("[%0d] %s build, age_load: %0d rays in, %0d intake stall cycles, %0d age releases",
+             cycle, BUILD_NAME, u_sb.accepted, stall_cycles - stalls,
+             u_sb.reason_count[REASON_AGE]);
+    expect_that(stall_cycles - stalls > 4 * DEPTH, "intake not stalled");
+    expect_that(u_sb.reason_count[REASON_AGE] != 0, "no age release");
+    expect_that(u_sb.reason_count[REASON_HWM] != 0, "no watermark release");
+    expect_that(u_sb.worst_overshoot <= AGE_MARGIN, "age bound exceeded");
+    $display(
+        "[%0d] %s build, age_load: limits %0d to %0d cycles: worst age overshoot %0d cycles (limit %0d)",
+        cycle, BUILD_NAME, limit[0], limit[NUM_CTX-1], u_sb.worst_overshoot, AGE_MARGIN);
+    drain_all();
+    end_test();
+  endtask
+
+  // Abort one context holding a list in every bin of its epoch while the lists of another context
+  // reach their age limit in the next cycle
+  localparam int ABORT_AGE_LIMIT = 300;
+  localparam int ABORT_AGE_LISTS = 8;
+
+  longint first_arrival;
+
+  always @(posedge clk) begin
+    if (!rst_n) first_arrival <= -1;
+    else if (ray_valid && ray_in.ready && int'(ray_data.ray.ctx) == 1 && first_arrival < 0)
+      first_arrival <= cycle;
+  end
+
+  task automatic test_abort_age();
+    begin_test("abort_age");
+    epoch[1]   <= 1'b1;
+    bank[0][0] <= make_cfg(1'b1, 16'hffff);
+    bank[1][1] <= make_cfg(1'b1, ABORT_AGE_LIMIT);
+    @(posedge clk);
+    for (int b = 0; b < BINS; b++) send(0, b);
+    while (source.size() != 0) @(posedge clk);
+    for (int b = 0; b < ABORT_AGE_LISTS; b++) send(1, b);
+    while (source.size() != 0) @(posedge clk);
+    while (cycle < first_arrival + ABORT_AGE_LIMIT - 2) @(posedge clk);
+    // Seen by the unit in the cycle before the first deadline
+    abort[0] <= 1'b1;
+    @(posedge clk);
+    $display(
+        "[%0d] %s build, abort_age: context 0 aborted with %0d open lists, first deadline of context 1 at %0d",
+        cycle, BUILD_NAME, BINS, first_arrival + ABORT_AGE_LIMIT);
+    while (u_sb.held_ctx(0) != 0) @(posedge clk);
+    abort[0] <= 1'b0;
+    repeat (ABORT_AGE_LISTS + 2 * AGE_MARGIN) @(posedge clk);
+    expect_that(u_sb.reason_count[REASON_ABORT] == BINS, $sformatf(
+                "%0d abort releases of %0d lists", u_sb.reason_count[REASON_ABORT], BINS));
+    expect_that(u_sb.reason_count[REASON_AGE] == ABORT_AGE_LISTS, $sformatf(
+                "%0d age releases of %0d lists", u_sb.reason_count[REASON_AGE], ABORT_AGE_LISTS));
+    expect_that(u_sb.worst_overshoot >= 0 && u_sb.worst_overshoot <= AGE_MARGIN,
+                "age bound exceeded");
+    $display("[%0d] %s build, abort_age: worst age overshoot %0d cycles (limit %0d)", cycle,
+             BUILD_NAME, u_sb.worst_overshoot, AGE_MARGIN);
+    drain_all();
+    end_test();
+  endtask
+
   // Reset in mid-traffic, with a ray offered in the first cycle after it
   task automatic test_reset();
     int init_cycles;
@@ -782,6 +871,8 @@ module bhr_bin_tb
         if (which == "all" || which == "isolation") test_isolation();
         if (which == "all" || which == "age") test_age("age_aligned", 16, 16);
         if (which == "all" || which == "age") test_age("age_worst", 4 * LISTS / 16, LISTS / 4);
+        if (which == "all" || which == "age_load") test_age_load();
+        if (which == "all" || which == "abort_age") test_abort_age();
         if (which == "all" || which == "reset") test_reset();
         if (which == "all" || which == "random") test_random();
       end

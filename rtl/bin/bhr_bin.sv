@@ -3,7 +3,10 @@ module bhr_bin
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL
+    parameter build_e BUILD = BUILD_FULL,
+    parameter int DEPTH = store_depth(BUILD),
+    parameter int BINS = num_bins(BUILD),
+    parameter int RELEASES = releases_per_cycle(BUILD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,11 +18,10 @@ module bhr_bin
     bhr_evt_if.bin  evt
 );
 
-  localparam int DEPTH = store_depth(BUILD);
   localparam int INDEX_W = $clog2(DEPTH);
-  localparam int LISTS = 2 * num_bins(BUILD);
+  localparam int LISTS = 2 * BINS;
   localparam int LIST_W = $clog2(LISTS);
-  localparam int SLOTS = releases_per_cycle(BUILD) + 1;
+  localparam int SLOTS = RELEASES + 1;
 
   // Store
   logic                                                  store_ready;
@@ -50,6 +52,8 @@ module bhr_bin
   logic    [      SLOTS-1:0][     LIST_W-1:0]            release_list;
   reason_e [      SLOTS-1:0]                             release_reason;
   logic                                                  due_overflow;
+  logic                                                  order_overflow;
+  logic                                                  intake_wait;
 
   // Drain decisions
   logic                                                  decide;
@@ -69,7 +73,7 @@ module bhr_bin
   end
 
   bhr_bin_store #(
-      .BUILD(BUILD)
+      .DEPTH(DEPTH)
   ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -86,7 +90,9 @@ module bhr_bin
   );
 
   bhr_bin_lists #(
-      .BUILD(BUILD)
+      .DEPTH   (DEPTH),
+      .BINS    (BINS),
+      .RELEASES(RELEASES)
   ) u_lists (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -106,6 +112,8 @@ module bhr_bin
       .write_valid   (write_valid),
       .write_word    (write_word),
       .used          (used),
+      .entry_freed   (read_valid),
+      .intake_wait   (intake_wait),
       .append_valid  (append_valid),
       .append_entry  (append_entry),
       .append_next   (append_next),
@@ -123,11 +131,13 @@ module bhr_bin
       .release_reason(release_reason),
       .flush_busy    (evt.flush_busy),
       .age_release   (evt.perf_age_release),
-      .due_overflow  (due_overflow)
+      .due_overflow  (due_overflow),
+      .order_overflow(order_overflow)
   );
 
   bhr_bin_chain #(
-      .BUILD(BUILD)
+      .DEPTH   (DEPTH),
+      .RELEASES(RELEASES)
   ) u_chain (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -143,6 +153,7 @@ module bhr_bin
       .release_tail (release_tail),
       .release_count(release_count),
       .abort        (cfg.abort),
+      .intake_wait  (intake_wait),
       .read_valid   (read_valid),
       .read_entry   (read_entry),
       .read_word    (read_word),

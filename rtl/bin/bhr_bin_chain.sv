@@ -3,10 +3,10 @@ module bhr_bin_chain
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
-    localparam int SLOTS = releases_per_cycle(BUILD) + 1
+    localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +27,7 @@ module bhr_bin_chain
     input logic [SLOTS-1:0][PKT_COUNT_W-1:0] release_count,
 
     input logic [NUM_CTX-1:0] abort,
+    input logic               intake_wait,
 
     // Store reads
     output logic                read_valid,
@@ -75,8 +76,8 @@ module bhr_bin_chain
   } beat_t;
 
   // Next pointers and the packet size beside each packet's first entry
-  entry_t                          next_ptr    [DEPTH];
-  count_t                          entry_size  [DEPTH];
+  entry_t [  DEPTH-1:0]            next_ptr;
+  count_t [  DEPTH-1:0]            entry_size;
 
   // Chains
   logic   [NUM_CTX-1:0]            chain_valid;
@@ -103,16 +104,57 @@ module bhr_bin_chain
   beat_t                           out_beat;
   logic                            out_valid;
 
-  assign current      = chain_head[active_ctx];
-  assign following    = next_ptr[current];
-  assign at_tail      = current == chain_tail[active_ctx];
-  assign last         = remaining == count_t'(1);
-  assign decide       = active && (32'(outstanding) < OUT_DEPTH);
-  assign finishing    = decide && last;
+  // Intake writes one cycle late, so that the list lookup does not reach the array's write decoders
+  logic                            append_q;
+  entry_t                          append_entry_q;
+  entry_t                          append_next_q;
+  logic                            count_q;
+  entry_t                          count_entry_q;
+  count_t                          count_value_q;
+  count_t                          following_size;
 
-  assign decide_ctx   = active_ctx;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      append_q <= 1'b0;
+      count_q  <= 1'b0;
+    end else begin
+      append_q <= append_valid;
+      count_q  <= count_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    append_entry_q <= append_entry;
+    append_next_q  <= append_next;
+    count_entry_q  <= count_entry;
+    count_value_q  <= count_value;
+  end
+
+  // Skip one decision after the drain's read took the only bank with a free entry from a waiting
+  // intake, so that the intake waits at most a few cycles
+  logic yield_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) yield_q <= 1'b0;
+    else yield_q <= intake_wait && read_valid;
+  end
+
+  assign current = chain_head[active_ctx];
+  assign following = next_ptr[current];
+  assign at_tail = current == chain_tail[active_ctx];
+  assign last = remaining == count_t'(1);
+  assign decide = active && (32'(outstanding) < OUT_DEPTH) && !yield_q;
+  assign finishing = decide && last;
+
+  // A list released with the count write of the cycle before starts the next packet: bypass it.
+  // The late append needs no bypass, because the drain reaches an appended entry two cycles
+  // after its release at the earliest.
+  assign following_size =
+      (count_q && count_entry_q == following) ? count_value_q : entry_size[following];
+
+  assign decide_ctx = active_ctx;
   assign decide_entry = current;
-  assign decide_sop   = first;
+  assign decide_sop = first;
 
   // Offer a context's next packet only once its previous packet has left the port
   logic [NUM_CTX-1:0] busy;
@@ -191,7 +233,7 @@ module bhr_bin_chain
       valid_next[c] = !empty;
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
-      size_next[c] = (drained && last) ? entry_size[following] : chain_size[c];
+      size_next[c] = (drained && last) ? following_size : chain_size[c];
       for (int s = 0; s < SLOTS; s++) begin
         if (release_valid[s] && (release_ctx[s] == CTX_W'(c))) begin
           if (empty) begin
@@ -223,13 +265,27 @@ module bhr_bin_chain
     chain_size <= size_next;
   end
 
-  // Link arrays, whose entries are written before they are read
-  always_ff @(posedge clk) begin
-    if (append_valid) next_ptr[append_entry] <= append_next;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (link_valid[s]) next_ptr[link_entry[s]] <= release_head[s];
+  // Link arrays, built as registers with a write per entry because they have several write ports.
+  // An entry is written before it is read.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_link
+    logic   next_write;
+    entry_t next_value;
+
+    always_comb begin
+      next_write = append_q && append_entry_q == entry_t'(e);
+      next_value = append_next_q;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
+          next_write = 1'b1;
+          next_value = release_head[s];
+        end
+      end
     end
-    if (count_valid) entry_size[count_entry] <= count_value;
+
+    always_ff @(posedge clk) begin
+      if (next_write) next_ptr[e] <= next_value;
+      if (count_q && count_entry_q == entry_t'(e)) entry_size[e] <= count_value_q;
+    end
   end
 
   // Store read and beat pipeline

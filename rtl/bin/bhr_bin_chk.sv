@@ -4,12 +4,13 @@ module bhr_bin_chk
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int BINS = NUM_BINS_FULL,
+    parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
-    localparam int LISTS = 2 * num_bins(BUILD),
+    localparam int LISTS = 2 * BINS,
     localparam int LIST_W = $clog2(LISTS),
-    localparam int SLOTS = releases_per_cycle(BUILD) + 1
+    localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +40,8 @@ module bhr_bin_chk
     input logic    [SLOTS-1:0][     LIST_W-1:0] release_list,
     input reason_e [SLOTS-1:0]                  release_reason,
     input logic                                 due_overflow,
+    input logic                                 order_overflow,
+    input logic                                 intake_wait,
 
     input logic               decide,
     input logic [  CTX_W-1:0] decide_ctx,
@@ -378,6 +381,25 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n) !due_overflow)
   else $error("deadline queue overflow");
 
+  a_order_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_overflow)
+  else $error("opening order queue overflow");
+
+  // A ray is taken only with a store entry for it, so the intake waits only for the free lists'
+  // read latency or a bank held by the drain
+  localparam int INTAKE_WAIT_MAX = 8;
+
+  int intake_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n || !intake_wait) intake_waited <= 0;
+    else intake_waited <= intake_waited + 1;
+  end
+
+  a_intake_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_waited <= INTAKE_WAIT_MAX)
+  else $error("the intake has waited %0d cycles for a store entry", intake_waited);
+
   // Port handshakes
   a_pkt_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -407,7 +429,9 @@ module bhr_bin_chk
 endmodule
 
 bind bhr_bin bhr_bin_chk #(
-    .BUILD(BUILD)
+    .DEPTH   (DEPTH),
+    .BINS    (BINS),
+    .RELEASES(RELEASES)
 ) u_bin_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -434,6 +458,8 @@ bind bhr_bin bhr_bin_chk #(
     .release_list  (release_list),
     .release_reason(release_reason),
     .due_overflow  (due_overflow),
+    .order_overflow(order_overflow),
+    .intake_wait   (intake_wait),
     .decide        (decide),
     .decide_ctx    (decide_ctx),
     .decide_entry  (decide_entry),

@@ -3,14 +3,13 @@ module bhr_bin_lists
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int BINS = NUM_BINS_FULL,
+    parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
-    localparam int BINS = num_bins(BUILD),
     localparam int LIST_BIN_W = $clog2(BINS),
     localparam int LISTS = 2 * BINS,
     localparam int LIST_W = LIST_BIN_W + 1,
-    localparam int RELEASES = releases_per_cycle(BUILD),
     localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
@@ -37,6 +36,8 @@ module bhr_bin_lists
     output logic                write_valid,
     output word_t               write_word,
     input  logic  [  INDEX_W:0] used,
+    input  logic                entry_freed,
+    output logic                intake_wait,
 
     // Writes to the link arrays
     output logic                   append_valid,
@@ -60,7 +61,8 @@ module bhr_bin_lists
     // Events
     output logic [NUM_CTX-1:0] flush_busy,
     output logic               age_release,
-    output logic               due_overflow
+    output logic               due_overflow,
+    output logic               order_overflow
 );
 
   localparam int INTAKE_SLOT = RELEASES;
@@ -128,14 +130,30 @@ module bhr_bin_lists
   logic    intake_valid;
   intake_t intake;
   logic    intake_go;
+  logic [INDEX_W:0] room;
+
+  // Take a ray only when a store entry is kept for it. A ray waiting in the register is in no list,
+  // so no release would bound its age while the drain is stalled.
   assign intake_go = intake_valid && alloc_ready;
-  assign in_ready  = rst_n && store_ready && (!intake_valid || intake_go);
+  assign intake_wait = intake_valid && !alloc_ready;
+  assign in_ready = rst_n && store_ready && (!intake_valid || intake_go) && (room != '0);
+
+  // Count the entries neither in use nor kept for the intake register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room <= (INDEX_W + 1)'(DEPTH);
+    end else begin
+      room <= room - (INDEX_W + 1)'(in_valid && in_ready) + (INDEX_W + 1)'(entry_freed);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       intake_valid <= 1'b0;
     end else if (in_ready) begin
       intake_valid <= in_valid;
+    end else if (intake_go) begin
+      intake_valid <= 1'b0;
     end
   end
 
@@ -270,7 +288,6 @@ module bhr_bin_lists
 
   // List state updates
   logic [LISTS-1:0] due_hit;
-  logic [LISTS-1:0] intake_close;
 
   for (genvar i = 0; i < LISTS; i++) begin : g_list
     logic intake_here;
@@ -279,13 +296,12 @@ module bhr_bin_lists
     logic close_here;
     logic list_epoch;
 
-    assign list_epoch = 1'(i >> LIST_BIN_W);
+    assign list_epoch  = 1'(i >> LIST_BIN_W);
     assign intake_here = intake_go && (cur_list == list_t'(i));
-    assign open_here = intake_here && !joins;
-    assign grow_here = intake_here && joins && !reaches;
-    assign intake_close[i] = intake_here && (reaches || conflict);
-    assign close_here = (intake_here && reaches) || exec_close[i];
-    assign due_hit[i] = list_open[i] && (list_deadline[i] == now);
+    assign open_here   = intake_here && !joins;
+    assign grow_here   = intake_here && joins && !reaches;
+    assign close_here  = (intake_here && reaches) || exec_close[i];
+    assign due_hit[i]  = list_open[i] && (list_deadline[i] == now);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -412,20 +428,30 @@ module bhr_bin_lists
   end
 
   // Oldest list for the high watermark, ordered by opening
-  bhr_age_matrix #(
-      .N(LISTS)
-  ) u_age (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .insert      (list_opened),
-      .insert_index(cur_list),
-      .remove      (exec_close | intake_close),
-      .request     (calm & ~aborting),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The matrix's valid bits duplicate the open bits of the lists
-      .valid       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .oldest      (oldest)
+  logic  [SLOTS-1:0] close_valid;
+  list_t [SLOTS-1:0] close_list;
+
+  for (genvar k = 0; k < RELEASES; k++) begin : g_close
+    assign close_valid[k] = exec_valid[k];
+    assign close_list[k]  = pick_list_q[k];
+  end
+
+  assign close_valid[INTAKE_SLOT] = intake_go && (reaches || conflict);
+  assign close_list[INTAKE_SLOT]  = cur_list;
+
+  bhr_bin_order #(
+      .LISTS (LISTS),
+      .CLOSES(SLOTS)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .open      (list_opened),
+      .open_list (cur_list),
+      .close     (close_valid),
+      .close_list(close_list),
+      .request   (calm & ~aborting),
+      .oldest    (oldest),
+      .overflow  (order_overflow)
   );
 
   // Pick up to RELEASES lists, the due lists first in deadline order

@@ -3,8 +3,7 @@ module bhr_bin_store
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter  int DEPTH   = STORE_DEPTH_FULL,
     localparam int INDEX_W = $clog2(DEPTH)
 ) (
     input logic clk,

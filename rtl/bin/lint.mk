@@ -1,5 +1,5 @@
-# Lint of the bin manager, one unit per build
-LINT_UNITS += bin_full bin_sort
+# Lint of the bin manager, one unit per build and one at small sizes
+LINT_UNITS += bin_full bin_sort bin_small
 
 bin_full_LINT_F := dv/bin/bin_lint.f
 bin_full_LINT_TOP := bhr_bin_lint
@@ -9,5 +9,10 @@ bin_sort_LINT_F := dv/bin/bin_lint.f
 bin_sort_LINT_TOP := bhr_bin_lint
 bin_sort_LINT_PARAMS := BUILD_SELECT=1
 
+# Small sizes, as a formal harness takes them
+bin_small_LINT_F := dv/bin/bin_lint.f
+bin_small_LINT_TOP := bhr_bin_lint
+bin_small_LINT_PARAMS := BUILD_SELECT=0 DEPTH=16 BINS=4 RELEASES=1
+
 # The harness holds whole interfaces of which the bin manager uses a part
-lint-bin_full lint-bin_sort: LINT_WAIVERS += dv/bin/bin_lint.vlt
+lint-bin_full lint-bin_sort lint-bin_small: LINT_WAIVERS += dv/bin/bin_lint.vlt

@@ -1,0 +1,126 @@
+// Lists in opening order
+module bhr_bin_order #(
+    parameter  int LISTS  = 128,
+    parameter  int CLOSES = 3,
+    parameter  int WINDOW = 4,
+    localparam int LIST_W = $clog2(LISTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              open,
+    input logic [LIST_W-1:0] open_list,
+
+    input logic [CLOSES-1:0]             close,
+    input logic [CLOSES-1:0][LIST_W-1:0] close_list,
+
+    input  logic [LISTS-1:0] request,
+    output logic [LISTS-1:0] oldest,
+    output logic             overflow
+);
+
+  // One entry per open list, and one more for a list that closes and opens again in one cycle
+  localparam int ENTRIES = LISTS + 1;
+
+  typedef logic [LIST_W-1:0] list_t;
+
+  // Entries from the oldest at 0: a used entry whose list has closed is a hole
+  logic  [ENTRIES-1:0] used;
+  logic  [ENTRIES-1:0] live;
+  list_t [ENTRIES-1:0] list_at;
+
+  logic  [ENTRIES-1:0] kill;
+  logic  [ENTRIES-1:0] hole;
+  logic  [ENTRIES-1:0] shift;
+  logic  [  ENTRIES:0] kept_used;
+  logic  [ENTRIES-1:0] kept_live;
+  list_t [ENTRIES-1:0] kept_list;
+  logic  [ENTRIES-1:0] push_here;
+
+  // Mark the entries of the lists that close in this cycle
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      kill[k] = 1'b0;
+      for (int j = 0; j < CLOSES; j++) begin
+        if (close[j] && close_list[j] == list_at[k]) kill[k] = 1'b1;
+      end
+    end
+  end
+
+  // Close the first hole by moving every later entry one place forward, the holes at or before each
+  // entry found by a prefix OR of logarithmic depth
+  localparam int LEVELS = $clog2(ENTRIES);
+
+  assign hole = used & ~live;
+
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_prefix
+    logic [ENTRIES-1:0] any;
+
+    if (level == 0) begin : g_leaf
+      assign any = hole;
+    end else begin : g_span
+      assign any = g_prefix[level-1].any | (g_prefix[level-1].any << (1 << (level - 1)));
+    end
+  end
+
+  assign shift = g_prefix[LEVELS].any;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (shift[k] && k + 1 < ENTRIES) begin
+        kept_used[k] = used[k+1];
+        kept_live[k] = live[k+1] && !kill[k+1];
+        kept_list[k] = list_at[k+1];
+      end else if (shift[k]) begin
+        kept_used[k] = 1'b0;
+        kept_live[k] = 1'b0;
+        kept_list[k] = list_at[k];
+      end else begin
+        kept_used[k] = used[k];
+        kept_live[k] = live[k] && !kill[k];
+        kept_list[k] = list_at[k];
+      end
+    end
+    kept_used[ENTRIES] = 1'b0;
+  end
+
+  // Append an opened list behind the last used entry
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      push_here[k] = open && !kept_used[k] && (k == 0 || kept_used[k-1]);
+    end
+  end
+
+  assign overflow = open && kept_used[ENTRIES-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used <= '0;
+      live <= '0;
+    end else begin
+      used <= kept_used[ENTRIES-1:0] | push_here;
+      live <= kept_live | push_here;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      list_at[k] <= push_here[k] ? open_list : kept_list[k];
+    end
+  end
+
+  // Offer the oldest requesting list among the first entries; lists ahead of it that do not
+  // request are leaving for another reason, so waiting for them keeps the order
+  always_comb begin
+    logic found;
+    found  = 1'b0;
+    oldest = '0;
+    for (int k = 0; k < WINDOW && k < ENTRIES; k++) begin
+      if (!found && live[k] && request[list_at[k]]) begin
+        found = 1'b1;
+        oldest[list_at[k]] = 1'b1;
+      end
+    end
+  end
+
+endmodule
