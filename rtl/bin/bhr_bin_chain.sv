@@ -111,7 +111,6 @@ module bhr_bin_chain
   logic                            count_q;
   entry_t                          count_entry_q;
   count_t                          count_value_q;
-  count_t                          following_size;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,15 +145,30 @@ module bhr_bin_chain
   assign decide = active && (32'(outstanding) < OUT_DEPTH) && !yield_q;
   assign finishing = decide && last;
 
-  // A list released with the count write of the cycle before starts the next packet: bypass it.
-  // The late append needs no bypass, because the drain reaches an appended entry two cycles
-  // after its release at the earliest.
-  assign following_size =
-      (count_q && count_entry_q == following) ? count_value_q : entry_size[following];
+  // Releases enter the chains one cycle late, behind a register, so that the list reads of the
+  // release stage do not reach the next-pointer write decoders. The drain therefore reads a late
+  // append or size write two cycles after the list's release at the earliest, once it is written.
+  logic   [SLOTS-1:0]            release_valid_q;
+  logic   [SLOTS-1:0][CTX_W-1:0] release_ctx_q;
+  entry_t [SLOTS-1:0]            release_head_q;
+  entry_t [SLOTS-1:0]            release_tail_q;
+  count_t [SLOTS-1:0]            release_count_q;
 
-  assign decide_ctx = active_ctx;
+  always_ff @(posedge clk) begin
+    if (!rst_n) release_valid_q <= '0;
+    else release_valid_q <= release_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    release_ctx_q   <= release_ctx;
+    release_head_q  <= release_head;
+    release_tail_q  <= release_tail;
+    release_count_q <= release_count;
+  end
+
+  assign decide_ctx   = active_ctx;
   assign decide_entry = current;
-  assign decide_sop = first;
+  assign decide_sop   = first;
 
   // Offer a context's next packet only once its previous packet has left the port
   logic [NUM_CTX-1:0] busy;
@@ -233,19 +247,19 @@ module bhr_bin_chain
       valid_next[c] = !empty;
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
-      size_next[c] = (drained && last) ? following_size : chain_size[c];
+      size_next[c] = (drained && last) ? entry_size[following] : chain_size[c];
       for (int s = 0; s < SLOTS; s++) begin
-        if (release_valid[s] && (release_ctx[s] == CTX_W'(c))) begin
+        if (release_valid_q[s] && (release_ctx_q[s] == CTX_W'(c))) begin
           if (empty) begin
-            head_next[c] = release_head[s];
-            size_next[c] = release_count[s];
+            head_next[c] = release_head_q[s];
+            size_next[c] = release_count_q[s];
             empty = 1'b0;
           end else begin
             link_valid[s] = 1'b1;
             link_entry[s] = tail_next[c];
           end
           valid_next[c] = 1'b1;
-          tail_next[c]  = release_tail[s];
+          tail_next[c]  = release_tail_q[s];
         end
       end
     end
@@ -277,7 +291,7 @@ module bhr_bin_chain
       for (int s = 0; s < SLOTS; s++) begin
         if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
           next_write = 1'b1;
-          next_value = release_head[s];
+          next_value = release_head_q[s];
         end
       end
     end
