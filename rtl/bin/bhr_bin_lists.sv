@@ -157,6 +157,18 @@ module bhr_bin_lists
     end
   end
 
+  // Form the deadline of a ray arriving in the next cycle for every bank ahead, so that no adder
+  // sits behind the intake port
+  stamp_t [NUM_CTX-1:0][1:0] bank_deadline;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        bank_deadline[c][e] <= now + 1'b1 + stamp_t'(age_limit[c][e]);
+      end
+    end
+  end
+
   // Stamp the deadline at arrival
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
@@ -165,7 +177,7 @@ module bhr_bin_lists
       intake.bin <= in_data.bin;
       intake.threshold <= threshold16[in_data.ray.ctx][in_data.epoch] ?
           count_t'(THRESHOLD_LARGE) : count_t'(THRESHOLD_SMALL);
-      intake.deadline <= now + stamp_t'(age_limit[in_data.ray.ctx][in_data.epoch]);
+      intake.deadline <= bank_deadline[in_data.ray.ctx][in_data.epoch];
     end
   end
 
@@ -386,8 +398,16 @@ module bhr_bin_lists
   logic [    LISTS-1:0]            oldest;
   logic                            over_hwm_q;
 
+  // Take the abort levels into the classes one cycle late, so that they pass no port path
+  logic [  NUM_CTX-1:0]            abort_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) abort_q <= '0;
+    else abort_q <= abort;
+  end
+
   for (genvar i = 0; i < LISTS; i++) begin : g_aborting
-    assign aborting[i] = abort[list_owner[i]];
+    assign aborting[i] = abort_q[list_owner[i]];
   end
 
   assign waiting = list_open & list_due & ~exec_mask;

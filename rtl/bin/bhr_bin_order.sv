@@ -19,8 +19,9 @@ module bhr_bin_order #(
     output logic             overflow
 );
 
-  // One entry per open list, and one more for a list that closes and opens again in one cycle
-  localparam int ENTRIES = LISTS + 1;
+  // One entry per open list, one for a list that closes and opens again in one cycle, and one so
+  // that the appended list always has a place before the queue moves up
+  localparam int ENTRIES = LISTS + 2;
 
   typedef logic [LIST_W-1:0] list_t;
 
@@ -32,10 +33,10 @@ module bhr_bin_order #(
   logic  [ENTRIES-1:0] kill;
   logic  [ENTRIES-1:0] hole;
   logic  [ENTRIES-1:0] shift;
-  logic  [  ENTRIES:0] kept_used;
-  logic  [ENTRIES-1:0] kept_live;
-  list_t [ENTRIES-1:0] kept_list;
-  logic  [ENTRIES-1:0] push_here;
+  logic  [ENTRIES-1:0] tail;
+  logic  [  ENTRIES:0] added_used;
+  logic  [  ENTRIES:0] added_live;
+  list_t [  ENTRIES:0] added_list;
 
   // Mark the entries of the lists that close in this cycle
   always_comb begin
@@ -46,6 +47,21 @@ module bhr_bin_order #(
       end
     end
   end
+
+  // Append an opened list at the first unused entry, before the queue moves up
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      tail[k] = !used[k] && (k == 0 || used[k-1]);
+      added_used[k] = used[k] || (open && tail[k]);
+      added_live[k] = (live[k] && !kill[k]) || (open && tail[k]);
+      added_list[k] = (open && tail[k]) ? open_list : list_at[k];
+    end
+    added_used[ENTRIES] = 1'b0;
+    added_live[ENTRIES] = 1'b0;
+    added_list[ENTRIES] = list_at[ENTRIES-1];
+  end
+
+  assign overflow = open && used[ENTRIES-1];
 
   // Close the first hole by moving every later entry one place forward, the holes at or before each
   // entry found by a prefix OR of logarithmic depth
@@ -65,47 +81,21 @@ module bhr_bin_order #(
 
   assign shift = g_prefix[LEVELS].any;
 
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      if (shift[k] && k + 1 < ENTRIES) begin
-        kept_used[k] = used[k+1];
-        kept_live[k] = live[k+1] && !kill[k+1];
-        kept_list[k] = list_at[k+1];
-      end else if (shift[k]) begin
-        kept_used[k] = 1'b0;
-        kept_live[k] = 1'b0;
-        kept_list[k] = list_at[k];
-      end else begin
-        kept_used[k] = used[k];
-        kept_live[k] = live[k] && !kill[k];
-        kept_list[k] = list_at[k];
-      end
-    end
-    kept_used[ENTRIES] = 1'b0;
-  end
-
-  // Append an opened list behind the last used entry
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      push_here[k] = open && !kept_used[k] && (k == 0 || kept_used[k-1]);
-    end
-  end
-
-  assign overflow = open && kept_used[ENTRIES-1];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used <= '0;
       live <= '0;
     end else begin
-      used <= kept_used[ENTRIES-1:0] | push_here;
-      live <= kept_live | push_here;
+      for (int k = 0; k < ENTRIES; k++) begin
+        used[k] <= shift[k] ? added_used[k+1] : added_used[k];
+        live[k] <= shift[k] ? added_live[k+1] : added_live[k];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < ENTRIES; k++) begin
-      list_at[k] <= push_here[k] ? open_list : kept_list[k];
+      list_at[k] <= shift[k] ? added_list[k+1] : added_list[k];
     end
   end
 
