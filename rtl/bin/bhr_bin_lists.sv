@@ -124,7 +124,8 @@ module bhr_bin_lists
     logic             epoch;
     logic [BIN_W-1:0] bin;
     count_t           threshold;
-    stamp_t           deadline;
+    stamp_t           arrival;
+    logic [AGE_W-1:0] limit;
   } intake_t;
 
   logic    intake_valid;
@@ -157,19 +158,8 @@ module bhr_bin_lists
     end
   end
 
-  // Form the deadline of a ray arriving in the next cycle for every bank ahead, so that no adder
-  // sits behind the intake port
-  stamp_t [NUM_CTX-1:0][1:0] bank_deadline;
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CTX; c++) begin
-      for (int e = 0; e < 2; e++) begin
-        bank_deadline[c][e] <= now + 1'b1 + stamp_t'(age_limit[c][e]);
-      end
-    end
-  end
-
-  // Stamp the deadline at arrival
+  // Stamp the arrival and keep the bank's age limit. The deadline is formed in the next stage, so
+  // that no adder sits behind the intake port.
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
       intake.ray <= in_data.ray;
@@ -177,7 +167,8 @@ module bhr_bin_lists
       intake.bin <= in_data.bin;
       intake.threshold <= threshold16[in_data.ray.ctx][in_data.epoch] ?
           count_t'(THRESHOLD_LARGE) : count_t'(THRESHOLD_SMALL);
-      intake.deadline <= bank_deadline[in_data.ray.ctx][in_data.epoch];
+      intake.arrival <= now;
+      intake.limit <= age_limit[in_data.ray.ctx][in_data.epoch];
     end
   end
 
@@ -213,6 +204,7 @@ module bhr_bin_lists
   logic               conflict;
   logic               reaches;
   count_t             count_new;
+  stamp_t             deadline;
   stamp_t             deadline_new;
   stamp_t             deadline_gap;
 
@@ -238,8 +230,9 @@ module bhr_bin_lists
   assign reaches = joins && (count_new >= intake.threshold);
 
   // A deadline the list cannot see any more is moved to the next cycle
-  assign deadline_gap = intake.deadline - now;
-  assign deadline_new = (deadline_gap == '0 || deadline_gap[TIME_W-1]) ? now + 1'b1 : intake.deadline;
+  assign deadline = intake.arrival + stamp_t'(intake.limit);
+  assign deadline_gap = deadline - now;
+  assign deadline_new = (deadline_gap == '0 || deadline_gap[TIME_W-1]) ? now + 1'b1 : deadline;
 
   // Store write and link array writes
   assign write_valid = intake_go;
@@ -447,17 +440,33 @@ module bhr_bin_lists
     class_head_valid_q <= due_head_valid;
   end
 
-  // Oldest list for the high watermark, ordered by opening
+  // Oldest list for the high watermark, ordered by opening. The intake's openings and closes reach
+  // the queue a cycle late, in their order, so that the list lookup does not reach the queue.
   logic  [SLOTS-1:0] close_valid;
   list_t [SLOTS-1:0] close_list;
+  logic              opened_q;
+  logic              intake_closed_q;
+  list_t             intake_list_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      opened_q        <= 1'b0;
+      intake_closed_q <= 1'b0;
+    end else begin
+      opened_q        <= list_opened;
+      intake_closed_q <= intake_go && (reaches || conflict);
+    end
+  end
+
+  always_ff @(posedge clk) intake_list_q <= cur_list;
 
   for (genvar k = 0; k < RELEASES; k++) begin : g_close
     assign close_valid[k] = exec_valid[k];
     assign close_list[k]  = pick_list_q[k];
   end
 
-  assign close_valid[INTAKE_SLOT] = intake_go && (reaches || conflict);
-  assign close_list[INTAKE_SLOT]  = cur_list;
+  assign close_valid[INTAKE_SLOT] = intake_closed_q;
+  assign close_list[INTAKE_SLOT]  = intake_list_q;
 
   bhr_bin_order #(
       .LISTS (LISTS),
@@ -465,8 +474,8 @@ module bhr_bin_lists
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .open      (list_opened),
-      .open_list (cur_list),
+      .open      (opened_q),
+      .open_list (intake_list_q),
       .close     (close_valid),
       .close_list(close_list),
       .request   (calm & ~aborting),

@@ -19,9 +19,9 @@ module bhr_bin_order #(
     output logic             overflow
 );
 
-  // One entry per open list, one for a list that closes and opens again in one cycle, and one so
-  // that the appended list always has a place before the queue moves up
-  localparam int ENTRIES = LISTS + 2;
+  // One entry per open list, room for the holes of one cycle's closes, which wait a cycle before
+  // they can be removed, and one entry so that an opened list always has a place
+  localparam int ENTRIES = LISTS + CLOSES + 2;
 
   typedef logic [LIST_W-1:0] list_t;
 
@@ -32,7 +32,9 @@ module bhr_bin_order #(
 
   logic  [ENTRIES-1:0] kill;
   logic  [ENTRIES-1:0] hole;
+  logic  [ENTRIES-1:0] older_hole;
   logic  [ENTRIES-1:0] shift;
+  logic  [ENTRIES-1:0] shift_next;
   logic  [ENTRIES-1:0] tail;
   logic  [  ENTRIES:0] added_used;
   logic  [  ENTRIES:0] added_live;
@@ -63,23 +65,37 @@ module bhr_bin_order #(
 
   assign overflow = open && used[ENTRIES-1];
 
-  // Close the first hole by moving every later entry one place forward, the holes at or before each
-  // entry found by a prefix OR of logarithmic depth
+  // Close a hole by moving every later entry one place forward. The hole is the first one of the
+  // previous cycle, found then by a prefix OR and registered, so that no prefix runs in front of
+  // the entries. A hole made by a close waits one cycle before it can be removed.
   localparam int LEVELS = $clog2(ENTRIES);
 
   assign hole = used & ~live;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (!shift[k]) older_hole[k] = hole[k];
+      else if (k + 1 < ENTRIES) older_hole[k] = hole[k+1];
+      else older_hole[k] = 1'b0;
+    end
+  end
 
   for (genvar level = 0; level <= LEVELS; level++) begin : g_prefix
     logic [ENTRIES-1:0] any;
 
     if (level == 0) begin : g_leaf
-      assign any = hole;
+      assign any = older_hole;
     end else begin : g_span
       assign any = g_prefix[level-1].any | (g_prefix[level-1].any << (1 << (level - 1)));
     end
   end
 
-  assign shift = g_prefix[LEVELS].any;
+  assign shift_next = g_prefix[LEVELS].any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) shift <= '0;
+    else shift <= shift_next;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,8 +115,8 @@ module bhr_bin_order #(
     end
   end
 
-  // Offer the oldest requesting list among the first entries; lists ahead of it that do not
-  // request are leaving for another reason, so waiting for them keeps the order
+  // Offer the oldest requesting list among the first entries. Lists ahead of it that do not
+  // request are leaving for another reason, so waiting for them keeps the order.
   always_comb begin
     logic found;
     found  = 1'b0;
