@@ -13,7 +13,9 @@ FORMAL_PROOFS := \
   bhr_mem.full bhr_mem.sort bhr_mem.full_cover bhr_mem.sort_cover \
   bhr_mem_writer.bounded bhr_mem_writer.cover \
   bhr_ctx.prove bhr_ctx.cover \
-  bhr_bin_free.depth4 bhr_bin_free.depth8 bhr_bin_free.cover
+  bhr_bin_free.depth4 bhr_bin_free.depth8 bhr_bin_free.cover \
+  bhr_bin.bounded bhr_bin.cover \
+  bhr_ncache_mshr.bounded bhr_ncache_mshr.cover
 
 .PHONY: formal formal-list
 

@@ -46,10 +46,17 @@ formal_ctx_RANDOM_INIT := bhr_ctx
 formal_ctx_PRE = $(call ctx_header_pre,formal_ctx)
 formal_ctx_ARGS = +regs=$(TEST_OUT)/formal_ctx/regs.txt
 
-# One full-build run, because the bin testbench takes minutes per run
-TESTS += formal_bin_free
-formal_bin_free_F := dv/formal/bhr_bin_free_sva.f
-formal_bin_free_TOP := bhr_bin_tb
-formal_bin_free_SEEDS := 1
-formal_bin_free_RANDOM_INIT := bhr_bin_lists bhr_bin_chain bhr_bin_free
-formal_bin_free_ARGS := -G BUILD=0
+# One full-build run of the bin manager, because its testbench takes minutes per run
+TESTS += formal_bin
+formal_bin_F := dv/formal/bhr_bin_sva.f
+formal_bin_TOP := bhr_bin_tb
+formal_bin_SEEDS := 1
+formal_bin_RANDOM_INIT := bhr_bin_lists bhr_bin_chain bhr_bin_free
+formal_bin_ARGS := -G BUILD=0
+
+# Every node cache test drives the MSHRs, and the random one reaches commits and fill errors
+TESTS += formal_ncache_mshr
+formal_ncache_mshr_F := dv/formal/bhr_ncache_mshr_sva.f
+formal_ncache_mshr_TOP := bhr_ncache_tb
+formal_ncache_mshr_SEEDS := $(FORMAL_SEEDS)
+formal_ncache_mshr_ARGS := +test=random

@@ -1,0 +1,44 @@
+# Bin manager proofs
+
+[tasks]
+bounded
+cover
+
+[options]
+bounded: mode bmc
+bounded: depth 24
+cover: mode cover
+cover: depth 24
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang bhr_pkg.sv bhr_cfg_if.sv bhr_evt_if.sv bhr_pkt_if.sv bhr_vr_if.sv bhr_ram_1p.sv bhr_ram_1r1w.sv bhr_fifo.sv bhr_skid.sv bhr_rr_arb.sv bhr_age_matrix.sv bhr_pipe.sv bhr_bin_pkg.sv bhr_bin_pick.sv bhr_bin_free.sv bhr_bin_order.sv bhr_bin_store.sv bhr_bin_lists.sv bhr_bin_chain.sv bhr_bin.sv bhr_bin_formal_store.sv bhr_bin_formal_check.sv bhr_bin_formal.sv --top bhr_bin_formal -G DEPTH=8 -G BINS=2 -G RELEASES=1
+prep -top bhr_bin_formal
+
+[files]
+rtl/common/bhr_pkg.sv
+rtl/common/bhr_cfg_if.sv
+rtl/common/bhr_evt_if.sv
+rtl/common/bhr_pkt_if.sv
+rtl/common/bhr_vr_if.sv
+rtl/common/bhr_ram_1p.sv
+rtl/common/bhr_ram_1r1w.sv
+rtl/common/bhr_fifo.sv
+rtl/common/bhr_skid.sv
+rtl/common/bhr_rr_arb.sv
+rtl/common/bhr_age_matrix.sv
+rtl/common/bhr_pipe.sv
+rtl/bin/bhr_bin_pkg.sv
+rtl/bin/bhr_bin_pick.sv
+rtl/bin/bhr_bin_free.sv
+rtl/bin/bhr_bin_order.sv
+rtl/bin/bhr_bin_store.sv
+rtl/bin/bhr_bin_lists.sv
+rtl/bin/bhr_bin_chain.sv
+rtl/bin/bhr_bin.sv
+dv/formal/bhr_bin_formal_store.sv
+dv/formal/bhr_bin_formal_check.sv
+dv/formal/bhr_bin_formal.sv
