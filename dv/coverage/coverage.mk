@@ -4,10 +4,13 @@ COVERAGE_OUT = $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_ENFORCE ?= 0
 
+# The formal_* tests rerun unit benches with proof checkers bound in, so they add no design code
+COVERAGE_SKIP ?= formal_
+
 # One line per test: name, file list, top, seeds, time-out, arguments, pre-step, random-state modules
 coverage_manifest = $(foreach test,$(TESTS),test$(TAB)$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$($(test)_SEEDS)$(TAB)$(or $($(test)_TIMEOUT),$(TEST_TIMEOUT))$(TAB)$($(test)_ARGS)$(TAB)$($(test)_PRE)$(TAB)$($(test)_RANDOM_INIT)$(NEWLINE))
 
-.PHONY: coverage coverage-manifest
+.PHONY: coverage coverage-report coverage-manifest
 
 # Declare the tests again with BUILD moved, so that every pre-step writes below the coverage folder
 coverage:
@@ -16,7 +19,13 @@ coverage:
 	  coverage-manifest
 	@$(PYTHON) dv/coverage/coverage.py --manifest $(COVERAGE_OUT)/work/manifest.tsv \
 	  --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_OUT) \
-	  --jobs $(JOBS) $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
+	  --jobs $(JOBS) --skip '$(COVERAGE_SKIP)' $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
+
+# Report the data of the last run again, for instance after a change of the exclusions
+coverage-report:
+	@$(PYTHON) dv/coverage/coverage.py --manifest $(COVERAGE_OUT)/work/manifest.tsv \
+	  --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_OUT) \
+	  --skip '$(COVERAGE_SKIP)' --report-only $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
 
 coverage-manifest:
 	$(shell mkdir -p $(BUILD))

@@ -19,6 +19,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from run_tests import judge, read_known_issues, run_logged  # noqa: E402
 
 GOAL = 90.0
+BUILDS = {"full": "rtl/bhr_full.f", "sort": "rtl/bhr_sort.f"}
 RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
 PROCEDURAL = re.compile(r"\b(always\w*|initial|function|task)\b")
 MODULE = re.compile(r"^\s*module\b", re.MULTILINE)
@@ -480,24 +481,34 @@ def main():
     parser.add_argument("--memory-per-job", type=float, default=2.0,
                         help="GB of free memory that a job needs before it starts")
     parser.add_argument("--enforce", action="store_true",
-                        help="also fail when a unit is below the goal")
+                        help="also fail when a build is below the goal and not a known issue")
+    parser.add_argument("--skip", default="",
+                        help="tests not run, by name prefix, separated by spaces")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the data of the last run without building or running")
     options = parser.parse_args()
 
     start = time.monotonic()
     out = Path(options.out)
     for folder in ("obj", "runs", "logs"):
         (out / folder).mkdir(parents=True, exist_ok=True)
-    for stale in (out / "runs").glob("*.dat"):
-        stale.unlink()
 
-    tests = read_manifest(options.manifest)
+    prefixes = tuple(options.skip.split())
+    declared = read_manifest(options.manifest)
+    tests = [test for test in declared if not (prefixes and test["name"].startswith(prefixes))]
+    options.skipped = " ".join(test["name"] for test in declared if test not in tests)
     known = read_known_issues(options.known)
     exclusions, exclusion_problems = read_exclusions(options.exclusions)
-    builds, problems = plan_builds(tests, out)
     if not tests:
         print("coverage: no tests declared")
         print("coverage: 0 passed, 1 failed")
         return 1
+    if options.report_only:
+        return report(tests, load_results(out, tests), known, exclusions, exclusion_problems,
+                      options, out, start)
+    for stale in (out / "runs").glob("*.dat"):
+        stale.unlink()
+    builds, problems = plan_builds(tests, out)
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
     print(f"coverage: {version.stdout.strip() or 'verilator not found'}")
     print(f"coverage: {len(tests)} tests in {len(builds)} builds on {options.jobs} jobs, "
@@ -601,143 +612,166 @@ def main():
         for future in run_futures:
             future.result()
 
-    # Merge the runs that passed
+    with open(out / "results.tsv", "w") as handle:
+        for test in tests:
+            word, failure = results[test["name"]]
+            handle.write(f"{test['name']}\t{word}\t{failure or ''}\n")
+    return report(tests, results, known, exclusions, exclusion_problems, options, out, start)
+
+
+def load_results(out, tests):
+    """Results of the last run, for a report without new runs."""
+    results = {}
+    path = out / "results.tsv"
+    if not path.is_file():
+        sys.exit(f"coverage: {path} does not exist, run make coverage first")
+    for line in path.read_text().splitlines():
+        name, word, failure = line.split("\t")
+        results[name] = (word, failure or None)
+    missing = [test["name"] for test in tests if test["name"] not in results]
+    if missing:
+        sys.exit(f"coverage: no result for {', '.join(missing)} in {path}")
+    return results
+
+
+def builds_of(test):
+    """The shipped builds whose code a test runs: one for a build-specific bench, else both."""
+    text = f"{test['args']} {Path(test['file_list']).name}"
+    if re.search(r"BUILD\w*=1\b", text) or "sort" in Path(test["file_list"]).name:
+        return ["sort"]
+    if re.search(r"BUILD\w*=0\b", text) or "full" in Path(test["file_list"]).name:
+        return ["full"]
+    return list(BUILDS)
+
+
+def merge_runs(names, out, label):
+    """Merge the data of the named runs into one file and read its points."""
+    merged_path = out / f"merged_{label}.dat"
+    if merged_path.exists():
+        merged_path.unlink()
+    if not names:
+        return []
+    merge_log = out / "logs" / f"merge_{label}.log"
+    inputs = [str(out / "runs" / f"{name}.dat") for name in names]
+    code, _, _ = run_logged(shlex.join(["verilator_coverage", "--write", str(merged_path), *inputs]),
+                            merge_log, 600)
+    if code != 0 or not merged_path.is_file():
+        raise RuntimeError(f"merging the data of {label} failed, log {merge_log}")
+    return read_points(merged_path)
+
+
+def build_files(build):
+    _, sources = flatten(BUILDS[build])
+    return {os.path.normpath(source) for source in sources if is_design_file(source)}
+
+
+def report(tests, results, known, exclusions, exclusion_problems, options, out, start):
     passed = [test["name"] for test in tests if results[test["name"]][0] == "PASS"]
     failed = [test for test in tests if results[test["name"]][0] == "FAIL"]
     known_failed = [test for test in tests if results[test["name"]][0] == "KNOWN"]
-    merged_path = out / "merged.dat"
-    if merged_path.exists():
-        merged_path.unlink()
-    if passed:
-        merge_log = out / "logs" / "merge.log"
-        inputs = [str(out / "runs" / f"{name}.dat") for name in passed]
-        code, _, _ = run_logged(shlex.join(["verilator_coverage", "--write", str(merged_path),
-                                            *inputs]), merge_log, 600)
-        if code != 0 or not merged_path.is_file():
-            print(f"coverage: merging the data failed, log {merge_log}")
-            print(f"coverage: {len(passed)} passed, {len(tests) - len(passed)} failed")
-            return 1
-    points = read_points(merged_path) if passed else []
-
-    # Keep an annotated copy of the design sources for reading
-    design_data = out / "design.dat"
-    with open(design_data, "w") as handle:
-        handle.write("# SystemC::Coverage-3\n")
-        for line in (merged_path.read_text(errors="replace").splitlines() if passed else []):
-            match = RECORD.match(line)
-            if match and "\x01f\x02" in line:
-                file_name = match.group(1).split("\x01f\x02", 1)[1].split("\x01", 1)[0]
-                if is_design_file(os.path.normpath(file_name)):
-                    handle.write(line + "\n")
-    run_logged(shlex.join(["verilator_coverage", "--annotate", str(out / "annotated"),
-                           "--annotate-min", "1", str(design_data)]),
-               out / "logs" / "annotate.log", 600)
-
-    units, missed, measured_files = measure(points, exclusions)
-    for entry in exclusions:
-        if not entry["points"]:
-            exclusion_problems.append(f"{options.exclusions} line {entry['line']}: "
-                                      f"{entry['target']} matches no coverage point")
-
-    # Design files without points, either unreached or with nothing that Verilator instruments
-    unmeasured = defaultdict(list)
-    uninstrumented = []
-    for path in sorted(Path("rtl").rglob("*.sv")):
-        file_name = path.as_posix()
-        if not is_design_file(file_name) or file_name in measured_files:
-            continue
-        text = path.read_text(errors="replace")
-        if MODULE.search(text) and PROCEDURAL.search(text):
-            unmeasured[unit_of(file_name)].append(file_name)
-        else:
-            uninstrumented.append(file_name)
-
-    # Report per unit, beside the code lines of its design files
-    code_lines = defaultdict(int)
-    for path in Path("rtl").rglob("*.sv"):
-        if is_design_file(path.as_posix()):
-            code_lines[unit_of(path.as_posix())] += sum(
-                1 for line in source_lines(path.as_posix())
-                if line.strip() and not line.strip().startswith("//"))
-    rows = []
-    total = {"code": 0, "lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0}
-    for name in sorted(code_lines):
-        unit = dict(units.get(name, {"lines": 0, "lines_hit": 0, "branches": 0,
-                                     "branches_hit": 0}))
-        unit["code"] = code_lines[name]
-        for field in total:
-            total[field] += unit[field]
-        rows.append((name, unit))
-    rows.append(("total", total))
-
-    report = [
+    lines = [
         "code: non-blank lines of the design files; lines: lines inside a procedural block or a "
         "conditional operator, reached of measured; branches: arms of if, case and ?:, taken of "
         "measured",
     ]
-    report.append(f"{'unit':<8} {'code':>6} {'lines':>13} {'line %':>7} {'branches':>13} "
-                  f"{'branch %':>8}  goal {GOAL:.0f}%")
-    below = []
-    for name, unit in rows:
-        line_pct = percent(unit["lines_hit"], unit["lines"])
-        branch_pct = percent(unit["branches_hit"], unit["branches"])
-        if name in unmeasured:
-            verdict = "not reached"
-        elif not unit["lines"] and not unit["branches"]:
-            verdict = "no points"
-        elif line_pct >= GOAL and (branch_pct >= GOAL or not unit["branches"]):
-            verdict = "met"
+    misses = []
+    all_points = []
+    for build in BUILDS:
+        names = [name for name in passed
+                 if build in builds_of(next(test for test in tests if test["name"] == name))]
+        try:
+            points = merge_runs(names, out, build)
+        except RuntimeError as error:
+            print(f"coverage: {error}")
+            print(f"coverage: {len(passed)} passed, {len(tests) - len(passed)} failed")
+            return 1
+        all_points.extend(points)
+        files = build_files(build)
+        units, missed, measured_files = measure(
+            [point for point in points if os.path.normpath(point.get("f", "")) in files],
+            exclusions)
+        code_lines = defaultdict(int)
+        for file_name in files:
+            code_lines[unit_of(file_name)] += sum(
+                1 for line in source_lines(file_name)
+                if line.strip() and not line.strip().startswith("//"))
+        lines.append("")
+        lines.append(f"build {build} ({BUILDS[build]}), {len(names)} passing runs")
+        lines.append(f"{'unit':<8} {'code':>6} {'lines':>13} {'line %':>7} {'branches':>13} "
+                     f"{'branch %':>8}")
+        total = {"code": 0, "lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0}
+        for name in sorted(code_lines):
+            unit = dict(units.get(name, {"lines": 0, "lines_hit": 0, "branches": 0,
+                                         "branches_hit": 0}))
+            unit["code"] = code_lines[name]
+            for field in total:
+                total[field] += unit[field]
+            lines.append(row(name, unit))
+        lines.append(row("total", total))
+        line_pct = percent(total["lines_hit"], total["lines"])
+        branch_pct = percent(total["branches_hit"], total["branches"])
+        figure = f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%"
+        unreached = sorted(files - measured_files)
+        for file_name in unreached:
+            lines.append(f"not reached by any passing run: {file_name}")
+        if line_pct >= GOAL and branch_pct >= GOAL and not unreached:
+            lines.append(f"build {build}: {figure}, goal {GOAL:.0f}% met")
         else:
-            verdict = "below"
-        if name != "total" and verdict in ("below", "not reached"):
-            below.append(name)
-        report.append(f"{name:<8} {unit['code']:>6} {unit['lines_hit']:>6}/{unit['lines']:<6} "
-                      f"{line_pct:>6.1f}% {unit['branches_hit']:>6}/{unit['branches']:<6} "
-                      f"{branch_pct:>7.1f}%  {verdict}")
-    for name in sorted(unmeasured):
-        report.append(f"not reached by any passing run ({name}): {', '.join(unmeasured[name])}")
-    if uninstrumented:
-        report.append("packages, interfaces and modules without procedural code, so without "
-                      "line or branch points: "
-                      f"{', '.join(uninstrumented)}")
+            name = f"coverage_{build}"
+            listed = known.get(name)
+            verdict = f"known issue ({listed})" if listed else "missed"
+            lines.append(f"build {build}: {figure}, goal {GOAL:.0f}% {verdict}")
+            if not listed:
+                misses.append(build)
+        with open(out / f"missed_{build}.txt", "w") as handle:
+            for file_name in sorted(missed):
+                for number, kind, comment in sorted(missed[file_name]):
+                    handle.write(f"{file_name}:{number} {kind} {comment}".rstrip() + "\n")
 
-    covers = cover_points(points)
+    # Annotated design sources of both builds
+    design_data = out / "design.dat"
+    with open(design_data, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for label in BUILDS:
+            path = out / f"merged_{label}.dat"
+            for line in (path.read_text(errors="replace").splitlines() if path.exists() else []):
+                match = RECORD.match(line)
+                if match and "\x01f\x02" in line:
+                    file_name = match.group(1).split("\x01f\x02", 1)[1].split("\x01", 1)[0]
+                    if is_design_file(os.path.normpath(file_name)):
+                        handle.write(line + "\n")
+    run_logged(shlex.join(["verilator_coverage", "--annotate", str(out / "annotated"),
+                           "--annotate-min", "1", str(design_data)]),
+               out / "logs" / "annotate.log", 600)
+
+    for entry in exclusions:
+        if not entry["points"]:
+            exclusion_problems.append(f"{options.exclusions} line {entry['line']}: "
+                                      f"{entry['target']} matches no coverage point")
+    covers = cover_points(all_points)
+    lines.append("")
     if covers:
         hit = sum(1 for count in covers.values() if count > 0)
-        report.append(f"cover points: {hit} of {len(covers)} hit")
+        lines.append(f"cover points: {hit} of {len(covers)} hit")
         for (file_name, line, kind, name), count in sorted(covers.items()):
-            report.append(f"  {'hit   ' if count else 'MISSED'} {file_name}:{line} {name} "
-                          f"({kind}, {count})")
+            lines.append(f"  {'hit   ' if count else 'MISSED'} {file_name}:{line} {name} "
+                         f"({kind}, {count})")
     else:
-        report.append("cover points: none, no passing run declares a cover property "
-                      "or covergroup")
-    if exclusions:
-        report.append(f"exclusions: {len(exclusions)} entries from {options.exclusions}")
-        for entry in exclusions:
-            report.append(f"  {entry['target']}: {entry['points']} points ({entry['reason']})")
-    else:
-        report.append(f"exclusions: none ({options.exclusions} has no entries)")
+        lines.append("cover points: none, no passing run declares a cover property or covergroup")
+    lines.append(f"exclusions: {len(exclusions)} entries from {options.exclusions}")
+    for entry in exclusions:
+        lines.append(f"  {entry['target']}: {entry['points']} points ({entry['reason']})")
+    if options.skipped:
+        lines.append(f"not run: {options.skipped} (the checker variants of unit benches, whose "
+                     "design code the unit tests run)")
 
-    (out / "summary.txt").write_text("\n".join(report) + "\n")
-    with open(out / "missed.txt", "w") as handle:
-        for file_name in sorted(missed):
-            for line, kind, comment in sorted(missed[file_name]):
-                handle.write(f"{file_name}:{line} {kind} {comment}\n".rstrip() + "\n")
-
-    print("coverage: line and branch coverage of rtl/, checkers excluded, "
-          f"from {len(passed)} passing runs")
-    for line in report:
+    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("coverage: line and branch coverage of rtl/ per shipped build, checkers excluded, first "
+          "seed of each test")
+    for line in lines:
         print(line)
-    print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out / 'missed.txt'}, "
+    print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt, "
           f"annotated sources in {out / 'annotated'}")
-    if options.enforce:
-        print(f"coverage: the {GOAL:.0f}% goal is enforced, {len(below)} units fall short")
-    else:
-        print(f"coverage: the {GOAL:.0f}% goal applies once every unit runs at the top level. "
-              "Until then this target reports the figures and fails only when a test does not "
-              "build or run.")
-
-    # Summary
     for test in known_failed:
         print(f"known issue {test['name']}: failed under Verilator ({known[test['name']]}), "
               "its data is not merged")
@@ -745,10 +779,19 @@ def main():
         print(f"failed {test['name']}: {results[test['name']][1]}")
     for problem in exclusion_problems:
         print(f"coverage: {problem}")
+    for build in misses:
+        print(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue")
     print(f"coverage: run time {time.monotonic() - start:.0f} s")
-    failures = len(failed) + len(exclusion_problems) + (len(below) if options.enforce else 0)
+    failures = len(failed) + len(exclusion_problems) + (len(misses) if options.enforce else 0)
     print(f"coverage: {len(passed)} passed, {len(failed)} failed")
     return 1 if failures else 0
+
+
+def row(name, unit):
+    line_pct = percent(unit["lines_hit"], unit["lines"])
+    branch_pct = percent(unit["branches_hit"], unit["branches"])
+    return (f"{name:<8} {unit['code']:>6} {unit['lines_hit']:>6}/{unit['lines']:<6} "
+            f"{line_pct:>6.1f}% {unit['branches_hit']:>6}/{unit['branches']:<6} {branch_pct:>7.1f}%")
 
 
 if __name__ == "__main__":

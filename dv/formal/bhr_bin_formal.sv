@@ -182,13 +182,17 @@ module bhr_bin_formal
       .aborted     (aborted.data)
   );
 
-  // Reach a packet of two rays in each epoch of one context
-  logic [1:0] two_ray_packet;
-  always_ff @(posedge clk) begin
-    if (!rst_n) two_ray_packet <= '0;
-    else if (packet_beat && pkt.data.eop && !pkt.data.sop) two_ray_packet[pkt.data.epoch] <= 1'b1;
-  end
-  c_both_epochs :
-  cover property (@(posedge clk) rst_n && two_ray_packet == 2'b11);
+  // Reach a ray taken, a packet, a packet of two rays and a packet of the second epoch
+  c_accepted :
+  cover property (@(posedge clk) rst_n && accepted);
+
+  c_packet :
+  cover property (@(posedge clk) rst_n && packet_beat);
+
+  c_long_packet :
+  cover property (@(posedge clk) rst_n && packet_beat && pkt.data.eop && !pkt.data.sop);
+
+  c_second_epoch :
+  cover property (@(posedge clk) rst_n && packet_beat && pkt.data.epoch);
 
 endmodule

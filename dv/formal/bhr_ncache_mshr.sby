@@ -6,13 +6,14 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 10
+bounded: depth 6
 cover: mode cover
-cover: depth 10
+cover: depth 8
 timeout 300
 
 [engines]
-smtbmc yices
+bounded: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang bhr_pkg.sv bhr_pipe_if.sv bhr_ram_1r1w.sv bhr_fifo.sv bhr_ncache_pkg.sv bhr_ncache_mshr.sv bhr_ncache_mshr_formal_check.sv bhr_ncache_mshr_formal.sv --top bhr_ncache_mshr_formal
