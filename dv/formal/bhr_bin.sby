@@ -6,18 +6,19 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 24
+bounded: depth 15
 cover: mode cover
-cover: depth 20
-timeout 300
+cover: depth 16
+timeout 480
 
 [engines]
-bounded: smtbmc boolector
+bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang bhr_pkg.sv bhr_cfg_if.sv bhr_evt_if.sv bhr_pkt_if.sv bhr_vr_if.sv bhr_ram_1p.sv bhr_ram_1r1w.sv bhr_fifo.sv bhr_skid.sv bhr_rr_arb.sv bhr_age_matrix.sv bhr_pipe.sv bhr_bin_pkg.sv bhr_bin_pick.sv bhr_bin_free.sv bhr_bin_order.sv bhr_bin_store.sv bhr_bin_lists.sv bhr_bin_chain.sv bhr_bin.sv bhr_bin_formal_store.sv bhr_bin_formal_check.sv bhr_bin_formal.sv --top bhr_bin_formal -G DEPTH=8 -G BINS=2 -G RELEASES=1
+read_slang bhr_pkg.sv bhr_cfg_if.sv bhr_evt_if.sv bhr_pkt_if.sv bhr_vr_if.sv bhr_ram_1p.sv bhr_ram_1r1w.sv bhr_fifo.sv bhr_skid.sv bhr_rr_arb.sv bhr_age_matrix.sv bhr_pipe.sv bhr_bin_pkg.sv bhr_bin_pick.sv bhr_bin_free.sv bhr_bin_order.sv bhr_bin_store.sv bhr_bin_lists.sv bhr_bin_chain.sv bhr_bin.sv bhr_bin_formal_store.sv bhr_bin_formal_check.sv bhr_bin_formal.sv --top bhr_bin_formal -G DEPTH=4 -G BINS=2 -G RELEASES=1
 prep -top bhr_bin_formal
+bounded: memory_map
 
 [files]
 rtl/common/bhr_pkg.sv

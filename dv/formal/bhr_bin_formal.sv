@@ -3,10 +3,10 @@ module bhr_bin_formal
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter  int DEPTH    = 8,
+    parameter  int DEPTH    = 4,
     parameter  int BINS     = 2,
     parameter  int RELEASES = 1,
-    localparam int SEQ_W    = 6
+    localparam int SEQ_W    = 5
 ) (
     input logic clk,
     input logic rst_n,

@@ -6,18 +6,19 @@ cover
 
 [options]
 bounded: mode bmc
-bounded: depth 6
+bounded: depth 7
 cover: mode cover
 cover: depth 8
 timeout 300
 
 [engines]
-bounded: smtbmc boolector
+bounded: abc bmc3
 cover: smtbmc yices
 
 [script]
 read_slang bhr_pkg.sv bhr_pipe_if.sv bhr_ram_1r1w.sv bhr_fifo.sv bhr_ncache_pkg.sv bhr_ncache_mshr.sv bhr_ncache_mshr_formal_check.sv bhr_ncache_mshr_formal.sv --top bhr_ncache_mshr_formal
 prep -top bhr_ncache_mshr_formal
+bounded: memory_map
 
 [files]
 rtl/common/bhr_pkg.sv
