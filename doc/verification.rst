@@ -649,6 +649,11 @@ To run one task yourself:
 A failing assertion is named in the log, and its trace is in ``engine_0/trace.vcd`` of the work folder.
 The scripts map memories to flops before the proof (``memory_map``), because this version of SymbiYosys
 cannot convert a PDR counterexample of a design that still holds a memory, and reports an error instead.
+The bounded proofs of the bin manager and the MSHRs run ABC's ``bmc3`` on the bit-level model, which
+reached in about two minutes depths that the SMT engines (Yices, Boolector) did not reach in five. Their
+scripts run no ``opt -fast`` after ``memory_map``. On the bin manager that step removed most of the
+design and seven of its assertions before SymbiYosys prepared the model, so the proof passed on what was
+left.
 
 Results
 ~~~~~~~
@@ -731,14 +736,36 @@ Results
      - 20 cycles
      - Pass
      - 18 s
+   * - A store entry is written only while free, read only while it holds a ray and never both in one
+       cycle, and ``used`` equals the entries holding rays. Every ray leaves once, by a packet or the
+       abort stream, in arrival order within its (context, epoch, bin) list. A packet starts with
+       ``sop``, ends with ``eop`` and keeps one context, epoch and bin (``bhr_bin.bounded``).
+     - ``bhr_bin``
+     - 4 entries in two banks, 2 bins, one release slot
+     - 15 cycles
+     - Pass
+     - 42 s
+   * - Two busy MSHRs that have not failed hold one line only when a commit has blocked one of them.
+       Only a free MSHR opens, and the two banks never open the same one (``bhr_ncache_mshr.bounded``).
+     - ``bhr_ncache_mshr``
+     - Full size (32 MSHRs, 256 slots), lines 0 to 3
+     - 7 cycles
+     - Pass
+     - 118 s
 
-The times are the wall time of each task in one run of ``make formal`` with ``JOBS=8``, 56 seconds in
-all. The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, in 3 to 12
-seconds each. Within 12 to 30 cycles they reach a full FIFO that takes and gives in one cycle, a full skid
-buffer that drains, the last grant a requester may lose, a full age matrix whose oldest request is not
-entry 0, four bursts waiting for their data, a commit held by rays of the other bank, a retire after the
-commit cycle, a free list emptied and refilled, and two entries of each of two contexts in flight while
-one is published.
+The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
+formal`` with ``JOBS=2`` on a machine that other jobs kept loaded, 7 minutes for all 26 tasks, in which
+every task passed. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
+same tasks took 2 to 83 seconds each in the loaded run.
+
+The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, the earlier
+ones in 3 to 12 seconds each, ``bhr_bin.cover`` in 21 seconds and ``bhr_ncache_mshr.cover`` in 57
+seconds of the loaded run. Within 4 to 30 cycles they reach a full FIFO that takes and gives in one
+cycle, a full skid buffer that drains, the last grant a requester may lose, a full age matrix whose
+oldest request is not entry 0, four bursts waiting for their data, a commit held by rays of the other
+bank, a retire after the commit cycle, a free list emptied and refilled, two entries of each of two
+contexts in flight while one is published, a bin manager packet of two rays and one of the second
+epoch, and two open MSHRs of one line.
 
 Assumptions and reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -761,6 +788,17 @@ Assumptions and reductions
      - Register writes use aligned offsets. The in-flight counts stay within 0 to 4,095.
    * - ``bhr_bin_free``
      - The store frees only entries it holds, and uses the list only after the fill.
+   * - ``bhr_bin``
+     - Rays of contexts 0 and 1, each tagged with its arrival number, stamped with its context's epoch and
+       held until taken. One bank setting for every context and epoch, held from reset, with an age
+       limit of 1 to 8 cycles and a store high-water mark of 1 to 4. No abort. A commit flips the
+       epoch from the next cycle, and fires only while the bank it reopens holds no ray and no ray of
+       its context is offered. ``take``, ``ready`` and ``flush`` are free.
+   * - ``bhr_ncache_mshr``
+     - Each bank searches lines of its own parity among lines 0 to 3. An install names an MSHR whose
+       read completed without error, and carries its line. A read completes once, only for an MSHR
+       that opened it. A reissue comes only with ``reissue_ok``, from one bank at a time, and a replay
+       or install head is popped only while valid.
 
 In the ``bhr_mem`` proofs the outputs of the four-entry order queue are cut and tied by assumptions to a
 reference queue. The ``bhr_fifo`` proof shows that the FIFO behaves as that queue, and its logic does not
@@ -780,7 +818,12 @@ and so are checked against the testbench. The helper assertions and the order-qu
 are proof devices and are not in the checkers. The checkers run in the units' own testbenches, with
 their file lists extended in ``dv/formal``. The writer's checker also follows a context through a write
 error, where its open entries are dropped when the writer rewinds its issue pointer, because the
-testbench injects errors.
+testbench injects errors. The bin manager's checker cannot number the rays as the harness does, so it
+keeps the tags of every list in arrival order and checks each leaving ray against the head of its list.
+It judges the order at the clock edge, before the lists move, and asserts the verdict one cycle later.
+To show that these two checks can fail, a copy of the checker that never freed an entry and put each
+arrival at the front of its list was run once on ``bhr_bin_tb`` (seed 1): ``a_write_free``, ``a_used``,
+``a_packet_order`` and ``a_aborted_order`` all fired.
 
 .. list-table::
    :header-rows: 1
@@ -801,9 +844,13 @@ testbench injects errors.
      - ``bhr_ctx_tb``, four contexts
      - 1, 2
      - Pass
-   * - ``formal_bin_free``
-     - ``bhr_bin_tb``, full build, two free lists of 512 entries
+   * - ``formal_bin``
+     - ``bhr_bin_tb``, full build (free list, store accounting, arrival order and packet checkers)
      - 1
+     - Pass
+   * - ``formal_ncache_mshr``
+     - ``bhr_ncache_tb``, random test with commits and fill errors
+     - 1, 2
      - Pass
 
 Deliberate test bugs
@@ -907,6 +954,22 @@ RTL in the build folder, never to the design, and the named task was run on the 
      - A freed entry written with its lowest bit flipped
      - ``depth4``
      - ``a_offer_held``
+   * - ``bhr_bin``
+     - Store entries never returned to their free list after a read
+     - ``bounded``
+     - ``a_used``
+   * - ``bhr_bin``
+     - Every packet beat marked ``sop``
+     - ``bounded``
+     - ``a_packet_frame``
+   * - ``bhr_ncache_mshr``
+     - Bank 1 takes the lowest free MSHR, as bank 0 does
+     - ``bounded``
+     - ``a_open_apart``
+   * - ``bhr_ncache_mshr``
+     - A miss never merges, and opens an MSHR of its own
+     - ``bounded``
+     - ``a_one_per_line``
 
 The prefetch overfill cannot happen with 4 entries, because the prefetch buffer then holds the whole
 list, so only the bounded 8-entry task finds it.
@@ -914,11 +977,21 @@ list, so only the bounded 8-entry task finds it.
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The bin manager's lists and release chains are not proved, so the rule that the free list, the lists
-  and the chains account for every store entry is checked only in simulation, by ``a_accounting`` of
-  ``bhr_bin_chk``. The store depth, the number of lists and the release slots follow ``BUILD`` through
-  the shared package, so the unit cannot be reduced without changing its RTL, and at full size (1,024
-  entries and 128 lists) a proof does not finish in minutes. Only the free list is proved.
+- The bin manager is proved at 4 entries, 2 bins and one release slot, and only to 15 cycles. The
+  first packet can leave 12 cycles after reset and the first packet of two rays ends in cycle 14, so the
+  bound holds a few packets at most. Each further cycle took ABC several times as long as the one
+  before, and at 8 entries the 17th cycle did not finish in 300 seconds. Its properties are black-box: the
+  store's entries, the rays in and out and the packets. The list links themselves, the release chains'
+  internal order and the rule of ``bhr_bin_chk`` that every entry sits in exactly one list are checked
+  only in simulation. Aborts are not in the proof, and age releases need more cycles than the bound
+  (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
+  reached.
+- The MSHR table has no size parameters, so it is proved at full size and only to the depth in the
+  table. The rule that a line is never valid in two ways of a set is not proved. It is checked in
+  simulation by ``bhr_ncache_bank_chk``.
+- A progress bound is proved only for the free list (an entry is offered within two cycles). The bin
+  manager's release by age and the MSHRs' hold-back of a spare entry have bounds in their documents, but
+  they lie beyond the depths that the bounded proofs reach.
 - The 8-entry free list is bounded at 20 cycles, because PDR did not finish it in 300 seconds.
 - The packet writer is bounded at 16 cycles. Its four contexts and 32-bit ring pointers are fixed by
   the package, and neither PDR nor a deeper bounded run finished in 300 seconds. Write errors, the rewind
@@ -927,3 +1000,64 @@ What the proofs leave out
   between spills and ring entries never happens and is not proved either.
 - Of the context manager, only one context's count, commit, abort and retire logic is proved. The APB
   decoding of ``bhr_ctx``, the fault records, the counters, the ring watermark and the interrupt are not.
+
+Coverage
+--------
+
+``make coverage`` builds every declared test under Verilator with line and branch coverage and runs the
+first seed of each. The other seeds and the ``formal_*`` tests are not run, to keep the target within the
+time of CI. The ``formal_*`` tests run unit testbenches again with the proof checkers bound in, so they
+reach no design code that the unit tests miss (``COVERAGE_SKIP`` in ``dv/coverage/coverage.mk``).
+
+The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
+sort-only build counts toward that build, one that selects the full build counts toward the full build,
+and every other test counts toward both. Each build is then measured over the design files of its file
+list (``rtl/bhr_full.f`` or ``rtl/bhr_sort.f``). The bound checkers (``*_chk.sv``) and the testbenches
+are not measured. A line is reached when every block that holds it ran, and a branch is an arm of an
+``if``, a ``case`` or a conditional operator.
+
+The goal is 90% of lines and 90% of branches in each build. A test that fails under Verilator fails the
+target unless it is listed in ``dv/known_issues.list``, and its data is not merged. With
+``COVERAGE_ENFORCE=1``, as CI runs it, a build below the goal also fails the target, unless
+``dv/known_issues.list`` lists it as ``coverage_full`` or ``coverage_sort`` with its figures.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. An entry without a reason,
+or one that matches no coverage point, fails the target.
+
+Running coverage
+~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make BUILD=build JOBS=8 coverage
+   make BUILD=build coverage-report
+
+The second command reports the data of the last run again without building anything, for instance after
+a change of the exclusions. The outputs are in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - Lines and branches per unit and build, the verdict of each build, cover points and exclusions
+   * - ``missed_full.txt``, ``missed_sort.txt``
+     - Every line and branch not reached, as ``file:line``
+   * - ``annotated/``
+     - The design sources with the count of every point
+   * - ``logs/``
+     - The Verilator, compile and run log of every build and test
+
+Cover points
+~~~~~~~~~~~~
+
+The report lists every cover property and covergroup bin of the runs as hit or missed. The test plan of
+this document names no cover points of its own. The cover properties that exist are those of the proof
+checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``), which run
+in the ``formal_*`` tests of the simulator and so are not in the coverage runs.
+
+Results
+~~~~~~~
+
+@COVERAGE_RESULTS@
