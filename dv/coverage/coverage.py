@@ -635,11 +635,15 @@ def load_results(out, tests):
 
 
 def builds_of(test):
-    """The shipped builds whose code a test runs: one for a build-specific bench, else both."""
-    text = f"{test['args']} {Path(test['file_list']).name}"
-    if re.search(r"BUILD\w*=1\b", text) or "sort" in Path(test["file_list"]).name:
+    """The shipped builds whose code a test runs: one for a build-specific bench, else both.
+
+    A bench of a unit that takes the build as a parameter runs the full build when it sets none, and
+    such tests are named *_full.
+    """
+    words = re.split(r"[_./]", f"{test['name']} {Path(test['file_list']).name}")
+    if re.search(r"BUILD\w*=1\b", test["args"]) or "sort" in words:
         return ["sort"]
-    if re.search(r"BUILD\w*=0\b", text) or "full" in Path(test["file_list"]).name:
+    if re.search(r"BUILD\w*=0\b", test["args"]) or "full" in words:
         return ["full"]
     return list(BUILDS)
 
