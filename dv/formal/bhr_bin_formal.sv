@@ -39,15 +39,15 @@ module bhr_bin_formal
 
   // Proofs start from the declared value, which Yosys honours
   // verilator lint_off PROCASSINIT
-  logic started = 1'b0;
+  logic                     started = 1'b0;
   // verilator lint_on PROCASSINIT
 
-  logic [NUM_CTX-1:0] epoch;
-  seq_t               arrivals;
-  keyed_ray_t         offered;
-  logic               accepted;
-  logic               packet_beat;
-  logic               aborted_beat;
+  logic       [NUM_CTX-1:0] epoch;
+  seq_t                     arrivals;
+  keyed_ray_t               offered;
+  logic                     accepted;
+  logic                     packet_beat;
+  logic                     aborted_beat;
 
   bhr_bin #(
       .DEPTH   (DEPTH),
@@ -69,11 +69,11 @@ module bhr_bin_formal
 
   // Rays of contexts 0 and 1, tagged with their arrival number and stamped with their context's epoch
   always_comb begin
-    offered           = '0;
-    offered.ray.ctx   = CTX_W'(in_ctx);
-    offered.ray.tag   = TAG_W'(arrivals);
-    offered.bin       = BIN_W'(in_bin);
-    offered.epoch     = epoch[in_ctx];
+    offered         = '0;
+    offered.ray.ctx = CTX_W'(in_ctx);
+    offered.ray.tag = TAG_W'(arrivals);
+    offered.bin     = BIN_W'(in_bin);
+    offered.epoch   = epoch[in_ctx];
   end
 
   assign ray_in.valid = in_valid;
@@ -98,9 +98,9 @@ module bhr_bin_formal
       end
     end
     cfg.global_cfg.store_hwm = (STORE_IDX_W + 1)'(store_hwm);
-    cfg.epoch  = epoch;
-    cfg.abort  = '0;
-    cfg.flush  = flush;
+    cfg.epoch = epoch;
+    cfg.abort = '0;
+    cfg.flush = flush;
     cfg.commit = commit;
   end
 
@@ -112,7 +112,8 @@ module bhr_bin_formal
     age_q       <= age_limit;
     hwm_q       <= store_hwm;
   end
-  always_comb if (started) assume (threshold16 == threshold_q && age_limit == age_q && store_hwm == hwm_q);
+  always_comb
+    if (started) assume (threshold16 == threshold_q && age_limit == age_q && store_hwm == hwm_q);
   always_comb assume (store_hwm <= 4'(DEPTH) && store_hwm != '0);
 
   // Hold an offered ray until it is taken
@@ -169,17 +170,17 @@ module bhr_bin_formal
   bhr_bin_formal_check #(
       .SEQ_W(SEQ_W)
   ) u_check (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .accepted    (accepted),
-      .arrival     (arrivals),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accepted     (accepted),
+      .arrival      (arrivals),
       .arrival_ctx  (offered.ray.ctx),
       .arrival_epoch(offered.epoch),
       .arrival_bin  (offered.bin),
-      .packet_beat (packet_beat),
-      .pkt         (pkt.data),
-      .aborted_beat(aborted_beat),
-      .aborted     (aborted.data)
+      .packet_beat  (packet_beat),
+      .pkt          (pkt.data),
+      .aborted_beat (aborted_beat),
+      .aborted      (aborted.data)
   );
 
   // Reach a ray taken, a packet, a packet of two rays and a packet of the second epoch

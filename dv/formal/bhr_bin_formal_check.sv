@@ -4,17 +4,17 @@ module bhr_bin_formal_check
 #(
     parameter int SEQ_W = 6
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             accepted,
-    input logic [SEQ_W-1:0] arrival,
-    input logic [CTX_W-1:0] arrival_ctx,
-    input logic             arrival_epoch,
-    input logic [BIN_W-1:0] arrival_bin,
-    input logic             packet_beat,
-    input pkt_ray_t         pkt,
-    input logic             aborted_beat,
-    input hit_t             aborted
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 accepted,
+    input logic     [SEQ_W-1:0] arrival,
+    input logic     [CTX_W-1:0] arrival_ctx,
+    input logic                 arrival_epoch,
+    input logic     [BIN_W-1:0] arrival_bin,
+    input logic                 packet_beat,
+    input pkt_ray_t             pkt,
+    input logic                 aborted_beat,
+    input hit_t                 aborted
 );
 
   localparam int RAYS = 2 ** SEQ_W;
@@ -25,19 +25,19 @@ module bhr_bin_formal_check
     logic [BIN_W-1:0] bin;
   } list_t;
 
-  list_t            list_of [RAYS];
-  logic  [RAYS-1:0] arrived;
-  logic  [RAYS-1:0] left;
-  logic             in_packet;
-  list_t            packet_list;
+  list_t             list_of       [RAYS];
+  logic  [ RAYS-1:0] arrived;
+  logic  [ RAYS-1:0] left;
+  logic              in_packet;
+  list_t             packet_list;
 
-  logic [SEQ_W-1:0] pkt_seq;
-  logic [SEQ_W-1:0] aborted_seq;
-  list_t            pkt_list;
-  logic             pkt_known;
-  logic             pkt_first;
-  logic             aborted_known;
-  logic             aborted_first;
+  logic  [SEQ_W-1:0] pkt_seq;
+  logic  [SEQ_W-1:0] aborted_seq;
+  list_t             pkt_list;
+  logic              pkt_known;
+  logic              pkt_first;
+  logic              aborted_known;
+  logic              aborted_first;
 
   assign pkt_seq     = pkt.ray.tag[SEQ_W-1:0];
   assign aborted_seq = aborted.tag[SEQ_W-1:0];
@@ -47,7 +47,7 @@ module bhr_bin_formal_check
   always_comb begin
     pkt_known     = arrived[pkt_seq] && !left[pkt_seq] && list_of[pkt_seq] == pkt_list &&
         pkt.ray.tag[TAG_W-1:SEQ_W] == '0;
-    pkt_first     = 1'b1;
+    pkt_first = 1'b1;
     aborted_known = arrived[aborted_seq] && !left[aborted_seq] &&
         list_of[aborted_seq].ctx == aborted.ctx && list_of[aborted_seq].epoch == aborted.epoch &&
         aborted.tag[TAG_W-1:SEQ_W] == '0;
@@ -81,7 +81,8 @@ module bhr_bin_formal_check
 
   // Record each ray's list at its arrival
   always_ff @(posedge clk) begin
-    if (accepted) list_of[arrival] <= '{ctx: arrival_ctx, epoch: arrival_epoch, bin: arrival_bin};
+    if (accepted)
+      list_of[arrival] <= '{ctx: arrival_ctx, epoch: arrival_epoch, bin: arrival_bin};
   end
 
   // Every ray leaves once, in arrival order within its list

@@ -19,7 +19,8 @@ module bhr_bin_formal_store #(
 
   always_comb begin
     held_count = '0;
-    for (int entry = 0; entry < DEPTH; entry++) held_count = held_count + (INDEX_W + 1)'(held[entry]);
+    for (int entry = 0; entry < DEPTH; entry++)
+    held_count = held_count + (INDEX_W + 1)'(held[entry]);
   end
 
   always_ff @(posedge clk) begin

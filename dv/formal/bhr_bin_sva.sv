@@ -7,24 +7,24 @@ module bhr_bin_sva
     parameter  int DEPTH   = 8,
     localparam int INDEX_W = $clog2(DEPTH)
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               store_ready,
-    input logic               alloc_ready,
-    input logic [INDEX_W-1:0] alloc_entry,
-    input logic               write_valid,
-    input logic               read_valid,
-    input logic [INDEX_W-1:0] read_entry,
-    input logic [  INDEX_W:0] used,
-    input logic               in_valid,
-    input logic               in_ready,
-    input keyed_ray_t         in_data,
-    input logic               pkt_valid,
-    input logic               pkt_ready,
-    input pkt_ray_t           pkt_data,
-    input logic               aborted_valid,
-    input logic               aborted_ready,
-    input hit_t               aborted_data
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     store_ready,
+    input logic                     alloc_ready,
+    input logic       [INDEX_W-1:0] alloc_entry,
+    input logic                     write_valid,
+    input logic                     read_valid,
+    input logic       [INDEX_W-1:0] read_entry,
+    input logic       [  INDEX_W:0] used,
+    input logic                     in_valid,
+    input logic                     in_ready,
+    input keyed_ray_t               in_data,
+    input logic                     pkt_valid,
+    input logic                     pkt_ready,
+    input pkt_ray_t                 pkt_data,
+    input logic                     aborted_valid,
+    input logic                     aborted_ready,
+    input hit_t                     aborted_data
 );
 
   typedef logic [CTX_W+BIN_W:0] list_key_t;
@@ -44,8 +44,8 @@ module bhr_bin_sva
   logic      [CTX_W-1:0] late_ctx;
 
   // Tags of the rays of each list in arrival order, and the list of each ray in flight
-  logic      [TAG_W-1:0] arrivals[list_key_t][$];
-  list_key_t             list_of [logic [CTX_W+TAG_W-1:0]];
+  logic      [TAG_W-1:0] arrivals             [list_key_t]                    [$];
+  list_key_t             list_of              [logic       [CTX_W+TAG_W-1:0]];
 
   assign packet_beat  = pkt_valid && pkt_ready;
   assign aborted_beat = aborted_valid && aborted_ready;

@@ -13,30 +13,30 @@ module bhr_ncache_mshr_formal
     input logic      [NUM_BANKS-1:0] reissue,
     input logic      [NUM_BANKS-1:0] hold_waiting,
     input logic      [NUM_BANKS-1:0] search_valid,
-    input op_kind_e                  search_kind    [NUM_BANKS],
+    input op_kind_e                  search_kind [NUM_BANKS],
     input logic      [NUM_BANKS-1:0] search_hit,
-    input logic      [   SLOT_W-1:0] search_slot    [NUM_BANKS],
-    input logic      [    CTX_W-1:0] search_ctx     [NUM_BANKS],
-    input logic      [          1:0] search_line    [NUM_BANKS],
-    input mshr_id_t                  search_mshr    [NUM_BANKS],
+    input logic      [   SLOT_W-1:0] search_slot [NUM_BANKS],
+    input logic      [    CTX_W-1:0] search_ctx  [NUM_BANKS],
+    input logic      [          1:0] search_line [NUM_BANKS],
+    input mshr_id_t                  search_mshr [NUM_BANKS],
     input logic                      done_valid,
     input mshr_id_t                  done_mshr,
     input logic                      done_failed
 );
 
-  request_t                 accept_request[NUM_BANKS];
-  op_t                      search_op     [NUM_BANKS];
-  logic     [NUM_BANKS-1:0] replay_valid;
-  request_t                 replay_head   [NUM_BANKS];
-  logic     [NUM_BANKS-1:0] install_valid;
-  op_t                      install_head  [NUM_BANKS];
-  logic                     reissue_ok;
-  logic     [NUM_BANKS-1:0] hold_push;
-  line_ptr_t                mshr_line     [NUM_MSHR];
-  ctx_mask_t                mshr_blocked  [NUM_MSHR];
-  logic     [ NUM_MSHR-1:0] open;
-  logic     [ NUM_MSHR-1:0] reading;
-  logic     [ NUM_MSHR-1:0] filled;
+  request_t                  accept_request[NUM_BANKS];
+  op_t                       search_op     [NUM_BANKS];
+  logic      [NUM_BANKS-1:0] replay_valid;
+  request_t                  replay_head   [NUM_BANKS];
+  logic      [NUM_BANKS-1:0] install_valid;
+  op_t                       install_head  [NUM_BANKS];
+  logic                      reissue_ok;
+  logic      [NUM_BANKS-1:0] hold_push;
+  line_ptr_t                 mshr_line     [ NUM_MSHR];
+  ctx_mask_t                 mshr_blocked  [ NUM_MSHR];
+  logic      [ NUM_MSHR-1:0] open;
+  logic      [ NUM_MSHR-1:0] reading;
+  logic      [ NUM_MSHR-1:0] filled;
 
   bhr_pipe_if #(.T(fill_fault_t)) fill_fault ();
 
@@ -80,18 +80,18 @@ module bhr_ncache_mshr_formal
   // Lines 0 to 3, each bank taking the lines of its parity. An install carries its MSHR's line.
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     always_comb begin
-      search_op[bank]               = '0;
-      search_op[bank].valid         = search_valid[bank];
-      search_op[bank].kind          = search_kind[bank];
-      search_op[bank].mshr          = search_mshr[bank];
-      search_op[bank].request.slot  = search_slot[bank];
-      search_op[bank].request.ctx   = search_ctx[bank];
+      search_op[bank] = '0;
+      search_op[bank].valid = search_valid[bank];
+      search_op[bank].kind = search_kind[bank];
+      search_op[bank].mshr = search_mshr[bank];
+      search_op[bank].request.slot = search_slot[bank];
+      search_op[bank].request.ctx = search_ctx[bank];
       search_op[bank].request.line  = (search_kind[bank] == OP_INSTALL) ?
           mshr_line[search_mshr[bank]] : LINE_PTR_W'(search_line[bank]);
-      accept_request[bank]          = '0;
-      accept_request[bank].slot     = search_slot[bank];
-      accept_request[bank].ctx      = search_ctx[bank];
-      accept_request[bank].line     = LINE_PTR_W'(search_line[bank]);
+      accept_request[bank] = '0;
+      accept_request[bank].slot = search_slot[bank];
+      accept_request[bank].ctx = search_ctx[bank];
+      accept_request[bank].line = LINE_PTR_W'(search_line[bank]);
     end
 
     always_comb begin
@@ -130,7 +130,8 @@ module bhr_ncache_mshr_formal
         if (!done_failed) filled[done_mshr] <= 1'b1;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (search_valid[bank] && search_kind[bank] == OP_INSTALL) filled[search_mshr[bank]] <= 1'b0;
+        if (search_valid[bank] && search_kind[bank] == OP_INSTALL)
+          filled[search_mshr[bank]] <= 1'b0;
       end
     end
   end

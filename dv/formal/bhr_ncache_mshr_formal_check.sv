@@ -7,8 +7,8 @@ module bhr_ncache_mshr_formal_check
     input logic                      rst_n,
     input logic      [ NUM_MSHR-1:0] busy,
     input logic      [ NUM_MSHR-1:0] failed,
-    input line_ptr_t                 mshr_line   [NUM_MSHR],
-    input ctx_mask_t                 mshr_blocked[NUM_MSHR],
+    input line_ptr_t                 mshr_line   [ NUM_MSHR],
+    input ctx_mask_t                 mshr_blocked[ NUM_MSHR],
     input logic      [NUM_BANKS-1:0] grant,
     input mshr_id_t                  alloc_id    [NUM_BANKS],
     input logic      [ NUM_MSHR-1:0] open

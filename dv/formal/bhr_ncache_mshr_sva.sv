@@ -8,8 +8,8 @@ module bhr_ncache_mshr_sva
     input logic                      rst_n,
     input logic      [ NUM_MSHR-1:0] busy,
     input logic      [ NUM_MSHR-1:0] failed,
-    input line_ptr_t                 mshr_line   [NUM_MSHR],
-    input ctx_mask_t                 mshr_blocked[NUM_MSHR],
+    input line_ptr_t                 mshr_line   [ NUM_MSHR],
+    input ctx_mask_t                 mshr_blocked[ NUM_MSHR],
     input logic      [NUM_BANKS-1:0] grant,
     input mshr_id_t                  alloc_id    [NUM_BANKS],
     input logic      [ NUM_MSHR-1:0] open
@@ -43,8 +43,13 @@ module bhr_ncache_mshr_sva
 
   a_one_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) one_per_line)
-  else $error("MSHRs %0d and %0d both open for line %h and blocked for no context", first_shared,
-              second_shared, mshr_line[first_shared]);
+  else
+    $error(
+        "MSHRs %0d and %0d both open for line %h and blocked for no context",
+        first_shared,
+        second_shared,
+        mshr_line[first_shared]
+    );
 
   // Only a free MSHR opens, and the two banks never open the same one
   a_open_free :
