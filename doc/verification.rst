@@ -635,8 +635,8 @@ Running the proofs
 
 ``make formal`` runs every task, ``JOBS`` at a time. It prints a line when each task starts and ends, and
 closes with ``N passed, N failed``. A task passes only when SymbiYosys reports PASS. A failure, an
-undecided proof, the limit set in each ``.sby`` file (300 seconds, 480 for the bin manager), the wall-clock limit ``FORMAL_TIMEOUT``
-(600 seconds) and a missing tool all count as failed. The log of each task is ``build/formal/<task>.log``,
+undecided proof, the limit set in each ``.sby`` file (300 seconds, 480 for the bin manager), the
+wall-clock limit ``FORMAL_TIMEOUT`` (600 seconds) and a missing tool all count as failed. The log of each task is ``build/formal/<task>.log``,
 its work folder is ``build/formal/<task>/`` and the results are collected in ``build/formal/results.tsv``.
 ``make formal-list`` lists the tasks.
 
