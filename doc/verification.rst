@@ -620,8 +620,8 @@ nothing lost or duplicated, exclusive ownership of entries and progress within a
 harness around the unchanged unit (``dv/formal/<unit>_formal.sv``). It drives the unit's inputs freely,
 restricts them only by assumptions, and compares the unit with a small reference model written from the
 unit's document (``dv/formal/bhr_ref_*.sv``). The bin manager and MSHR proofs also bind a checker into
-the unit (``bhr_bin_formal_store.sv``, ``bhr_ncache_mshr_formal_check.sv``), so that they can watch the store's entries and
-the MSHR table without a change to the RTL. Yosys reads the harness through slang, so every property is
+the unit (``bhr_bin_formal_store.sv``, ``bhr_ncache_mshr_formal_check.sv``), so that they can watch the
+store's entries and the MSHR table without a change to the RTL. Yosys reads the harness through slang, so every property is
 an immediate assumption or a clocked ``assert property`` of one expression. SymbiYosys runs each proof as a
 task of the unit's ``.sby`` file. Every harness starts in reset and leaves ``rst_n`` free afterwards, so a
 reset can come in any later cycle.
