@@ -2,6 +2,8 @@
 module bhr_hit_tb
   import bhr_pkg::*;
   import bhr_hit_tb_pkg::*;
+  import bhr_hit_pkg::ABORT_PICK_BOUND;
+  import bhr_hit_pkg::PARK_BOUND;
 #(
     parameter int BUILD_SEL = 0
 );
@@ -1303,6 +1305,102 @@ module bhr_hit_tb
                     SLOT, ST_HIT, 32'h3f80_0000, '0, '0, 32'd1, 32'd1, 1'b0));
   endtask
 
+  // Abort of waiting rays while a triangle result arrives in every cycle
+  task automatic test_abort_under_traffic();
+    localparam int WAITERS = 24;
+    localparam int WAIT_FIRST = 160;
+    localparam int BUSY = 64;
+    localparam int BOUND = ABORT_PICK_BOUND + PARK_BOUND + 4;
+    int next_busy;
+    int cut;
+    int waited;
+    int gaps;
+    int finished;
+    $display("[%0d] abort of waiting rays under continuous leaf traffic, bound %0d cycles", cycle,
+             BOUND);
+    quiet_phase();
+    cand_ready_percent = 0;
+    for (int index = 0; index < WAITERS; index++) begin
+      step();
+      drive_init(WAIT_FIRST + index, 2'd1, 8'h00, 32'h0000_0000, 32'h4000_0000);
+    end
+    for (int index = 0; index < WAITERS; index++) begin
+      step();
+      drive_proc(WAIT_FIRST + index, 32'(index), 32'(index));
+    end
+    for (int index = 0; index < BUSY; index++) begin
+      step();
+      drive_init(index, 2'd2, 8'h00, 32'h0000_0000, 32'h4000_0000);
+    end
+    repeat (4) step();
+
+    // Keep a triangle result on the port in every cycle, then raise the abort
+    next_busy = 0;
+    gaps = 0;
+    waited = -1;
+    for (int count = 0; count < 20 + 4 * BOUND; count++) begin
+      bit driven;
+      step();
+      if (count == 20) ctx_abort[1] = 1'b1;
+      driven = 1'b0;
+      for (int offset = 0; offset < BUSY && !driven; offset++) begin
+        int slot;
+        slot = (next_busy + offset) % BUSY;
+        if (slots[slot].phase == PH_READY) begin
+          drive_tri(slot, 1'b0, 1'b1, random_triangle(slot));
+          next_busy = (slot + 1) % BUSY;
+          driven = 1'b1;
+        end
+      end
+      if (!driven) gaps++;
+      cut = 0;
+      for (int index = 0; index < WAITERS; index++) begin
+        if (slots[WAIT_FIRST+index].cut_by_abort) cut++;
+      end
+      if (count >= 20 && cut == WAITERS) begin
+        waited = count - 20;
+        break;
+      end
+    end
+    $display("abort under traffic: %0d of %0d waiting rays ended after %0d cycles, %0d cycles without a triangle result",
+             cut, WAITERS, waited, gaps);
+    if (waited < 0 || waited > BOUND) begin
+      errors++;
+      $error("abort ended %0d of %0d waiting rays, bound %0d cycles", cut, WAITERS, BOUND);
+    end
+    if (gaps != 0) begin
+      errors++;
+      $error("leaf traffic had %0d idle cycles, so the bound was not tested", gaps);
+    end
+
+    // Finish every ray
+    finished = 0;
+    while (finished < WAITERS + BUSY) begin
+      bit done;
+      step();
+      done = 1'b0;
+      for (int index = 0; index < WAITERS + BUSY && !done; index++) begin
+        int slot;
+        slot = (index < BUSY) ? index : WAIT_FIRST + index - BUSY;
+        if (slots[slot].phase == PH_READY) begin
+          drive_finish(slot, (index < BUSY) ? ST_HIT : ST_ABORTED);
+          finished++;
+          done = 1'b1;
+        end
+      end
+    end
+    // Candidates already in the output buffer still go out, and their verdicts release the slots
+    cand_ready_percent = 100;
+    repeat (20) step();
+    ctx_abort[1] = 1'b0;
+    for (int index = 0; index < WAITERS; index++) begin
+      if (slots[WAIT_FIRST+index].cand_seen && !slots[WAIT_FIRST+index].verdict_sent) begin
+        plan_directed_verdict(WAIT_FIRST + index, VERDICT_ACCEPT, 32'h3f80_0000);
+      end
+    end
+    drain();
+  endtask
+
   // The owed verdict of an aborted ray and its result taken in nearby cycles, each order
   task automatic test_release_race();
     localparam int SLOT = 90;
@@ -1380,6 +1478,12 @@ module bhr_hit_tb
     end while (busy && waited < 20 * WAIT_LIMIT);
     if (busy) begin
       errors++;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slots[slot].phase != PH_FREE) begin
+          $display("slot %0d in phase %s, context %0d, result taken %b", slot,
+                   slots[slot].phase.name(), slots[slot].ctx, slots[slot].result_taken);
+        end
+      end
       $error("traffic did not drain");
     end
   endtask
@@ -1545,6 +1649,7 @@ module bhr_hit_tb
           test_terminate_first();
           test_endings();
           test_abort_waiting();
+          test_abort_under_traffic();
           test_duplicate_verdict();
           test_release_race();
         end

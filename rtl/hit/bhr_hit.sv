@@ -115,7 +115,6 @@ module bhr_hit
     fp32_t                         cand_tmin;
     logic                          queue_valid;
     logic          [   SLOT_W-1:0] queue_slot;
-    logic                          abort_ready;
     logic                          abort_valid;
     logic          [   SLOT_W-1:0] abort_slot;
     logic                          read_valid;
@@ -187,7 +186,6 @@ module bhr_hit
         .cand_tmin       (cand_tmin),
         .queue_valid     (queue_valid),
         .queue_slot      (queue_slot),
-        .abort_ready     (abort_ready),
         .abort_valid     (abort_valid),
         .abort_slot      (abort_slot),
         .result_read     (read_valid),
@@ -226,7 +224,6 @@ module bhr_hit
         .cand_tri     (cand_tri),
         .cand_proc    (cand_proc),
         .cand_tmin    (cand_tmin),
-        .abort_ready  (abort_ready),
         .abort_valid  (abort_valid),
         .abort_slot   (abort_slot),
         .taken_valid  (trav_taken),

@@ -45,7 +45,6 @@ module bhr_hit_cand
     output fp32_t                      cand_tmin,
 
     // Rays ended by an abort
-    input  logic              abort_ready,
     output logic              abort_valid,
     output logic [SLOT_W-1:0] abort_slot,
 
@@ -334,9 +333,9 @@ module bhr_hit_cand
       .index  (abort_pick_slot)
   );
 
-  // End it in a cycle without a leaf step, unless its verdict is being claimed
+  // End it, unless its verdict is being claimed
   assign abort_ok = waiting[abort_q_slot] && !aborted_q[abort_q_slot] && under_abort[abort_q_slot];
-  assign abort_valid = abort_q_valid && abort_ok && abort_ready &&
+  assign abort_valid = abort_q_valid && abort_ok &&
       !(verdict_advance && (verdict_q_slot == abort_q_slot));
   assign abort_slot = abort_q_slot;
   assign abort_done = abort_valid || (abort_q_valid && !abort_ok);

@@ -22,7 +22,12 @@ module bhr_hit_cand_chk
     input logic                                    abort_valid,
     input logic        [               SLOT_W-1:0] abort_slot,
     input logic                                    free_valid,
-    input logic                                    hold_valid
+    input logic                                    hold_valid,
+    input logic        [            NUM_SLOTS-1:0] waiting,
+    input logic        [            NUM_SLOTS-1:0] aborted,
+    input logic        [            NUM_SLOTS-1:0] under_abort,
+    input logic                                    verdict_update,
+    input logic        [               SLOT_W-1:0] update_slot
 );
 
   // A slot has one candidate at a time
@@ -62,6 +67,29 @@ module bhr_hit_cand_chk
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> ##[0:NUM_SLOTS] free_valid)
   else $error("held slot release never sent");
 
+  // Late verdicts of aborted rays are dropped
+  a_update_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_update |-> !aborted[update_slot])
+  else $error("verdict of aborted slot %0d reached the update path", update_slot);
+
+  // A waiting ray of a context under abort is ended within a fixed number of cycles, whatever the
+  // leaf traffic
+  int unsigned abort_age[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!rst_n || !(waiting[slot] && under_abort[slot] && !aborted[slot])) begin
+        abort_age[slot] <= 0;
+      end else begin
+        abort_age[slot] <= abort_age[slot] + 1;
+        if (abort_age[slot] >= ABORT_PICK_BOUND) begin
+          $error("waiting slot %0d not ended %0d cycles into its abort, bound %0d", slot,
+                 abort_age[slot] + 1, ABORT_PICK_BOUND);
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind bhr_hit_cand bhr_hit_cand_chk u_hit_cand_chk (
@@ -83,6 +111,11 @@ bind bhr_hit_cand bhr_hit_cand_chk u_hit_cand_chk (
     .abort_valid     (abort_valid),
     .abort_slot      (abort_q_slot),
     .free_valid      (free_valid),
-    .hold_valid      (hold_valid)
+    .hold_valid      (hold_valid),
+    .waiting         (waiting),
+    .aborted         (aborted_q),
+    .under_abort     (under_abort),
+    .verdict_update  (update_valid),
+    .update_slot     (update_slot)
 );
 `endif

@@ -13,6 +13,11 @@ package bhr_hit_pkg;
   // Output buffers of the candidate and result paths
   localparam int OUT_DEPTH = 4;
 
+  // Cycles within which an abort ends a ray that waits for a verdict: the abort picker takes at
+  // most two cycles a slot, and a parked ending leaves within one round of the park picker
+  localparam int ABORT_PICK_BOUND = 2 * NUM_SLOTS + 4;
+  localparam int PARK_BOUND = NUM_SLOTS;
+
   // Hit record, as kept for the closest hit and for a triangle candidate
   typedef struct packed {
     logic        front_face;

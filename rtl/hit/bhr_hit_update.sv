@@ -29,7 +29,6 @@ module bhr_hit_update
     output logic [SLOT_W-1:0] queue_slot,
 
     // Rays ended by an abort
-    output logic              abort_ready,
     input  logic              abort_valid,
     input  logic [SLOT_W-1:0] abort_slot,
 
@@ -214,25 +213,82 @@ module bhr_hit_update
   assign queue_valid = s1_valid && s1_is_cand;
   assign queue_slot = s1_slot;
 
-  // Finish the leaf step; an abort takes a cycle without one
+  // Finish the leaf step
   assign s1_leaf = s1_valid && !s1_is_cand;
   // A procedural TERMINATE whose distance is refused acts as IGNORE
   assign s1_terminate = s1_accepted && ((s1_verdict && (s1_kind == VERDICT_TERMINATE)) || s1_term_first);
-  assign abort_ready = !s1_leaf;
+
+  // Park abort endings, and the leaf steps they displace, in per-slot bits. A parked event goes out
+  // ahead of a new leaf step, which is parked in turn, so every parked event leaves within one
+  // round of the picker whatever the leaf traffic. A slot has at most one event in flight, so the
+  // bits never overflow.
+  logic [NUM_SLOTS-1:0] parked_q;
+  logic [NUM_SLOTS-1:0] parked_term_q;
+  logic                 park_pick_valid;
+  logic [   SLOT_W-1:0] park_pick_slot;
+  logic                 next_q_valid;
+  logic [   SLOT_W-1:0] next_q_slot;
+  logic                 next_q_term;
+  logic                 park_leaf;
+
+  bhr_hit_pick #(
+      .N(NUM_SLOTS)
+  ) u_park_pick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(parked_q),
+      .advance(park_pick_valid),
+      .valid  (park_pick_valid),
+      .index  (park_pick_slot)
+  );
+
+  assign park_leaf = s1_leaf && next_q_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      leaf_valid <= 1'b0;
+      parked_q     <= '0;
+      next_q_valid <= 1'b0;
     end else begin
-      leaf_valid <= s1_leaf || abort_valid;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (park_pick_valid && (park_pick_slot == SLOT_W'(slot))) begin
+          parked_q[slot] <= 1'b0;
+        end else if ((park_leaf && (s1_slot == SLOT_W'(slot))) ||
+                     (abort_valid && (abort_slot == SLOT_W'(slot)))) begin
+          parked_q[slot] <= 1'b1;
+        end
+      end
+      next_q_valid <= park_pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_leaf) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (park_leaf && (s1_slot == SLOT_W'(slot))) begin
+        parked_term_q[slot] <= s1_terminate;
+      end else if (abort_valid && (abort_slot == SLOT_W'(slot))) begin
+        parked_term_q[slot] <= 1'b1;
+      end
+    end
+    if (park_pick_valid) begin
+      next_q_slot <= park_pick_slot;
+      next_q_term <= parked_term_q[park_pick_slot];
+    end
+  end
+
+  // Send the parked event first, else the new leaf step
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      leaf_valid <= 1'b0;
+    end else begin
+      leaf_valid <= next_q_valid || s1_leaf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_q_valid) begin
+      leaf_data <= '{slot: next_q_slot, terminate: next_q_term};
+    end else if (s1_leaf) begin
       leaf_data <= '{slot: s1_slot, terminate: s1_terminate};
-    end else if (abort_valid) begin
-      leaf_data <= '{slot: abort_slot, terminate: 1'b1};
     end
   end
 

@@ -2,6 +2,7 @@
 `ifndef SYNTHESIS
 module bhr_hit_update_chk
   import bhr_pkg::*;
+  import bhr_hit_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -13,7 +14,9 @@ module bhr_hit_update_chk
     input fp32_t              tri_t,
     input logic               verdict_valid,
     input logic               abort_valid,
-    input logic               abort_ready,
+    input logic  [SLOT_W-1:0] abort_slot,
+    input logic               park_leaf,
+    input logic  [NUM_SLOTS-1:0] parked,
     input logic               s0_valid,
     input logic  [SLOT_W-1:0] s0_slot,
     input fp32_t              s0_closest,
@@ -52,9 +55,34 @@ module bhr_hit_update_chk
   assert property (@(posedge clk) disable iff (!rst_n) s1_update |-> fp_le(s1_new_t, s1_closest))
   else $error("slot %0d closest t would rise", s1_slot);
 
-  a_abort_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> abort_ready)
-  else $error("abort ended a ray in a cycle with a leaf step");
+  // A slot has one event parked at most, and a parked event leaves within one round of the picker
+  a_park_abort_once :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> !parked[abort_slot])
+  else $error("abort of slot %0d, which has an event parked", abort_slot);
+
+  a_park_leaf_once :
+  assert property (@(posedge clk) disable iff (!rst_n) park_leaf |-> !parked[s1_slot])
+  else $error("leaf step of slot %0d parked twice", s1_slot);
+
+  a_park_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_valid && park_leaf |-> abort_slot != s1_slot)
+  else $error("abort and leaf step of slot %0d parked in one cycle", abort_slot);
+
+  int unsigned parked_age[NUM_SLOTS];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!rst_n || !parked[slot]) begin
+        parked_age[slot] <= 0;
+      end else begin
+        parked_age[slot] <= parked_age[slot] + 1;
+        if (parked_age[slot] >= PARK_BOUND) begin
+          $error("slot %0d parked for %0d cycles, bound %0d", slot, parked_age[slot] + 1, PARK_BOUND);
+        end
+      end
+    end
+  end
 
 endmodule
 
@@ -69,7 +97,9 @@ bind bhr_hit_update bhr_hit_update_chk u_hit_update_chk (
     .tri_t        (tri_data.t),
     .verdict_valid(verdict_valid),
     .abort_valid  (abort_valid),
-    .abort_ready  (abort_ready),
+    .abort_slot   (abort_slot),
+    .park_leaf    (park_leaf),
+    .parked       (parked_q),
     .s0_valid     (s0_valid),
     .s0_slot      (s0_slot),
     .s0_closest   (s0_closest),
