@@ -254,6 +254,7 @@ module bhr_ctx_tb;
   logic [1:0] m_fault_resp[CTXS];
   int m_fault_count[CTXS];
   logic [31:0] m_gap[CTXS];
+  bit m_empty[CTXS];
   bit m_level[CTXS];
   bit m_retired_irq[CTXS];
   logic [31:0] m_global[12'h40];
@@ -298,6 +299,7 @@ module bhr_ctx_tb;
       m_fault_resp[c] = 0;
       m_fault_count[c] = 0;
       m_gap[c] = 0;
+      m_empty[c] = 1;
       m_level[c] = 0;
       m_retired_irq[c] = 0;
       commits_seen[c] = 0;
@@ -321,7 +323,7 @@ module bhr_ctx_tb;
 
   function automatic bit model_fire(input int c);
     bit idle;
-    idle = (m_inflight[c][0] == 0) && (m_inflight[c][1] == 0) && ring_empty(c);
+    idle = (m_inflight[c][0] == 0) && (m_inflight[c][1] == 0) && m_empty[c];
     return m_pending[c] && (m_inflight[c][!m_epoch[c]] == 0) && !m_abort[c] && (!ring_differs(
         c
     ) || idle);
@@ -355,7 +357,7 @@ module bhr_ctx_tb;
       8'h64:
       return {
         27'b0,
-        ring_empty(c),
+        m_empty[c],
         m_epoch[c],
         m_flush[c] || m_flush_hold[c] || evt.flush_busy[c],
         m_abort[c],
@@ -555,6 +557,8 @@ module bhr_ctx_tb;
         // Ring level from the active watermark and the gap of the last cycle
         m_level[c] = (m_ring[c][16] != 0) && (m_gap[c] >= m_ring[c][16]);
         m_gap[c]   = evt.ring_wptr[c] - m_rptr[c];
+        // Ring state of the last cycle, as commit sees it
+        m_empty[c] = ring_empty(c);
 
         // Commit: copy, flip, count; COMMIT written while pending does nothing
         if (fire[c]) begin

@@ -450,6 +450,7 @@ module bhr_hit_tb
   // Checks of every cycle, made before the edge moves the design
   always @(posedge clk) begin
     if (!rst_n) begin
+      retire_expected = 1'b0;
       if (hit_valid || cand_valid || verdict_ready || evt.retire_valid) begin
         errors++;
         $error("port open during reset: hit_valid %b cand_valid %b verdict_ready %b", hit_valid,
@@ -470,6 +471,10 @@ module bhr_hit_tb
     end
   end
 
+  bit retire_expected;
+  logic [CTX_W-1:0] retire_ctx_expected;
+  logic retire_epoch_expected;
+
   task automatic check_port();
     hit_t result;
     int   source;
@@ -486,13 +491,17 @@ module bhr_hit_tb
       stall_cycles++;
     end
 
-    // Retire event on every handshake
-    if (evt.retire_valid !== (hit_valid && hit_ready) ||
-        (evt.retire_valid && (evt.retire_ctx !== result.ctx || evt.retire_epoch !== result.epoch))) begin
+    // Retire event in the cycle after every handshake
+    if (evt.retire_valid !== retire_expected ||
+        (evt.retire_valid && (evt.retire_ctx !== retire_ctx_expected ||
+                              evt.retire_epoch !== retire_epoch_expected))) begin
       errors++;
       $error("retire event %b ctx %0d epoch %b does not match the port", evt.retire_valid,
              evt.retire_ctx, evt.retire_epoch);
     end
+    retire_expected = hit_valid && hit_ready;
+    retire_ctx_expected = result.ctx;
+    retire_epoch_expected = result.epoch;
 
     if (!(hit_valid && hit_ready)) begin
       return;

@@ -53,23 +53,32 @@ module bhr_ctx
     else if (evt.store_init_done) ready_q <= 1'b1;
   end
 
-  // Access phases
+  // Access phases. Under the APB protocol a captured request stays on the port until pready, so
+  // completion is known from flops, and psel and penable only enable the capture.
+  logic captured_q;
   logic access;
   logic capture;
 
-  assign access  = psel && penable && pready;
+  assign access  = captured_q && pready;
   assign capture = psel && !access;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) captured_q <= 1'b0;
+    else if (capture) captured_q <= 1'b1;
+    else if (access) captured_q <= 1'b0;
+  end
 
   // Per-context state
   logic [NUM_CTX-1:0] ctx_write_en;
   logic [NUM_CTX-1:0][31:0] ctx_read_data;
   logic [NUM_CTX-1:0] commit_pending;
-  logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_gap;
   logic [NUM_CTX-1:0] ring_level;
   logic [NUM_CTX-1:0] fault_pending;
   logic [NUM_CTX-1:0] retire_now;
   logic [NUM_CTX-1:0][QUOTA_W-1:0] quota;
   logic [7:0] offset_q;
+  logic [31:0] pwdata_q;
+  logic [3:0] pstrb_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     bhr_ctx_context u_context (
@@ -77,8 +86,8 @@ module bhr_ctx
         .rst_n(rst_n),
         .write_en(ctx_write_en[c]),
         .write_offset(offset_q),
-        .write_data(pwdata),
-        .write_strb(pstrb),
+        .write_data(pwdata_q),
+        .write_strb(pstrb_q),
         .read_offset(paddr[7:0]),
         .read_data(ctx_read_data[c]),
         .accept(evt.accept_valid && (evt.accept_ctx == CTX_W'(c))),
@@ -104,7 +113,6 @@ module bhr_ctx
         .commit(cfg.commit[c]),
         .ring_rptr(cfg.ring_rptr[c]),
         .commit_pending(commit_pending[c]),
-        .ring_gap(ring_gap[c]),
         .ring_level(ring_level[c]),
         .fault_pending(fault_pending[c]),
         .retire_now(retire_now[c])
@@ -148,9 +156,7 @@ module bhr_ctx
     shadow = 1'b0;
     rptr_access = 1'b0;
     read_value = '0;
-    if (paddr[1:0] != 2'b00) begin
-      // Misaligned offsets are unmapped
-    end else if (in_global) begin
+    if (in_global) begin
       mapped = 1'b1;
       case (paddr)
         REG_ID: begin
@@ -196,57 +202,83 @@ module bhr_ctx
     end
   end
 
-  // Capture read data, errors and the read pointer step. The port outputs come from these flops
-  // alone, because the port budget leaves no time for a path from psel or penable to pslverr.
+  // Capture read data, errors and the new read pointer. The port outputs and the writes come from
+  // these flops, because the port budget leaves no time for logic behind psel, paddr or pwdata.
   logic [31:0] read_data_q;
+  logic misaligned_q;
   logic error_q;
   logic rptr_write_q;
-  logic [RING_PTR_W-1:0] rptr_step_q;
+  logic [RING_PTR_W-1:0] rptr_new_q;
   logic global_q;
   logic [NUM_CTX-1:0] ctx_select_q;
+  logic [NUM_CTX-1:0][RING_PTR_W-1:0] wptr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data_q <= '0;
+      misaligned_q <= 1'b0;
       error_q <= 1'b0;
       rptr_write_q <= 1'b0;
-      rptr_step_q <= '0;
+      rptr_new_q <= '0;
       global_q <= 1'b0;
       ctx_select_q <= '0;
       offset_q <= '0;
+      pwdata_q <= '0;
+      pstrb_q <= '0;
     end else if (capture) begin
-      read_data_q <= mapped ? read_value : '0;
-      error_q <= !mapped || (pwrite && read_only) ||
+      read_data_q <= read_value;
+      misaligned_q <= paddr[1:0] != 2'b00;
+      error_q <= !mapped || (paddr[1:0] != 2'b00) || (pwrite && read_only) ||
           (pwrite && shadow && commit_pending[ctx_index]);
       rptr_write_q <= pwrite && rptr_access;
-      rptr_step_q <= merge(rptr_now, pwdata, pstrb) - rptr_now;
+      rptr_new_q <= merge(rptr_now, pwdata, pstrb);
       global_q <= in_global;
       ctx_select_q <= in_ctx ? NUM_CTX'(1) << ctx_index : '0;
       offset_q <= paddr[7:0];
+      pwdata_q <= pwdata;
+      pstrb_q <= pstrb;
     end else if (access) begin
       error_q <= 1'b0;
       rptr_write_q <= 1'b0;
     end
   end
 
-  // Complete the access
-  logic [RING_PTR_W-1:0] gap_selected;
+  always_ff @(posedge clk) begin
+    wptr_q <= evt.ring_wptr;
+  end
+
+  // Complete the access. A new read pointer must lie between the old one and the completion pointer
+  // of the cycle before, in ring order, which two compares decide without a subtraction.
+  logic [RING_PTR_W-1:0] rptr_selected;
+  logic [RING_PTR_W-1:0] wptr_selected;
+  logic rptr_in_range;
   logic rptr_bad;
   logic write_ok;
 
   always_comb begin
-    gap_selected = '0;
-    for (int c = 0; c < NUM_CTX; c++) if (ctx_select_q[c]) gap_selected = ring_gap[c];
+    rptr_selected = '0;
+    wptr_selected = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_select_q[c]) begin
+        rptr_selected = cfg.ring_rptr[c];
+        wptr_selected = wptr_q[c];
+      end
+    end
+    if (rptr_selected <= wptr_selected) begin
+      rptr_in_range = (rptr_new_q >= rptr_selected) && (rptr_new_q <= wptr_selected);
+    end else begin
+      rptr_in_range = (rptr_new_q >= rptr_selected) || (rptr_new_q <= wptr_selected);
+    end
   end
 
-  assign rptr_bad = rptr_write_q && (rptr_step_q > gap_selected);
+  assign rptr_bad = rptr_write_q && !rptr_in_range;
   assign write_ok = access && pwrite && !error_q && !rptr_bad;
   assign ctx_write_en = write_ok ? ctx_select_q : '0;
 
   // Gate the port with the reset itself, so it is closed from the first cycle of a reset
   assign pready = rst_n && ready_q;
   assign pslverr = error_q || rptr_bad;
-  assign prdata = read_data_q;
+  assign prdata = misaligned_q ? '0 : read_data_q;
 
   // Global register writes
   logic global_write;
@@ -255,7 +287,7 @@ module bhr_ctx
   logic [31:0] global_new;
 
   assign global_write = write_ok && global_q;
-  assign perf_clear   = global_write && (offset_q == REG_PERF_CTRL[7:0]) && pstrb[0] && pwdata[0];
+  assign perf_clear   = global_write && (offset_q == REG_PERF_CTRL[7:0]) && pstrb_q[0] && pwdata_q[0];
 
   always_comb begin
     case (offset_q)
@@ -268,7 +300,7 @@ module bhr_ctx
     endcase
   end
 
-  assign global_new = merge(global_current, pwdata, pstrb);
+  assign global_new = merge(global_current, pwdata_q, pstrb_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -285,7 +317,7 @@ module bhr_ctx
         REG_SPILL_STRIDE[7:0]: spill_stride_q <= global_new[15:5];
         REG_STORE_HWM[7:0]: store_hwm_q <= global_new[STORE_IDX_W:0];
         REG_IRQ_ENABLE[7:0]: irq_enable_q <= global_new[IRQ_BITS-1:0];
-        REG_PERF_CTRL[7:0]: if (pstrb[0]) freeze_q <= pwdata[1];
+        REG_PERF_CTRL[7:0]: if (pstrb_q[0]) freeze_q <= pwdata_q[1];
         default: ;
       endcase
     end
@@ -294,8 +326,8 @@ module bhr_ctx
   // Retire bits are W1C; a retire in the same cycle wins
   logic [NUM_CTX-1:0] retire_clear;
 
-  assign retire_clear = (global_write && (offset_q == REG_IRQ_STATUS[7:0]) && pstrb[1]) ?
-      pwdata[8+:NUM_CTX] : '0;
+  assign retire_clear = (global_write && (offset_q == REG_IRQ_STATUS[7:0]) && pstrb_q[1]) ?
+      pwdata_q[8+:NUM_CTX] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) retired_q <= '0;

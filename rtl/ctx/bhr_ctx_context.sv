@@ -47,7 +47,6 @@ module bhr_ctx_context
 
     // Status toward the register block
     output logic                  commit_pending,
-    output logic [RING_PTR_W-1:0] ring_gap,
     output logic                  ring_level,
     output logic                  fault_pending,
     output logic                  retire_now
@@ -243,13 +242,21 @@ module bhr_ctx_context
   // Decide when a pending commit fires
   logic ring_change;
   logic ring_empty;
+  logic ring_empty_q;
   logic idle;
   ring_cfg_t shadow_ring;
 
   assign shadow_ring = to_ring(shadow_q);
   assign ring_change = (shadow_ring.base != ring_q.base) ||
       (shadow_ring.log2_entries != ring_q.log2_entries);
-  assign ring_empty = (ring_wptr == rptr_q) && (ring_iptr == ring_wptr);
+  // Register the ring state, so that commit comes from flops. The counts are current, and while both
+  // are zero no entry can be issued or completed, so the ring state of the cycle before is exact.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_empty_q <= 1'b1;
+    else ring_empty_q <= (ring_wptr == rptr_q) && (ring_iptr == ring_wptr);
+  end
+
+  assign ring_empty = ring_empty_q;
   assign idle = (inflight_q[0] == '0) && (inflight_q[1] == '0) && ring_empty;
   assign commit = pending_q && (inflight_q[!epoch_q] == '0) && !abort_q && (!ring_change || idle);
 
@@ -402,7 +409,6 @@ module bhr_ctx_context
   assign flush = flush_q;
   assign ring_rptr = rptr_q;
   assign commit_pending = pending_q;
-  assign ring_gap = gap_q;
   assign ring_level = level_q;
   assign fault_pending = fault_count_q != '0;
 

@@ -97,10 +97,25 @@ module bhr_hit
   assign hit_valid = rst_n && port_valid;
   assign hit_data = port_result;
 
-  // Count the ray out
-  assign evt.retire_valid = rst_n && taken;
-  assign evt.retire_ctx = port_result.ctx;
-  assign evt.retire_epoch = port_result.epoch;
+  // Count the ray out a cycle after the handshake, which keeps hit_ready off the counters
+  logic retire_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_q <= 1'b0;
+    end else begin
+      retire_q <= taken;
+    end
+  end
+
+  assign evt.retire_valid = rst_n && retire_q;
+
+  always_ff @(posedge clk) begin
+    if (taken) begin
+      evt.retire_ctx   <= port_result.ctx;
+      evt.retire_epoch <= port_result.epoch;
+    end
+  end
 
   if (TRAVERSAL) begin : g_traversal
     logic                          open;

@@ -121,9 +121,17 @@ module bhr_hit_chk
 
   a_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid == (hit_valid && hit_ready) &&
-      (!retire_valid || (retire_ctx == hit_data.ctx && retire_epoch == hit_data.epoch)))
-  else $error("retire event does not match the hit port");
+      hit_valid && hit_ready |=> retire_valid && retire_ctx == $past(
+      hit_data.ctx
+  ) && retire_epoch == $past(
+      hit_data.epoch
+  ))
+  else $error("retire event does not follow the hit port handshake");
+
+  a_retire_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hit_valid && hit_ready) |=> !retire_valid)
+  else $error("retire event without a handshake on the hit port");
 
   a_source_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source_ready & source_valid))

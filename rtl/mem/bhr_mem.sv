@@ -95,6 +95,7 @@ module bhr_mem
   logic ar_open;
   logic ar_fire;
   logic ar_skid_ready;
+  logic ar_skid_valid;
   addr_req_t ar_in;
   addr_req_t ar_out;
 
@@ -116,6 +117,7 @@ module bhr_mem
   logic aw_open;
   logic aw_fire;
   logic aw_skid_ready;
+  logic aw_skid_valid;
   logic order_in_ready;
   addr_req_t aw_in;
   addr_req_t aw_out;
@@ -131,6 +133,7 @@ module bhr_mem
   logic [AXI_LEN_W-1:0] beat_count_q;
   logic w_source_valid;
   logic w_skid_ready;
+  logic w_skid_valid;
   logic w_fire;
   logic w_burst_end;
   write_beat_t w_in;
@@ -151,8 +154,9 @@ module bhr_mem
     end
   end
 
-  assign m_axi_rready = enable_q;
-  assign m_axi_bready = enable_q;
+  // Close the port from the first cycle of a reset, before the flops clear
+  assign m_axi_rready = rst_n && enable_q;
+  assign m_axi_bready = rst_n && enable_q;
 
   // Arbitrate read addresses round robin
   assign ar_request = TRAVERSAL ? {refill_rd.ar_valid, fill_rd.ar_valid} : 2'b00;
@@ -191,11 +195,12 @@ module bhr_mem
       .in_valid (ar_fire),
       .in_ready (ar_skid_ready),
       .in_data  (ar_in),
-      .out_valid(m_axi_arvalid),
+      .out_valid(ar_skid_valid),
       .out_ready(m_axi_arready),
       .out_data (ar_out)
   );
 
+  assign m_axi_arvalid = rst_n && ar_skid_valid;
   assign m_axi_arid = ar_out.id;
   assign m_axi_araddr = ar_out.addr;
   assign m_axi_arlen = ar_out.len;
@@ -286,11 +291,12 @@ module bhr_mem
       .in_valid (aw_fire),
       .in_ready (aw_skid_ready),
       .in_data  (aw_in),
-      .out_valid(m_axi_awvalid),
+      .out_valid(aw_skid_valid),
       .out_ready(m_axi_awready),
       .out_data (aw_out)
   );
 
+  assign m_axi_awvalid = rst_n && aw_skid_valid;
   assign m_axi_awid = aw_out.id;
   assign m_axi_awaddr = aw_out.addr;
   assign m_axi_awlen = aw_out.len;
@@ -357,11 +363,12 @@ module bhr_mem
       .in_valid (w_fire),
       .in_ready (w_skid_ready),
       .in_data  (w_in),
-      .out_valid(m_axi_wvalid),
+      .out_valid(w_skid_valid),
       .out_ready(m_axi_wready),
       .out_data (w_out)
   );
 
+  assign m_axi_wvalid = rst_n && w_skid_valid;
   assign m_axi_wdata = w_out.data;
   assign m_axi_wstrb = w_out.strb;
   assign m_axi_wlast = w_out.last;

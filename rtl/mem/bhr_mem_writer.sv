@@ -162,8 +162,20 @@ module bhr_mem_writer
   logic tag_we;
   logic [TAG_ADDR_W-1:0] tag_raddr;
 
-  // Room per context, now and after a packet that starts in this cycle
-  always_comb begin
+  // Room per context, from the pointers of the previous cycle. The completion and read pointers only
+  // add room and a rewind only removes entries, so their old values are safe. A start adds an entry,
+  // and starts are at least two cycles apart because the address must be sent first, so the room
+  // after the last start and after one in this cycle is known. A commit may change the ring, and a
+  // rewind moves the issue pointer, so a context starts nothing in the cycle after either.
+  logic [NUM_CTX-1:0] room0_q;
+  logic [NUM_CTX-1:0] room1_q;
+  logic [NUM_CTX-1:0] room2_q;
+  logic [NUM_CTX-1:0] start_q;
+  logic [NUM_CTX-1:0] settle_q;
+  addr_t [NUM_CTX-1:0] next_addr_q;
+  logic [NUM_CTX-1:0] rewind;
+
+  always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       ring_ptr_t ring_fill;
       ring_ptr_t table_fill;
@@ -172,9 +184,31 @@ module bhr_mem_writer
       ring_fill = issue_ptr[c] - cfg.ring_rptr[c];
       table_fill = issue_ptr[c] - done_ptr[c];
       ring_size = RING_FILL_W'(1) << cfg.ring[c].log2_entries;
-      room_now[c] = (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
-      room_next[c] = (RING_FILL_W'(ring_fill) + RING_FILL_W'(1) < ring_size) &&
-          (table_fill + 1 < TABLE_DEPTH);
+      room0_q[c] <= (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
+      room1_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(1)) &&
+          (table_fill < TABLE_DEPTH - 1);
+      room2_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(2)) &&
+          (table_fill < TABLE_DEPTH - 2);
+      next_addr_q[c] <= entry_address(
+          cfg.ring[c].base[ADDR_W-1:RING_ENTRY_OFFSET_W], cfg.ring[c].log2_entries, issue_ptr[c]
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q  <= '0;
+      settle_q <= '1;
+    end else begin
+      start_q  <= start_ctx;
+      settle_q <= cfg.commit | rewind;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      room_now[c]  = !settle_q[c] && (start_q[c] ? room1_q[c] : room0_q[c]);
+      room_next[c] = !settle_q[c] && (start_q[c] ? room2_q[c] : room1_q[c]);
     end
   end
 
@@ -237,11 +271,7 @@ module bhr_mem_writer
   always_ff @(posedge clk) begin
     if (in_start) begin
       aw_id <= axi_id_t'(AXI_WID_PACKET_BASE) + axi_id_t'(in_ctx);
-      aw_addr <= entry_address(
-          cfg.ring[in_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W],
-          cfg.ring[in_ctx].log2_entries,
-          start_seq
-      );
+      aw_addr <= next_addr_q[in_ctx];
       aw_len <= AXI_LEN_W'(pkt.data.count) * AXI_LEN_W'(RAY_BEATS);
     end
   end
@@ -336,24 +366,37 @@ module bhr_mem_writer
     end
   end
 
-  // Report every failed entry
+  // Report every failed entry, its address a cycle later. The ring cannot change meanwhile, because
+  // a commit that moves it waits for the ring to empty.
+  logic error_q_valid;
+  logic [CTX_W-1:0] error_q_ctx;
+  axi_resp_e error_q_resp;
+  ring_ptr_t error_q_seq;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fault_valid <= 1'b0;
+      error_q_valid <= 1'b0;
+      fault_valid   <= 1'b0;
     end else begin
-      fault_valid <= b_expected && b_error;
+      error_q_valid <= b_expected && b_error;
+      fault_valid   <= error_q_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (b_expected && b_error) begin
-      fault.ctx <= b_ctx;
+      error_q_ctx  <= b_ctx;
+      error_q_resp <= b_resp;
+      error_q_seq  <= resp_ptr[b_ctx];
+    end
+    if (error_q_valid) begin
+      fault.ctx <= error_q_ctx;
       fault.kind <= FAULT_PACKET;
-      fault.resp <= b_resp;
+      fault.resp <= error_q_resp;
       fault.addr <= entry_address(
-          cfg.ring[b_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W],
-          cfg.ring[b_ctx].log2_entries,
-          resp_ptr[b_ctx]
+          cfg.ring[error_q_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W],
+          cfg.ring[error_q_ctx].log2_entries,
+          error_q_seq
       );
     end
   end
@@ -527,6 +570,10 @@ module bhr_mem_writer
         end
       end
     end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) rewind[c] = return_done && (return_ctx_q == CTX_W'(c));
   end
 
   assign ring_wptr = done_ptr;
