@@ -37,23 +37,29 @@ Ports
 APB access
 ----------
 
-An access takes two cycles. Read data and the error response are decided in the cycles before the access
-completes (the setup cycle, or the last waiting cycle during initialization) and come from flops, so no path
-runs from ``psel`` or ``penable`` to an output. A read therefore returns the register state of the setup
-cycle, and a write takes effect at the end of the access cycle. ``pready`` is low while ``rst_n`` is low and
-rises one cycle after ``evt.store_init_done``, in the same cycle as every bit of ``cfg.init_done``, so the
-ray intake and the APB port open together. An address whose bits 1:0 are not zero counts as unmapped.
+An access takes two cycles. The request is captured in every cycle in which ``psel`` is high and the access
+does not complete (the setup cycle, or each waiting cycle during initialization), with its decoded read data,
+its error response, ``pwdata`` and ``pstrb``. The access completes in the next cycle in which ``pready`` is
+high, and everything that acts then comes from those flops, so no path runs from an APB input to a register
+write, a counter or an output. A read therefore returns the register state of the last capture cycle, and a
+write takes effect at the end of the access cycle. ``pready`` is low while ``rst_n`` is low and rises one
+cycle after ``evt.store_init_done``, in the same cycle as every bit of ``cfg.init_done``, so the ray intake
+and the APB port open together. An address whose bits 1:0 are not zero counts as unmapped.
 
-The write to RING_RPTR is checked against the read pointer and RING_WPTR of the setup cycle. With the
-step ``d`` = new minus old and the gap ``g`` = RING_WPTR minus old, both modulo 2^32, the write is refused
-when ``d`` is greater than ``g``. A write with partial byte strobes is checked on the merged value. A write
-to FAULT_INFO clears the record whatever its data and strobes.
+The write to RING_RPTR is checked against the read pointer and the RING_WPTR of the cycle before completion.
+The merged new pointer is captured with the request, and the write is refused unless the new pointer lies
+from the old pointer to RING_WPTR in ring order. Two 32-bit compares decide that, which is the same as
+refusing a step ``d`` = new minus old greater than the gap ``g`` = RING_WPTR minus old, both modulo 2^32. A
+write to FAULT_INFO clears the record whatever its data and strobes.
 
 Commit, retire and abort
 ------------------------
 
 A write of CMD.COMMIT that completes in cycle *T* sets COMMIT_PENDING from *T* + 1. The fire condition of
-the specification is evaluated from registered state, so the commit fires in *T* + 1 at the earliest. In the
+the specification is evaluated from registered state, so the commit fires in *T* + 1 at the earliest. The ring
+state that a commit with a new ring waits for (RING_WPTR equal to RING_RPTR and to the issue pointer) is
+registered as well, so ``cfg.commit`` depends on no input of the unit. While both in-flight counts are zero no
+entry can be issued or completed, so the ring state of the cycle before is exact when it matters. In the
 fire cycle ``cfg.commit`` pulses, and at its end the shadow set is copied into the bank of the other epoch,
 the ring registers into the active ring, EPOCH flips and EPOCH_SEQ increments, so all of them are visible
 from *T* + 2. Each bank carries the sequence number of the commit that filled it (bank 1 starts at 0xFFFF).
@@ -65,7 +71,8 @@ from *T* + 2. Each bank carries the sequence number of the commit that filled it
      - Takes effect
    * - Retire of the old epoch
      - At the clock edge where its in-flight count becomes zero, counting the events of that cycle, so
-       RETIRED_SEQ and the retire bit change in the same cycle as the count reads zero. A commit whose old
+       RETIRED_SEQ and the retire bit change in the same cycle as the count reads zero. The hit unit sends
+       a retire in the cycle after the handshake on the hit port, so a count falls one cycle after it. A commit whose old
        epoch is empty, with no ray of it accepted in the fire cycle, retires at the end of the fire cycle.
    * - A second commit
      - In the cycle after the retire of the first, since it waits for the same count

@@ -56,7 +56,7 @@ Ports
      - ``init_done`` and ``abort``
    * - ``evt``
      - ``bhr_evt_if.hit``
-     - ``retire_*`` on every handshake of the hit port
+     - ``retire_*`` in the cycle after every handshake of the hit port
 
 Return arbiter
 --------------
@@ -65,8 +65,8 @@ The four sources are served round robin into a two-entry skid buffer, so ``hit_v
 come from flops and a presented result holds until it is taken. The arbiter moves one result per cycle
 while the port is ready, and a waiting source sees at most three other results go ahead of it. A source's
 ready depends on its own and the other sources' valid, never on ``hit_ready`` directly. ``hit_valid`` is
-gated by ``rst_n``. The retire event is ``hit_valid && hit_ready`` in the same cycle, with the context and
-epoch of ``hit_data``.
+gated by ``rst_n``. The retire event follows every handshake of the port one cycle later, with the context
+and epoch of the result taken, so ``hit_ready`` reaches no counter of the context manager.
 
 Closest hit
 -----------
@@ -174,12 +174,23 @@ The exchange with the scheduler is:
 #. ``slot_free`` waits for the owed verdict, which is discarded when it comes back. The scheduler must not
    reuse the slot before ``slot_free``.
 
-The abort level is registered, so the unit acts on it from the cycle after it rises. The ``leaf_done``
-of an abort takes a cycle in which no triangle result or verdict sends one, one slot per cycle. A verdict
-that enters the update stages in the cycle the abort would act on its slot is applied normally, and the ray
-then ends at its next step in the scheduler. A matched verdict still in the register when the abort acts is
-discarded like any owed verdict. Rays that do not wait for a verdict are left to the scheduler. The in-flight
-count of an aborted ray falls when its result is taken, even while its slot still waits for the verdict.
+The abort level is registered, so the unit acts on it from the cycle after it rises. A round-robin pick
+over the waiting slots of contexts under abort takes one slot at a time and ends it in the next cycle, so a
+slot is ended at most 2 x 256 + 4 = 516 cycles after the unit sees the abort. A verdict that enters the
+update stages in the cycle the abort would act on its slot is applied normally, and the ray then ends at its
+next step in the scheduler. A matched verdict still in the register when the abort acts is discarded like
+any owed verdict. Rays that do not wait for a verdict are left to the scheduler. The in-flight count of an
+aborted ray falls when its result is taken, even while its slot still waits for the verdict.
+
+The ``leaf_done`` port carries one beat per cycle, and under continuous triangle results every cycle has
+one. An abort's ending therefore does not wait for a free cycle. It is parked in a per-slot bit, and so is
+any new leaf step that meets a parked event at the port. Parked events go out first, one per cycle, picked
+round robin, so each leaves within 256 cycles of being parked. A slot has at most one event in flight, which
+bounds the parked set by the slot count. A leaf step parked this way leaves later than the three cycles
+given above. From the cycle after the ABORT write completes to the ``leaf_done``
+of the ending, at most 516 + 256 + 4 = 776 cycles pass, whatever the leaf traffic. The checkers assert both
+parts of the bound (``ABORT_PICK_BOUND`` and ``PARK_BOUND`` in ``bhr_hit_pkg``), and that no verdict of an
+aborted slot reaches the update stages.
 
 Storage
 -------
@@ -215,6 +226,9 @@ Storage
        ending)
      - 256 x 13 flops
      -
+   * - Parked leaf events (event, terminate flag)
+     - 256 x 2 flops
+     - set by an abort's ending or a displaced leaf step, cleared by the park pick
 
 The two candidate RAMs are separate because a triangle candidate and a procedural leaf of different slots
 can arrive in the same cycle. All RAMs go through ``bhr_ram_1r1w`` and are idle while ``rst_n`` is low.
@@ -229,7 +243,8 @@ use literal expected values for the tie rule (equal ``t`` with a lower primitive
 identical hit, both signed zeros), each verdict kind on triangle and procedural candidates, procedural
 distances at ``tmin``, at the closest ``t``, beyond it, below ``tmin`` and NaN, TERMINATE_ON_FIRST_HIT, FAULT
 and ABORTED endings, verdicts without a candidate and duplicate verdicts, an abort while eight rays wait
-with the candidate port stalled, and an owed verdict settled in each cycle from three before to three after
+with the candidate port stalled, an abort of 24 waiting rays while a triangle result arrives in every cycle
+(each must end within 776 cycles, and the leaf traffic must have no idle cycle), and an owed verdict settled in each cycle from three before to three after
 its result is taken. The arbiter section saturates all sources and requires 300 results in 300 cycles. The
 random sections run about 5,000 rays per seed with random backpressure on the hit and candidate ports, random
 verdict delays, stray and duplicate verdicts, aborts of random contexts and a reset in mid-traffic. Every
@@ -250,9 +265,11 @@ The testbench cannot tell from the ports alone which candidates had reached the 
 acted, so it accepts a candidate presented after its ray ended, as long as the slot is not released before
 that candidate's verdict.
 
-Synthesis of the full build of the unit alone (``make synth-hit_full``) meets the 2.5 ns clock between
-registers at the slow corner, with 103 ps to spare by the layout estimate and 196 ps on the netlist before
-repair. Its only failing
-paths run from an input port to an output port of the unit (``source_valid`` to ``source_ready``,
-``hit_ready`` to ``retire_valid``), which the port budgets of the timing constraints cannot meet for any
-combinational path, and which are internal to the top level except for ``hit_ready``.
+A matched verdict still enters the update stages only in a cycle without a ``tri_res`` beat, so under
+continuous triangle results ``verdict_ready`` can stay low without a bound. Only the abort path has a fixed
+bound.
+
+Synthesis figures of the unit are in the timing document. Its only failing paths at the shared port budget
+run from an input port to an output port of the unit through at most three gates (``source_valid`` to
+``source_ready``), which the unit budgets of the timing document allow, and which are internal to the top
+level.

@@ -140,15 +140,45 @@ AXI read channels stay idle.
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-While ``rst_n`` is low, and after it rises until initialization has finished, no port accepts a transfer:
-``ray_ready``, ``verdict_ready`` and ``pready`` are low, ``hit_valid``, ``cand_valid``, ``irq`` and every AXI
-valid are low, and ``m_axi_rready`` and ``m_axi_bready`` are low. Initialization walks the free lists of the
-ray store and takes at most 1,100 cycles in the full build and 2,100 in the sort-only build. It ends when
-``ray_ready`` first rises, and APB accesses are accepted from the same cycle.
+``rst_n`` resets the whole block at once, and you hold it low for at least 10 cycles. From the first cycle in
+which ``rst_n`` is low until initialization has finished, no port accepts a transfer and no output offers
+one. Initialization walks the free lists of the ray store and takes at most 1,100 cycles in the full build
+and 2,100 in the sort-only build. It ends in the cycle in which ``ray_ready`` first rises.
 
-A reset discards every ray in the block. You must treat every tag outstanding at the reset as cancelled.
-AXI transactions outstanding across a reset belong to the memory system, which must be reset with the block.
-Registers return to their reset values.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - While ``rst_n`` is low and during initialization
+     - When initialization ends
+   * - ``ray_ready``
+     - low, so a ray held on the port waits
+     - rises, and a ray held through the reset is taken in that cycle
+   * - ``pready``, ``pslverr``, ``prdata``
+     - ``pready`` low, so an APB access held on the port waits
+     - ``pready`` rises in the same cycle, and a held access completes then
+   * - ``verdict_ready``
+     - low, so a verdict held on the port waits
+     - rises at most one cycle later; a held verdict is taken and discarded, because no candidate is
+       outstanding
+   * - ``hit_valid``, ``cand_valid``
+     - low; ``hit_ready`` and ``cand_ready`` are ignored
+     - stay low until a ray accepted after the reset has a result or a candidate
+   * - ``irq``
+     - low
+     - follows IRQ_STATUS and IRQ_ENABLE, both at their reset values
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``
+     - low
+     - stay low until a ray accepted after the reset needs memory
+   * - ``m_axi_rready``, ``m_axi_bready``
+     - low, so a response on the port is not taken
+     - rise one cycle later
+
+A reset discards every ray in the block, with its candidate, its stack, its lines in flight and its
+in-flight count. No result, candidate or memory request of a ray accepted before the reset leaves the block
+afterwards, so you must treat every tag outstanding at the reset as cancelled. AXI transactions outstanding
+across a reset belong to the memory system, which must be reset with the block and must not answer them
+afterwards. Registers return to their reset values.
 
 Ray format
 ~~~~~~~~~~
@@ -693,7 +723,8 @@ and takes effect at a commit. The other registers act at once.
      - STATUS
      - RO
      - 0x10
-     - Bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY, bit 2 FLUSH_BUSY, bit 3 EPOCH, bit 4 RING_EMPTY
+     - Bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY, bit 2 FLUSH_BUSY, bit 3 EPOCH, bit 4 RING_EMPTY (as of the
+       cycle before)
    * - 0x68
      - EPOCH_SEQ
      - RO
@@ -751,8 +782,8 @@ Commit
 
 Writing CMD.COMMIT sets COMMIT_PENDING. The commit fires in the first cycle in which the bank of the other
 epoch has no ray in flight, no abort of the context is busy and, when the shadow RING_BASE or RING_SIZE differs
-from the active ring, the context is idle: both in-flight counts are zero and the ring is empty (RING_WPTR
-equals RING_RPTR and no entry is being written). When it fires, in one cycle:
+from the active ring, the context is idle: both in-flight counts are zero and the ring was empty in the cycle
+before (RING_WPTR equalled RING_RPTR and no entry was being written). When it fires, in one cycle:
 
 - the shadow set is copied into the bank of the other epoch, and the ring registers into the active ring;
 - EPOCH flips, EPOCH_SEQ increments and COMMIT_PENDING clears;
@@ -775,8 +806,9 @@ Abort
 Writing CMD.ABORT sets ABORT_BUSY. While it is set, every ray of the context that has not yet returned ends
 with status ABORTED, including rays accepted while it is set, except that a ray whose result is already on its
 way to the hit port may still return HIT, MISS, INVALID or FAULT. Rays in bins return without traversal and,
-in the sort-only build, without a packet. A ray waiting for a verdict returns at once, and the verdict that
-later comes back for its slot is discarded. A candidate already queued for the candidate port may still be
+in the sort-only build, without a packet. A ray waiting for a verdict stops waiting no later than 776 cycles
+after the write of CMD.ABORT completes, however many leaf results the other rays keep producing, and then
+returns like any other ray. The verdict that later comes back for its slot is discarded. A candidate already queued for the candidate port may still be
 presented, and its verdict is discarded too. ABORT_BUSY clears when both in-flight counts of the context are
 zero. Packets of the context already being written to its ring complete normally.
 
@@ -1022,8 +1054,10 @@ beats are all sent before the next burst's first beat.
      - sort-only ring entries, one ID per context
      - 1 + 3 *n* beats
 
-An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record
-(the first fault's address and kind are kept, the count increments):
+An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record.
+The record keeps the first fault's address, kind and response, and the count increments. The response in
+FAULT_INFO is the one that came back, 2 for SLVERR and 3 for DECERR, for FILL, REFILL, SPILL and PACKET faults
+alike. For a line read it is the response of the first beat with an error.
 
 - On any beat of a line read: every ray waiting for the line ends with FAULT, and the line is not cached.
 - On a refill: the ray ends with FAULT.

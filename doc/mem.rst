@@ -48,7 +48,8 @@ ready, so a requester must take every beat in the cycle it is presented.
 
 The port opens one cycle after every bit of ``cfg.init_done`` is set. Before that, every AXI valid and
 both ``m_axi_rready`` and ``m_axi_bready`` are low, and no request is taken. Afterwards ``m_axi_rready``
-and ``m_axi_bready`` stay high.
+and ``m_axi_bready`` stay high. Every AXI valid and both readies are also gated by ``rst_n`` itself, so
+they are low from the first cycle of a reset, before the flops behind them clear.
 
 Reads
 -----
@@ -94,6 +95,14 @@ The writer drives ``pkt.take[c]`` high while context *c* can take one more packe
 - the issue pointer minus ``cfg.ring_rptr[c]`` is below the ring size
 - fewer than eight entries of the context are in flight
 - the context is not stopped by a write error
+
+The two room conditions come from registers computed from the pointers of the cycle before. The read and
+completion pointers only add room and a rewind only removes entries, so their old values are safe. A start
+adds one entry, and starts are at least two cycles apart because the address goes first, so registers for
+the room with one and with two more entries give the exact room after the last start and after one in the
+current cycle. The address of each context's next entry is registered the same way. A context starts nothing
+in the cycle after a commit or a rewind, which may change its ring or its issue pointer. No path therefore
+runs from ``cfg.ring_rptr`` or ``cfg.ring`` to ``take``, ``pkt.ready`` or the write address.
 
 A packet whose first ray is taken in the current cycle already counts in ``take``, so the bin manager may
 pick the next packet in the cycle in which the previous one starts. The path from ``pkt.valid`` to ``take``
@@ -142,8 +151,9 @@ Write responses of one ID return in issue order. On OKAY the oldest entry of the
 ``ring_wptr`` increments and ``evt.publish_*`` carries the context, the epoch and the ray count in the same
 cycle. ``ring_wptr`` and ``ring_iptr`` are registers.
 
-On SLVERR or DECERR the context stops taking packets and raises ``evt.mem_fault`` with kind PACKET, the
-response and the entry's address. It waits for the responses of its other entries in flight, which are not
+On SLVERR or DECERR the context stops taking packets and, two cycles after the response, raises
+``evt.mem_fault`` with kind PACKET, the response as received and the entry's address. The address is formed
+in the second cycle from registered values, which keeps ``cfg.ring`` off the response path. It waits for the responses of its other entries in flight, which are not
 published whatever they say, and reports every further error response in the same way. It then returns
 every ray of the failed entry and of each later entry as a FAULT result (``tag``, ``ctx``, ``epoch``,
 ``inst_id`` 0xFFFFFFFF, every other field zero), one ray per cycle, sets the issue pointer back to

@@ -79,6 +79,7 @@ module bhr_ctx
   logic [7:0] offset_q;
   logic [31:0] pwdata_q;
   logic [3:0] pstrb_q;
+  logic pwrite_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     bhr_ctx_context u_context (
@@ -225,6 +226,7 @@ module bhr_ctx
       offset_q <= '0;
       pwdata_q <= '0;
       pstrb_q <= '0;
+      pwrite_q <= 1'b0;
     end else if (capture) begin
       read_data_q <= read_value;
       misaligned_q <= paddr[1:0] != 2'b00;
@@ -237,6 +239,7 @@ module bhr_ctx
       offset_q <= paddr[7:0];
       pwdata_q <= pwdata;
       pstrb_q <= pstrb;
+      pwrite_q <= pwrite;
     end else if (access) begin
       error_q <= 1'b0;
       rptr_write_q <= 1'b0;
@@ -272,7 +275,7 @@ module bhr_ctx
   end
 
   assign rptr_bad = rptr_write_q && !rptr_in_range;
-  assign write_ok = access && pwrite && !error_q && !rptr_bad;
+  assign write_ok = access && pwrite_q && !error_q && !rptr_bad;
   assign ctx_write_en = write_ok ? ctx_select_q : '0;
 
   // Gate the port with the reset itself, so it is closed from the first cycle of a reset

@@ -222,15 +222,22 @@ module bhr_ctx_context
     end
   end
 
-  // Count rays in flight per epoch
+  // Count rays in flight per epoch. The acceptance is added last, and the zero tests take it as a
+  // single gate, which keeps the intake's handshake off the adders.
+  logic [1:0][INFLIGHT_W-1:0] inflight_base;
+  logic [1:0] accept_here;
+  logic [1:0] next_zero;
+
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      inflight_next[e] = inflight_q[e];
-      if (accept && (accept_epoch == e[0])) inflight_next[e] = inflight_next[e] + 1'b1;
-      if (retire && (retire_epoch == e[0])) inflight_next[e] = inflight_next[e] - 1'b1;
+      inflight_base[e] = inflight_q[e];
+      if (retire && (retire_epoch == e[0])) inflight_base[e] = inflight_base[e] - 1'b1;
       if (publish && (publish_epoch == e[0])) begin
-        inflight_next[e] = inflight_next[e] - INFLIGHT_W'(publish_count);
+        inflight_base[e] = inflight_base[e] - INFLIGHT_W'(publish_count);
       end
+      accept_here[e] = accept && (accept_epoch == e[0]);
+      inflight_next[e] = inflight_base[e] + INFLIGHT_W'(accept_here[e]);
+      next_zero[e] = (inflight_base[e] == '0) && !accept_here[e];
     end
   end
 
@@ -288,7 +295,7 @@ module bhr_ctx_context
   logic retire_epoch_sel;
 
   assign retire_epoch_sel = commit ? epoch_q : retire_epoch_q;
-  assign retire_now = (commit || retire_wait_q) && (inflight_next[retire_epoch_sel] == '0);
+  assign retire_now = (commit || retire_wait_q) && next_zero[retire_epoch_sel];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -306,7 +313,7 @@ module bhr_ctx_context
   always_ff @(posedge clk) begin
     if (!rst_n) abort_q <= 1'b0;
     else if (abort_cmd) abort_q <= 1'b1;
-    else if ((inflight_next[0] == '0) && (inflight_next[1] == '0)) abort_q <= 1'b0;
+    else if (next_zero[0] && next_zero[1]) abort_q <= 1'b0;
   end
 
   // Pulse flush and cover the cycle before the bin reports busy
