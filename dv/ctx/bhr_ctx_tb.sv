@@ -259,6 +259,7 @@ module bhr_ctx_tb;
   bit m_retired_irq[CTXS];
   logic [31:0] m_global[12'h40];
   logic [31:0] m_perf[NUM_PERF];
+  logic [NUM_PERF-1:0] m_perf_events;
   bit m_ready;
 
   // Counters of model events, used by the directed checks
@@ -309,6 +310,7 @@ module bhr_ctx_tb;
       m_global[a] = reset_value;
     end
     for (int i = 0; i < NUM_PERF; i++) m_perf[i] = 0;
+    m_perf_events = '0;
     m_ready = 0;
   endfunction
 
@@ -525,22 +527,26 @@ module bhr_ctx_tb;
         retire_clear[c] = write_done && !is_context && paddr == 12'h020 && pstrb[1] && pwdata[8+c];
       end
 
-      // Performance counters; a clear in the same cycle wins
+      // Performance counters count the events of the cycle before; a clear in the same cycle wins
       if (perf_clear) begin
         for (int i = 0; i < NUM_PERF; i++) m_perf[i] = 0;
-      end else if (!m_global[15][1]) begin
-        if (evt.accept_valid) m_perf[0]++;
-        if (evt.retire_valid) m_perf[1]++;
-        if (evt.perf_intake_stall) m_perf[2]++;
-        if (evt.perf_packet) m_perf[3]++;
-        if (evt.perf_node_fetch) m_perf[4]++;
-        if (evt.perf_box_node) m_perf[5]++;
-        if (evt.perf_tri_test) m_perf[6]++;
-        if (evt.perf_cache_hit) m_perf[7]++;
-        if (evt.perf_cache_miss) m_perf[8]++;
-        if (evt.perf_spill) m_perf[9]++;
-        if (evt.perf_refill) m_perf[10]++;
-        if (evt.perf_age_release) m_perf[11]++;
+      end else begin
+        for (int i = 0; i < NUM_PERF; i++) if (m_perf_events[i]) m_perf[i]++;
+      end
+      m_perf_events = '0;
+      if (!perf_clear && !m_global[15][1]) begin
+        m_perf_events[0] = evt.accept_valid;
+        m_perf_events[1] = evt.retire_valid;
+        m_perf_events[2] = evt.perf_intake_stall;
+        m_perf_events[3] = evt.perf_packet;
+        m_perf_events[4] = evt.perf_node_fetch;
+        m_perf_events[5] = evt.perf_box_node;
+        m_perf_events[6] = evt.perf_tri_test;
+        m_perf_events[7] = evt.perf_cache_hit;
+        m_perf_events[8] = evt.perf_cache_miss;
+        m_perf_events[9] = evt.perf_spill;
+        m_perf_events[10] = evt.perf_refill;
+        m_perf_events[11] = evt.perf_age_release;
       end
 
       // Context state from the state before this edge
@@ -1220,6 +1226,33 @@ module bhr_ctx_tb;
     write_reg(creg(c, 8'h88), 32'hffff_ffff);
     expect_read(creg(c, 8'h88), 32'h0001_0019);
     expect_read(creg(c, 8'h80), 32'h3456_7890);
+
+    // Every memory fault kind keeps the response as received, literal FAULT_INFO values
+    write_reg(creg(c, 8'h88), 32'h0);
+    fault_event(0, c, FAULT_FILL, AXI_DECERR, 40'h00_0000_4000);
+    @(negedge clk);
+    clear_events();
+    expect_read(creg(c, 8'h88), 32'h0001_0019);
+    write_reg(creg(c, 8'h88), 32'h0);
+    fault_event(0, c, FAULT_FILL, AXI_SLVERR, 40'h00_0000_4040);
+    @(negedge clk);
+    clear_events();
+    expect_read(creg(c, 8'h88), 32'h0001_0011);
+    write_reg(creg(c, 8'h88), 32'h0);
+    fault_event(0, c, FAULT_REFILL, AXI_DECERR, 40'h00_0000_5000);
+    @(negedge clk);
+    clear_events();
+    expect_read(creg(c, 8'h88), 32'h0001_001a);
+    write_reg(creg(c, 8'h88), 32'h0);
+    fault_event(0, c, FAULT_SPILL, AXI_DECERR, 40'h00_0000_6000);
+    @(negedge clk);
+    clear_events();
+    expect_read(creg(c, 8'h88), 32'h0001_001b);
+    write_reg(creg(c, 8'h88), 32'h0);
+    fault_event(1, c, FAULT_PACKET, AXI_SLVERR, 40'h00_0000_7000);
+    @(negedge clk);
+    clear_events();
+    expect_read(creg(c, 8'h88), 32'h0001_0014);
 
     // Overflow records a zero response
     write_reg(creg(c, 8'h88), 32'h0);
