@@ -47,6 +47,34 @@ A port path therefore keeps 40% of the cycle, less the uncertainty. A unit's por
 ports of the top, so a path from a unit input straight to a unit output (a ready that depends on a valid, an
 event that copies a configuration bit) has no time at all and always fails.
 
+Unit budgets
+~~~~~~~~~~~~
+
+The budgets above hold at the top's ports. Between two units the cycle is split between the unit that drives
+a signal and the unit that receives it, as the table gives. A unit output that would need more than the
+feed-through budget from a unit input gets a register on one side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path inside a unit
+     - Budget
+   * - Register to a unit output
+     - 950 ps after the clock edge, as for a top output
+   * - Unit input to a unit output (a valid, ready or take through a few gates)
+     - 250 ps
+   * - Unit input to a register
+     - 1,450 ps, counted from the input's arrival at 1,000 ps
+
+An output therefore reaches the next unit by 1,000 ps, including the wire, and a path between registers of
+two units fits the cycle less the uncertainty. A feed-through output may only feed a unit that registers it
+within 1,200 ps, and be driven by a unit output that leaves its register within 700 ps, so that the chain
+still fits. ``make synth-<unit>`` times every unit port with the top's budget, so its reports show each
+unit input to register path 500 ps later than the unit budget, and every feed-through as failing. The
+figures for the context manager, the hit unit and the memory port below are read from those reports in this
+way: the delay of a path inside the unit is its arrival at the endpoint less the 1,500 ps input delay. The
+condition on the units around a feed-through can only be checked by synthesis of a whole build.
+
 Slack figures
 -------------
 
@@ -85,15 +113,15 @@ lists no path between registers among its latest paths, the table says none list
      - Failing endpoints
      - Failing, register to register
    * - ctx (both builds)
-     - 43,862
-     - 10,765
+     - 43,776
+     - 11,019
      - 0
-     - 6,234
-     - -767
-     - 1,269
-     - -785
-     - 485
-     - 626
+     - 6,276
+     - 28
+     - 274
+     - -137
+     - 275
+     - 137
      - 0
    * - fp
      - 10,667
@@ -107,49 +135,49 @@ lists no path between registers among its latest paths, the table says none list
      - 202
      - 78
    * - hit, full build
-     - 70,558
-     - 14,576
-     - 18
-     - 14,809
+     - 75,358
+     - 16,029
+     - 20
+     - 16,061
+     - -606
+     - 40
      - -612
-     - 32
-     - -623
-     - -198
-     - 760
-     - 317
-   * - hit, sort-only build
-     - 9,805
-     - 389
+     - 323
+     - 3
      - 0
-     - 833
-     - -603
+   * - hit, sort-only build
+     - 9,820
+     - 393
+     - 0
+     - 836
+     - -600
      - none listed
-     - -613
-     - 1,888
-     - 4
+     - -603
+     - 1,693
+     - 3
      - 0
    * - mem, full build
-     - 2,975
+     - 2,970
      - 710
      - 0
      - 399
-     - -575
+     - -589
      - none listed
-     - -578
-     - 1,217
+     - -592
+     - 1,305
      - 3
      - 0
    * - mem, sort-only build
-     - 12,336
-     - 2,210
+     - 13,128
+     - 2,385
      - 4
-     - 2,726
-     - -1,173
-     - 325
-     - -1,243
-     - -135
-     - 1,233
-     - 232
+     - 2,844
+     - -670
+     - 313
+     - -679
+     - 158
+     - 67
+     - 0
    * - ncache
      - 109,550
      - 26,319
@@ -330,39 +358,40 @@ These paths between registers fail on the netlist as written but meet the layout
   up to -173 ps in tri.
 - The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
   ``s11_est`` to the next stage), up to -273 ps.
-- hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
-  ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
-  (-20 ps).
-- mem, sort-only build: ``done_ptr`` of the packet writer to ``entry_count``, ``entry_epoch``,
-  ``issue_ptr`` and the stage queue (-135 ps, 232 endpoints).
 - bin: the intake register ``u_lists.intake`` to the ``next_ptr`` write (-16 ps in the full build, -247 ps
   over 15,948 endpoints in the sort-only build).
 - sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
-  generator's adder and multiplier stages fail here too (-230 and -147 ps).
+  generator's adder and multiplier stages fail here too (-230 and -147 ps). These figures predate the
+  packet writer's registered room and entry address, which remove the writer's part of both paths, and the
+  build has not been synthesized since.
 - box: the slab clip and sort stages (``reduce_far`` to ``clip_exit``, ``clip_fwd`` to ``sort_items``,
   ``reduce_near`` to ``clip_entry``), -137 to -36 ps.
 
 Port paths fail in ctx, key, bin, sched, hit, mem and fp, and in none of ncache, setup, box, tri and inst.
 Most are paths from an input straight to an output, which the shared port budget cannot meet:
 
-- ctx: ``ring_wptr``/``ring_iptr`` to ``commit`` (-785 ps), and APB and retire inputs to the context
-  registers and counters (-269 to -172 ps).
+- ctx: the memory port's ``publish_*`` and ``mem_fault*`` events to the in-flight counts, RETIRED_SEQ and
+  the fault records (-137 ps, 137 endpoints). Both come from registers of the memory port, and the longest
+  takes 1,057 ps inside the unit, within the unit budget. No top port path of the unit fails.
 - key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
   ``perf_intake_stall`` (-683 to -572 ps).
 - bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
   (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
 - sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
   (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
-- hit: ``source_valid`` to ``source_ready`` (-623 ps), ``tri_valid`` to ``verdict_ready`` and
-  ``hit_ready`` to ``retire_valid``, and ``tri_valid`` to the result arbiter, the finished bits and the hit
-  RAM read address (-343 to -220 ps).
-- mem: the valid-to-ready paths of the fill, spill and refill ports (-578 ps), and in the sort-only build
-  ``ring_rptr`` to ``pkt_take`` and ``pkt_ready`` (-1,243 ps), ``pkt_data`` to ``aw_addr`` (-669 ps),
-  ``ring`` to ``fault`` (-621 ps) and ``ring_rptr`` to the writer's registers (-284 to -232 ps).
+- hit: only ``source_valid`` to ``source_ready`` (-612 ps), a feed-through of 62 ps, within the unit
+  budget.
+- mem: the valid-to-ready feed-throughs of the fill, spill and refill ports (-592 ps, at most 42 ps inside
+  the unit), and in the sort-only build ``pkt_data`` to ``pkt_take`` and ``pkt_ready`` (-679 ps, at most
+  129 ps inside the unit), and ``cfg.ring_rptr`` and ``cfg.ring`` to the writer's room and next-address
+  registers and to its fault address (-152 ps, at most 1,157 ps inside the unit). All are within the unit
+  budgets.
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
-  count to the retire registers of the context manager (``retired_seq_q``, -288 ps).
+  count to the retire registers of the context manager (``retired_seq_q``, -288 ps). That figure predates
+  the context manager's change that adds the acceptance after the adders and tests for zero with it as one
+  gate, and the build has not been synthesized since.
 - fp: every input to the first stage of the multiplier, and ``a`` to ``widened`` through the combinational
   widening (-776 ps). The library is meant to sit behind registers, so these paths belong to the harness.
 

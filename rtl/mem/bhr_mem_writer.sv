@@ -164,12 +164,11 @@ module bhr_mem_writer
 
   // Room per context, from the pointers of the previous cycle. The completion and read pointers only
   // add room and a rewind only removes entries, so their old values are safe. A start adds an entry,
-  // and starts are at least two cycles apart because the address must be sent first, so the room
-  // after the last start and after one in this cycle is known. A commit may change the ring, and a
-  // rewind moves the issue pointer, so a context starts nothing in the cycle after either.
+  // and starts are at least two cycles apart because the address must be sent first, so the room is
+  // known both after a start in the last cycle and after one in this cycle. A commit may change the
+  // ring, and a rewind moves the issue pointer, so a context starts nothing in the cycle after either.
   logic [NUM_CTX-1:0] room0_q;
   logic [NUM_CTX-1:0] room1_q;
-  logic [NUM_CTX-1:0] room2_q;
   logic [NUM_CTX-1:0] start_q;
   logic [NUM_CTX-1:0] settle_q;
   addr_t [NUM_CTX-1:0] next_addr_q;
@@ -187,8 +186,6 @@ module bhr_mem_writer
       room0_q[c] <= (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
       room1_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(1)) &&
           (table_fill < TABLE_DEPTH - 1);
-      room2_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(2)) &&
-          (table_fill < TABLE_DEPTH - 2);
       next_addr_q[c] <= entry_address(
           cfg.ring[c].base[ADDR_W-1:RING_ENTRY_OFFSET_W], cfg.ring[c].log2_entries, issue_ptr[c]
       );
@@ -207,17 +204,18 @@ module bhr_mem_writer
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      room_now[c]  = !settle_q[c] && (start_q[c] ? room1_q[c] : room0_q[c]);
-      room_next[c] = !settle_q[c] && (start_q[c] ? room2_q[c] : room1_q[c]);
+      room_now[c]  = start_q[c] ? room1_q[c] : room0_q[c];
+      room_next[c] = room1_q[c];
     end
   end
 
-  assign can_start = room_now & ~stopped & {NUM_CTX{enable && !aw_pending_q}};
+  assign can_start = room_now & ~stopped & ~settle_q & {NUM_CTX{enable && !aw_pending_q}};
 
   // Offer a packet only with room for it, counting one that starts in this cycle
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      pkt.take[c] = enable && !stopped[c] && (start_ctx[c] ? room_next[c] : room_now[c]);
+      pkt.take[c] = enable && !stopped[c] && !settle_q[c] &&
+          (start_ctx[c] ? room_next[c] : room_now[c]);
     end
   end
 

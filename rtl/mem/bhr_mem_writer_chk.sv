@@ -103,6 +103,26 @@ module bhr_mem_writer_chk
       pkt_valid && pkt_data.sop |-> room_now[pkt_data.ray.ctx])
   else $error("packet of context %0d offered without room", pkt_data.ray.ctx);
 
+  // The registered room is exact at a start, and starts are two cycles apart at least
+  logic [RING_PTR_W-1:0] start_fill;
+  logic [RING_PTR_W-1:0] start_table;
+  logic [RING_PTR_W:0] start_size;
+
+  assign start_fill  = issue_ptr[pkt_data.ray.ctx] - ring_rptr[pkt_data.ray.ctx];
+  assign start_table = issue_ptr[pkt_data.ray.ctx] - done_ptr[pkt_data.ray.ctx];
+  assign start_size  = (RING_PTR_W + 1)'(1) << ring[pkt_data.ray.ctx].log2_entries;
+
+  a_start_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_valid && pkt_ready && pkt_data.sop |->
+      ({1'b0, start_fill} < start_size) && (start_table < RING_PTR_W'(8)))
+  else $error("entry of context %0d started without room in the ring or the table", pkt_data.ray.ctx);
+
+  a_starts_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_valid && pkt_ready && pkt_data.sop |=> !(pkt_valid && pkt_ready && pkt_data.sop))
+  else $error("two entries started in consecutive cycles");
+
   a_start_with_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_fire && pkt_data.sop |-> !stopped[pkt_data.ray.ctx])
