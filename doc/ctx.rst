@@ -92,8 +92,12 @@ Fault records and counters
 Each context keeps the address, kind and response of its first fault since the record was cleared, and a
 16-bit count that saturates at 0xFFFF. When the memory port and the scheduler report a fault of one context
 in the same cycle, the memory port's fault is taken as the first and the count grows by two. An OVERFLOW
-fault records a zero response. The twelve performance counters wrap at 32 bits, hold while PERF_CTRL.FREEZE
-is set and read zero after a clear, even when an event arrives in the clearing cycle.
+fault records a zero response. The response is stored as the event carries it, so the record shows SLVERR or
+DECERR as the memory port, the node cache or the scheduler received it. The twelve performance counters wrap
+at 32 bits, hold while PERF_CTRL.FREEZE is set and read zero after a clear, even when an event arrives in the
+clearing cycle. Events are registered before they are counted, which keeps the intake's handshake off the
+counters, so a counter shows an event one cycle after it occurred. An event of a cycle with a clear or a
+freeze is dropped at the register.
 
 Interrupt
 ---------
