@@ -168,15 +168,15 @@ lists no path between registers among its latest paths, the table says none list
      - 3
      - 0
    * - mem, sort-only build
-     - 13,128
-     - 2,385
+     - 12,696
+     - 2,381
      - 4
-     - 2,844
-     - -670
-     - 313
-     - -679
-     - 158
-     - 67
+     - 2,804
+     - -641
+     - 159
+     - -650
+     - 177
+     - 60
      - 0
    * - ncache
      - 109,550
@@ -384,10 +384,10 @@ Most are paths from an input straight to an output, which the shared port budget
 - hit: only ``source_valid`` to ``source_ready`` (-612 ps), a feed-through of 62 ps, within the unit
   budget.
 - mem: the valid-to-ready feed-throughs of the fill, spill and refill ports (-592 ps, at most 42 ps inside
-  the unit), and in the sort-only build ``pkt_data`` to ``pkt_take`` and ``pkt_ready`` (-679 ps, at most
-  129 ps inside the unit), and ``cfg.ring_rptr`` and ``cfg.ring`` to the writer's room and next-address
-  registers and to its fault address (-152 ps, at most 1,157 ps inside the unit). All are within the unit
-  budgets.
+  the unit), and in the sort-only build ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready``
+  (-650 ps, at most 100 ps inside the unit), and ``cfg.ring_rptr`` and ``cfg.ring`` to the writer's room and
+  next-address registers and to its fault address (-160 ps, at most 1,080 ps inside the unit). All are
+  within the unit budgets.
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps). That figure predates
   the context manager's change that adds the acceptance after the adders and tests for zero with it as one
