@@ -134,7 +134,8 @@ register's reset value and access type against a table typed from the specificat
 unmapped and misaligned addresses, the shadow write refused while a commit is pending, RING_RPTR steps
 backward, forward past RING_WPTR and across the 32-bit wrap, commit timing (*T* + 1 and *T* + 2), a commit
 held by rays, by an abort and by a ring change, the retire sequence, the abort and flush status, the fault
-rules including saturation, the counters with freeze and clear, the interrupt levels, the sequence numbers
+rules including saturation and the stored response of each memory fault kind with SLVERR and DECERR
+(literal FAULT_INFO values), the counters with freeze and clear, the interrupt levels, the sequence numbers
 across the 16-bit wrap, random traffic, and a reset in mid-traffic followed by an access in the first cycle
 after it. A C program built from ``include/bhr_regs.h`` dumps the header, and the testbench checks every
 offset, field and reset value in it against its own table. Checker modules ``bhr_ctx_chk`` and
