@@ -611,3 +611,90 @@ lists becomes one function of 32 MB of C++. So no Verilator run with the real to
 
 ``full_perf_sort`` takes ``+grid=N`` to set the grid bits of every context (4, the reset value, unless
 given). The cuts with 3 and 2 bits above come from runs with that plusarg.
+
+Performance
+-----------
+
+Two targets of the specification are measured at the top level with a fixed 100-cycle memory (every burst
+answered 100 cycles after its address, no ready or valid gaps) and the hit port always ready. The tests print
+the figures below and fail when a target is missed.
+
+Sorting workload
+~~~~~~~~~~~~~~~~
+
+The sorting target is about reuse of the 32 KB node cache in steady state, so the workload must read far more
+lines than the scene holds. It stands for one pass of diffuse bounce rays from a shader core:
+
+- The scene is the team scene at the generator's defaults: a closed room of 80 x 30 x 80 units with 25
+  instances of two spheres and a cube grid, 6,913 lines (432 KB, 13.5 times the cache).
+- The camera image has 64 x 64 pixels. Its primary rays are traced in 8 x 4 pixel tiles, one warp of 32 rays
+  each, and the room is closed, so every primary ray hits.
+- Every primary hit sends four cosine-distributed diffuse rays (four samples a pixel). A shader core issues
+  them warp by warp: the 32 pixels of a tile trace their first sample, then their second, and so on, and
+  the tiles follow in image order. That gives 16,384 bounce rays.
+- Only the bounce rays are sent, on context 0, in that order and in warps of 32. The primary rays are not
+  part of the measurement, because they already arrive coherent in tile order.
+
+The context is programmed as a driver would program it for this scene and for the 64 bins that it owns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Scene bounds
+     - The scene's bounds, from ``scene.txt``
+     - The grid covers the whole room
+   * - Grid bits
+     - 2 on every axis
+     - The coarsest grid that the register allows, of which the hash mask keeps the top bit
+   * - Hash mask
+     - 0x07E00 (the top grid bit of each axis and the three octant bits)
+     - Exactly 64 keys, so that the fold into 64 bins puts no two keys into one bin
+   * - Bin range
+     - Base 0, 64 bins
+     - The whole range goes to the one context
+   * - Release threshold
+     - 16
+     - Full packets
+   * - Age limit
+     - 65,535 cycles, the largest
+     - Bins are released by their threshold or by the high watermark, not by age, and the end of the pass
+       is flushed
+   * - Store high watermark
+     - 896 rays, the reset value
+     -
+
+Both runs send the same rays in the same intake order. The sorted run programs the table above, and the
+bypassed run the same with the bypass bit set, so that every ray of the context goes to one bin in arrival
+order. The figure compared with the target is one minus the ratio of the node-line reads of the two runs.
+
+For each run the test prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+   * - Node-line reads
+     - AXI reads with an ID below 32, as the memory model saw them, which must equal PERF_4
+   * - Distinct lines read, the compulsory floor
+     - Line addresses of those reads
+   * - Reads of a line read before, by the time since its previous read
+     - The same reads, in three ranges (under 1,000, 1,000 to 10,000, and over 10,000 cycles)
+   * - Cache hit rate
+     - PERF_7 over PERF_7 plus PERF_8
+   * - Packets and their mean size
+     - PERF_3, and the valid rays accepted (PERF_0) over it
+   * - Releases by reason, with the mean rays a release
+     - The release ports of the bin manager
+   * - Lookups that follow a lookup of the same line on their bank
+     - The cache's lookup ports, at the TLAS root and elsewhere
+   * - Cycles and rays a cycle
+     - The testbench
+
+The full measurement takes a long time in the simulator, so it is its own make target, ``make perf``
+(test ``perf_sort``), outside ``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on
+the small team scene with two bounce rays a hit, checks every result, the counters and the release
+accounting, and prints the same figures, but does not check the target.

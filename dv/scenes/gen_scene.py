@@ -683,18 +683,22 @@ def team_scene(args, rng):
     print(f"gen_scene: {len(rays.rows)} primary rays")
     primary_hits = solve_hits(rays, brute)
 
-    # one diffuse bounce from every primary hit
-    for i, hit in enumerate(primary_hits):
-        if hit is None:
-            continue
-        r = rays.rows[i]
-        org = np.array(r["org"], dtype=np.float64)
-        dir = np.array(r["dir"], dtype=np.float64)
-        normal = world_normal(scene, hit)
-        if normal @ dir > 0:
-            normal = -normal
-        point = org + hit[0] * dir + 1e-3 * normal
-        rays.add(point, cosine_direction(rng, normal), 0.0, 1e4, "secondary")
+    # diffuse bounces from every primary hit, warp by warp: a warp's 32 pixels trace one sample each,
+    # then the next sample
+    for warp in range(0, len(primary_hits), 32):
+        for _ in range(args.bounces):
+            for i in range(warp, min(warp + 32, len(primary_hits))):
+                hit = primary_hits[i]
+                if hit is None:
+                    continue
+                r = rays.rows[i]
+                org = np.array(r["org"], dtype=np.float64)
+                dir = np.array(r["dir"], dtype=np.float64)
+                normal = world_normal(scene, hit)
+                if normal @ dir > 0:
+                    normal = -normal
+                point = org + hit[0] * dir + 1e-3 * normal
+                rays.add(point, cosine_direction(rng, normal), 0.0, 1e4, "secondary")
     print(f"gen_scene: {len(rays.rows) - len(primary_hits)} secondary rays")
     hits = primary_hits + solve_hits(rays, brute, len(primary_hits))
     return image, scene, rays, hits
@@ -824,6 +828,7 @@ def main():
     parser.add_argument("--room-cells", type=int, default=16)
     parser.add_argument("--instances", type=int, default=25)
     parser.add_argument("--image", type=int, default=32, help="primary rays per image side")
+    parser.add_argument("--bounces", type=int, default=1, help="diffuse rays per primary hit of the team scene")
     parser.add_argument("--rays", type=int, default=500, help="rays of the non-opaque scene")
     parser.add_argument("--edge-rays", type=int, default=4, help="rays through each edge of the world-space cube")
     parser.add_argument("--policy-seed", type=int, default=5)
