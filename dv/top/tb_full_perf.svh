@@ -1,14 +1,248 @@
 // Full-build performance tests
 
-  // Node-line fetches of the team scene's rays (primary rays and their diffuse bounce) with sorting,
-  // against the same rays with sorting bypassed; the bounce rays alone are measured as well
-  task automatic perf_fetches(logic bypass, int only_kind, output longint fetches);
-    logic [31:0] perf_start;
-    logic [31:0] perf_end;
-    longint when;
-    reset_block();
-    wait_init();
-    full_setup(bypass, 6);
+  localparam int PERF_AGE_LIMIT = 65535;
+  localparam logic [16:0] PERF_HASH_MASK = 17'h07e00;
+  localparam int PERF_GRID_BITS = 2;
+  localparam int PERF_RELEASE_PORTS = 3;
+  localparam int PERF_REASONS = 7;
+  localparam int PERF_REASON_AGE = 0;
+  localparam int PERF_REASON_HWM = 4;
+  localparam int PERF_SORT_DRAIN = 4_000_000;
+  localparam string PERF_REASON_NAME[PERF_REASONS] = '{
+      "age",
+      "abort",
+      "threshold",
+      "conflict",
+      "high watermark",
+      "flush",
+      "commit"
+  };
+
+  // ---------------------------------------------------------------------------
+  // Probes, counted while probe_on is high
+  // ---------------------------------------------------------------------------
+
+  logic probe_on = 1'b0;
+  longint probe_cycles;
+  longint probe_reads;
+  longint probe_refetch[3];
+  longint probe_last_read[addr_t];
+  longint probe_releases[PERF_REASONS];
+  longint probe_release_rays[PERF_REASONS];
+  longint probe_lookups[2][2];
+  longint probe_same_line[2][2];
+  line_ptr_t probe_root;
+
+  // Cache bank figures, per bank
+  longint probe_ready_low[2];
+  longint probe_blocked[2];
+  longint probe_searches[2];
+  longint probe_search_hits[2];
+  longint probe_mshr_sum[2];
+  longint probe_issue[2][8];
+
+  // Box tester and scheduler figures
+  longint probe_box_nodes;
+  longint probe_box_idle[6];
+  longint probe_mshr_full;
+  longint probe_box_credit_sum;
+  longint probe_queue_sum[4];
+
+  localparam string PERF_ISSUE_NAME[8] = '{
+      "box step issued",
+      "leaf step issued",
+      "tag write of an install",
+      "install issued",
+      "held miss",
+      "box step lost to the other bank",
+      "box step without a tester credit",
+      "no step offered"
+  };
+  localparam string PERF_IDLE_NAME[6] = '{
+      "no box step queued in the scheduler",
+      "box step queued, its bank's lookup port full",
+      "box step in a bank, no credit or lost to the other bank",
+      "a bank busy with an install or a held miss",
+      "box lookups in the cache pipeline or missed",
+      "other"
+  };
+
+  function automatic void probe_clear();
+    probe_cycles = 0;
+    probe_reads = 0;
+    probe_refetch = '{default: 0};
+    probe_last_read.delete();
+    probe_releases = '{default: 0};
+    probe_release_rays = '{default: 0};
+    probe_lookups = '{default: '{default: 0}};
+    probe_same_line = '{default: '{default: 0}};
+    probe_ready_low = '{default: 0};
+    probe_blocked = '{default: 0};
+    probe_searches = '{default: 0};
+    probe_search_hits = '{default: 0};
+    probe_mshr_sum = '{default: 0};
+    probe_issue = '{default: '{default: 0}};
+    probe_box_nodes = 0;
+    probe_box_idle = '{default: 0};
+    probe_mshr_full = 0;
+    probe_box_credit_sum = 0;
+    probe_queue_sum = '{default: 0};
+  endfunction
+
+  // Node-line reads with the time since the previous read of the same line
+  always @(posedge clk) begin
+    if (probe_on && rst_n && m_axi_arvalid && m_axi_arready && (m_axi_arid < 32)) begin
+      addr_t line;
+      line = m_axi_araddr >> 6;
+      probe_reads++;
+      if (probe_last_read.exists(line)) begin
+        longint gap;
+        gap = cycle - probe_last_read[line];
+        if (gap < 1000) probe_refetch[0]++;
+        else if (gap < 10000) probe_refetch[1]++;
+        else probe_refetch[2]++;
+      end
+      probe_last_read[line] = cycle;
+    end
+  end
+
+  // Releases of the bin manager by reason
+  always @(posedge clk) begin
+    if (probe_on && rst_n) begin
+      for (int k = 0; k < PERF_RELEASE_PORTS; k++) begin
+        if (u_dut.u_bin.release_valid[k]) begin
+          int reason;
+          reason = int'(u_dut.u_bin.release_reason[k]);
+          probe_releases[reason]++;
+          probe_release_rays[reason] += longint'(u_dut.u_bin.release_count[k]);
+        end
+      end
+    end
+  end
+
+  // Cache, box tester and scheduler probes. Re-point the assignments at the top of this block when
+  // those units change.
+  if (BUILD == BUILD_FULL) begin : g_probe
+    logic [1:0] port_valid;
+    logic [1:0] port_ready;
+    line_ptr_t port_line[2];
+    logic [1:0] search_valid;
+    logic [1:0] search_lookup;
+    logic [1:0] search_hit;
+    logic [NUM_MSHR-1:0] mshr_open;
+    line_ptr_t mshr_line[NUM_MSHR];
+    logic [1:0] candidate_valid;
+    logic [1:0] candidate_box;
+    logic [1:0] issued;
+    logic [1:0] tag_write;
+    logic [1:0] installing;
+    logic [1:0] holding;
+    logic [1:0] tester_win;
+    logic [1:0] credit_left;
+    logic [bhr_ncache_pkg::CREDIT_W-1:0] box_credits;
+    logic box_pop;
+    logic [3:0][8:0] queue_count;
+    logic [1:0] out_free;
+
+    assign port_valid = u_dut.g_traversal.u_ncache.port_valid;
+    assign port_ready = u_dut.g_traversal.u_ncache.port_ready;
+    assign port_line[0] = u_dut.g_traversal.u_ncache.port_data[0].line;
+    assign port_line[1] = u_dut.g_traversal.u_ncache.port_data[1].line;
+    assign search_hit = u_dut.g_traversal.u_ncache.search_hit;
+    assign mshr_open = u_dut.g_traversal.u_ncache.mshr_open;
+    assign mshr_line = u_dut.g_traversal.u_ncache.mshr_line;
+    assign candidate_valid = u_dut.g_traversal.u_ncache.candidate_valid;
+    assign issued = u_dut.g_traversal.u_ncache.issue_ok;
+    assign tag_write = u_dut.g_traversal.u_ncache.tag_write_busy;
+    assign installing = u_dut.g_traversal.u_ncache.install_grant;
+    assign holding = u_dut.g_traversal.u_ncache.hold_valid;
+    assign tester_win = u_dut.g_traversal.u_ncache.tester_win;
+    assign credit_left = u_dut.g_traversal.u_ncache.credit_left;
+    assign box_credits = u_dut.g_traversal.u_ncache.credits[bhr_ncache_pkg::TESTER_BOX];
+    assign box_pop = u_dut.g_traversal.u_box.pop;
+    assign queue_count = u_dut.g_traversal.u_sched.queue_count[3:0];
+    assign out_free = u_dut.g_traversal.u_sched.u_issue.out_free;
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      assign search_valid[b] = u_dut.g_traversal.u_ncache.search_op[b].valid;
+      assign search_lookup[b] = u_dut.g_traversal.u_ncache.search_op[b].kind != bhr_ncache_pkg::OP_INSTALL;
+      assign candidate_box[b] = (u_dut.g_traversal.u_ncache.candidate_tester[b] == bhr_ncache_pkg::TESTER_BOX) &&
+          (u_dut.g_traversal.u_ncache.candidate[b].kind != bhr_ncache_pkg::OP_INSTALL);
+    end
+
+    line_ptr_t last_line[2];
+    logic [1:0] last_known = '0;
+
+    always @(posedge clk) begin
+      if (probe_on && rst_n) begin
+        int open[2];
+        int idle;
+        probe_cycles++;
+
+        // Lookups at the ports, and whether the bank's previous lookup read the same line
+        for (int b = 0; b < 2; b++) begin
+          if (port_valid[b] && port_ready[b]) begin
+            int at_root;
+            at_root = (port_line[b] == probe_root) ? 0 : 1;
+            probe_lookups[b][at_root]++;
+            if (last_known[b] && (last_line[b] == port_line[b])) probe_same_line[b][at_root]++;
+            last_line[b] = port_line[b];
+            last_known[b] = 1'b1;
+          end
+          if (!port_ready[b]) probe_ready_low[b]++;
+          if (port_valid[b] && !port_ready[b]) probe_blocked[b]++;
+          if (search_valid[b] && search_lookup[b]) begin
+            probe_searches[b]++;
+            if (search_hit[b]) probe_search_hits[b]++;
+          end
+        end
+
+        // MSHRs by the bank of their line
+        open = '{0, 0};
+        for (int m = 0; m < NUM_MSHR; m++) begin
+          if (mshr_open[m]) open[mshr_line[m][0]]++;
+        end
+        probe_mshr_sum[0] += open[0];
+        probe_mshr_sum[1] += open[1];
+        if (open[0] + open[1] == NUM_MSHR) probe_mshr_full++;
+
+        // What each bank's issue stage did
+        for (int b = 0; b < 2; b++) begin
+          if (issued[b] && candidate_box[b]) probe_issue[b][0]++;
+          else if (issued[b] && !installing[b]) probe_issue[b][1]++;
+          else if (tag_write[b]) probe_issue[b][2]++;
+          else if (installing[b]) probe_issue[b][3]++;
+          else if (holding[b]) probe_issue[b][4]++;
+          else if (candidate_valid[b] && candidate_box[b] && !tester_win[b]) probe_issue[b][5]++;
+          else if (candidate_valid[b] && candidate_box[b] && !credit_left[b]) probe_issue[b][6]++;
+          else probe_issue[b][7]++;
+        end
+
+        // Why the box tester took no node
+        probe_box_credit_sum += box_credits;
+        for (int q = 0; q < 4; q++) probe_queue_sum[q] += queue_count[q];
+        if (box_pop) begin
+          probe_box_nodes++;
+        end else begin
+          if ((queue_count[0] == 0) && (queue_count[1] == 0)) idle = 0;
+          else if (((queue_count[0] != 0) && !out_free[0]) || ((queue_count[1] != 0) && !out_free[1]))
+            idle = 1;
+          else if ((candidate_valid & candidate_box & ~issued) != '0) idle = 2;
+          else if ((tag_write | installing | holding) != '0) idle = 3;
+          else if ((search_valid & search_lookup) != '0) idle = 4;
+          else idle = 5;
+          probe_box_idle[idle]++;
+        end
+      end
+    end
+  end
+
+  function automatic real percent(longint part, longint whole);
+    return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  // Memory with a fixed latency and no gaps, hit port always ready
+  function automatic void perf_memory();
     u_mem.latency_min = 100;
     u_mem.latency_max = 100;
     u_mem.ar_ready_percent = 100;
@@ -17,50 +251,173 @@
     u_mem.r_valid_percent = 100;
     u_mem.b_valid_percent = 100;
     u_sink.hit_ready_percent = 100;
-    u_mem.clear_stats();
-    read_perf(PERF_NODE_FETCHES, perf_start, when);
-    queue_scene(0, -1, 0, 4'b0001, only_kind);
-    wait_sent();
-    drain("full_perf_sort");
-    read_perf(PERF_NODE_FETCHES, perf_end, when);
-    fetches = u_mem.node_reads;
-    note($sformatf(
-         "%s, %s rays: %0d node-line reads with ID below 32, PERF_4 %0d",
-         bypass ? "bypass" : "sorted",
-         (only_kind < 0) ? "all" : "bounce",
-         u_mem.node_reads,
-         perf_end - perf_start
-         ));
-    if (longint'(perf_end - perf_start) != u_mem.node_reads) begin
-      fail("PERF_4 differs from the reads the memory saw");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sorting: node-line reads of the bounce rays, sorted against bypassed
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    longint reads;
+    longint distinct;
+    longint cycles;
+  } perf_sort_t;
+
+  // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
+  task automatic perf_sort_setup(logic bypass);
+    full_setup(bypass, 6, PERF_AGE_LIMIT);
+    set_shadow(0, CREG_GRID, {21'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS)});
+    set_shadow(0, CREG_HASH_MASK, {15'b0, PERF_HASH_MASK});
+    set_shadow(0, CREG_RELEASE, {30'b0, bypass, 1'b1});
+    begin
+      longint done;
+      commit_now(0, done);
     end
   endtask
 
-  task automatic full_perf_sort();
-    longint sorted;
-    longint bypassed;
-    longint bounce_sorted;
-    longint bounce_bypassed;
-    real cut;
-    real bounce_cut;
-    load_scene("scene");
-    perf_fetches(1'b0, -1, sorted);
-    perf_fetches(1'b1, -1, bypassed);
-    perf_fetches(1'b0, KIND_SECONDARY, bounce_sorted);
-    perf_fetches(1'b1, KIND_SECONDARY, bounce_bypassed);
-    cut = (bypassed == 0) ? 0.0 : 1.0 - real'(sorted) / real'(bypassed);
-    bounce_cut = (bounce_bypassed == 0) ? 0.0 : 1.0 - real'(bounce_sorted) / real'(bounce_bypassed);
+  task automatic perf_sort_run(logic bypass, output perf_sort_t figures);
+    logic [31:0] start[12];
+    logic [31:0] stop[12];
+    longint when;
+    longint start_cycle;
+    longint rays;
+    longint packets;
+    longint hits;
+    longint misses;
+    longint released;
+    string mode;
+    mode = bypass ? "bypass" : "sorted";
+    note($sformatf("%s: reset and set-up", mode));
+    reset_block();
+    wait_init();
+    perf_sort_setup(bypass);
+    perf_memory();
+    u_mem.clear_stats();
+    probe_clear();
+    probe_root = line_ptr_t'(scene.tlas_root >> 6);
+    for (int i = 0; i < 12; i++) read_perf(i, start[i], when);
+    start_cycle = cycle;
+    probe_on = 1'b1;
+    queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
+    note($sformatf("%s: %0d rays queued", mode, u_ray.queued()));
+    while ((u_ray.queued() != 0) || ray_valid) begin
+      @(posedge clk);
+      if ((cycle - start_cycle) % 20000 == 0) begin
+        note($sformatf("%s: %0d rays left to send, %0d open, %0d node-line reads", mode, u_ray.queued(),
+                       live.size(), u_mem.node_reads));
+      end
+    end
+    flush_all();
+    while ((live.size() != 0) && (cycle - start_cycle < PERF_SORT_DRAIN)) begin
+      @(posedge clk);
+      if ((cycle - start_cycle) % 20000 == 0) begin
+        note($sformatf("%s: %0d rays open, %0d node-line reads", mode, live.size(), u_mem.node_reads));
+      end
+    end
+    drain({"perf_sort ", mode}, PERF_SORT_DRAIN);
+    probe_on = 1'b0;
+    for (int i = 0; i < 12; i++) read_perf(i, stop[i], when);
+    figures.reads = u_mem.node_reads;
+    figures.distinct = probe_last_read.size();
+    figures.cycles = cycle - start_cycle;
+    rays = longint'(stop[PERF_RAYS_ACCEPTED] - start[PERF_RAYS_ACCEPTED]);
+    packets = longint'(stop[PERF_PACKETS] - start[PERF_PACKETS]);
+    hits = longint'(stop[PERF_CACHE_HITS] - start[PERF_CACHE_HITS]);
+    misses = longint'(stop[PERF_CACHE_MISSES] - start[PERF_CACHE_MISSES]);
+
     note($sformatf(
-         "sorting cut node-line fetches by %0.1f%% over all rays (target at least %0.0f%%), by %0.1f%% over the bounce rays alone",
-         100.0 * cut,
-         100.0 * SORT_CUT_TARGET,
-         100.0 * bounce_cut
+         "%s: %0d rays in %0d cycles (%0.3f rays a cycle), %0d packets of %0.2f rays on average",
+         mode,
+         rays,
+         figures.cycles,
+         real'(rays) / real'(figures.cycles),
+         packets,
+         (packets == 0) ? 0.0 : real'(rays) / real'(packets)
          ));
-    if (cut < SORT_CUT_TARGET) fail("sorting cut node-line fetches by less than the target");
+    note($sformatf(
+         "%s: %0d node-line reads (PERF_4 %0d), %0d distinct lines (%0.1f%% of the reads), lines read again after under 1,000 / 1,000 to 10,000 / over 10,000 cycles: %0d / %0d / %0d",
+         mode,
+         figures.reads,
+         stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES],
+         figures.distinct,
+         percent(figures.distinct, figures.reads),
+         probe_refetch[0],
+         probe_refetch[1],
+         probe_refetch[2]
+         ));
+    note($sformatf(
+         "%s: cache hit rate %0.1f%% (%0d hits, %0d misses of new lookups)",
+         mode,
+         percent(hits, hits + misses),
+         hits,
+         misses
+         ));
+    released = 0;
+    for (int r = 0; r < PERF_REASONS; r++) begin
+      released += probe_release_rays[r];
+      if (probe_releases[r] != 0) begin
+        note($sformatf(
+             "%s: %0d releases by %s, %0.2f rays each",
+             mode,
+             probe_releases[r],
+             PERF_REASON_NAME[r],
+             real'(probe_release_rays[r]) / real'(probe_releases[r])
+             ));
+      end
+    end
+    note($sformatf(
+         "%s: lookups after one of the same line on their bank: %0d of %0d at the TLAS root, %0d of %0d elsewhere",
+         mode,
+         probe_same_line[0][0] + probe_same_line[1][0],
+         probe_lookups[0][0] + probe_lookups[1][0],
+         probe_same_line[0][1] + probe_same_line[1][1],
+         probe_lookups[0][1] + probe_lookups[1][1]
+         ));
+
+    // Accounting the test relies on
+    if (longint'(stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES]) != figures.reads)
+      fail("PERF_4 differs from the reads the memory saw");
+    if (probe_reads != figures.reads) fail("the read probe missed reads");
+    if (released != rays) fail($sformatf("%0d rays released, %0d accepted", released, rays));
+    if (packets < probe_releases.sum()) fail("fewer packets than releases");
+    if (rays != longint'(brute_kind_count(KIND_SECONDARY))) fail("not every bounce ray was accepted");
+    if (bypass && (probe_releases[PERF_REASON_HWM] + probe_releases[PERF_REASON_AGE] != 0))
+      fail("bypass released by age or watermark");
+  endtask
+
+  function automatic int brute_kind_count(int kind);
+    int count;
+    count = 0;
+    foreach (brute[i]) if (brute[i].kind == kind) count++;
+    return count;
+  endfunction
+
+  task automatic full_perf_sort();
+    perf_sort_t sorted;
+    perf_sort_t bypassed;
+    real cut;
+    load_scene("scene");
+    perf_sort_run(1'b0, sorted);
+    perf_sort_run(1'b1, bypassed);
+    cut = (bypassed.reads == 0) ? 0.0 : 1.0 - real'(sorted.reads) / real'(bypassed.reads);
+    note($sformatf(
+         "sorting cut node-line reads by %0.1f%%, %0d against %0d (target at least %0.0f%%); compulsory reads are %0.1f%% of the bypassed reads",
+         100.0 * cut,
+         sorted.reads,
+         bypassed.reads,
+         100.0 * SORT_CUT_TARGET,
+         percent(bypassed.distinct, bypassed.reads)
+         ));
+    if ($test$plusargs("perf_target") && (cut < SORT_CUT_TARGET)) begin
+      fail("sorting cut node-line reads by less than the target");
+    end
     check_idle_regs();
   endtask
 
+  // ---------------------------------------------------------------------------
   // Box tester busy with every slot taken and a 100-cycle memory
+  // ---------------------------------------------------------------------------
+
   task automatic full_perf_box();
     logic [31:0] boxes_start;
     logic [31:0] boxes_end;
@@ -72,31 +429,28 @@
     wait_init();
     load_scene("scene");
     full_setup();
-    u_mem.latency_min = 100;
-    u_mem.latency_max = 100;
-    u_mem.ar_ready_percent = 100;
-    u_mem.aw_ready_percent = 100;
-    u_mem.w_ready_percent = 100;
-    u_mem.r_valid_percent = 100;
-    u_mem.b_valid_percent = 100;
-    u_sink.hit_ready_percent = 100;
+    perf_memory();
     u_sink.verdict_delay_min = 1;
     u_sink.verdict_delay_max = 4;
+    probe_root = line_ptr_t'(scene.tlas_root >> 6);
     fork
       begin
         for (int pass = 0; pass < 3; pass++) queue_scene();
       end
       begin
-        // the window opens once more rays are open than there are slots
+        // The window opens once more rays are open than there are slots
         start_cycle = cycle;
         while ((live.size() < NUM_SLOTS + 64) && (cycle - start_cycle < BOX_WINDOW)) @(posedge clk);
         repeat (500) @(posedge clk);
         read_perf(PERF_BOX_NODES, boxes_start, start_cycle);
+        probe_clear();
+        probe_on = 1'b1;
         min_open = live.size();
         while (cycle < start_cycle + BOX_WINDOW) begin
           @(posedge clk);
           if (live.size() < min_open) min_open = live.size();
         end
+        probe_on = 1'b0;
         read_perf(PERF_BOX_NODES, boxes_end, end_cycle);
       end
     join
@@ -109,8 +463,44 @@
          100.0 * BOX_BUSY_TARGET,
          min_open
          ));
+    perf_box_report();
     if (min_open < NUM_SLOTS) fail("fewer rays open than slots during the window");
     if (busy < BOX_BUSY_TARGET) fail("box tester busy below the target");
     wait_sent();
     full_finish("full_perf_box");
   endtask
+
+  function automatic void perf_box_report();
+    for (int b = 0; b < 2; b++) begin
+      note($sformatf(
+           "bank %0d: lookup ready low %0.1f%% of cycles (%0.1f%% with a lookup waiting), hit rate %0.1f%% of %0d lookups and replays, %0.2f MSHRs open on average",
+           b,
+           percent(probe_ready_low[b], probe_cycles),
+           percent(probe_blocked[b], probe_cycles),
+           percent(probe_search_hits[b], probe_searches[b]),
+           probe_searches[b],
+           real'(probe_mshr_sum[b]) / real'(probe_cycles)
+           ));
+      for (int k = 0; k < 8; k++) begin
+        note($sformatf("bank %0d issue stage: %0.1f%% %s", b, percent(probe_issue[b][k], probe_cycles),
+                       PERF_ISSUE_NAME[k]));
+      end
+    end
+    note($sformatf(
+         "all 32 MSHRs open on %0.1f%% of cycles, %0.1f box tester credits left on average",
+         percent(probe_mshr_full, probe_cycles),
+         real'(probe_box_credit_sum) / real'(probe_cycles)
+         ));
+    note($sformatf(
+         "scheduler ready queues on average: box %0.1f and %0.1f, leaf %0.1f and %0.1f (banks 0 and 1)",
+         real'(probe_queue_sum[0]) / real'(probe_cycles),
+         real'(probe_queue_sum[1]) / real'(probe_cycles),
+         real'(probe_queue_sum[2]) / real'(probe_cycles),
+         real'(probe_queue_sum[3]) / real'(probe_cycles)
+         ));
+    for (int k = 0; k < 6; k++) begin
+      note($sformatf("box tester idle: %0.1f%% of cycles, %s", percent(probe_box_idle[k], probe_cycles),
+                     PERF_IDLE_NAME[k]));
+    end
+    if (probe_box_nodes + probe_box_idle.sum() != probe_cycles) $error("box probe lost cycles");
+  endfunction

@@ -68,7 +68,7 @@ $(eval $(call full_test,full_errors,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_spill,1 2,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_rewrite,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_reset,1,team,$(SCENE_SMALL)))
-$(eval $(call full_test,full_perf_sort,1,team,))
+$(eval $(call full_test,full_perf_sort,1,team,$(SCENE_SMALL) --bounces 2))
 $(eval $(call full_test,full_perf_box,1,team,))
 full_perf_sort_TIMEOUT := 1800
 full_perf_box_TIMEOUT := 1800

@@ -1,0 +1,25 @@
+# Long performance measurements, outside make test
+PERF_TESTS :=
+PERF_OUT := $(BUILD)/perf
+
+ifneq ($(wildcard rtl/bhr_full.f),)
+# The sorting workload: 64 x 64 pixels, four diffuse bounce rays a primary hit
+PERF_TESTS += perf_sort
+perf_sort_F := dv/top/tb_full.f
+perf_sort_TOP := tb_top
+perf_sort_SEEDS := 1
+perf_sort_TIMEOUT := 14400
+perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,--image 64 --bounces 4)
+perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort +perf_target +scene=$(TB_OUT)/perf_sort/scene
+endif
+
+.PHONY: perf
+
+# The runner takes the manifest of the performance tests in place of the test list
+perf: TESTS = $(PERF_TESTS)
+perf: TEST_OUT = $(PERF_OUT)
+perf:
+	$(shell mkdir -p $(PERF_OUT))
+	$(file >$(PERF_OUT)/manifest.tsv,$(test_manifest))
+	@$(PYTHON) dv/run_tests.py --manifest $(PERF_OUT)/manifest.tsv --known $(KNOWN_ISSUES) \
+	  --out $(PERF_OUT) --jobs $(JOBS)
