@@ -698,3 +698,34 @@ The full measurement takes a long time in the simulator, so it is its own make t
 (test ``perf_sort``), outside ``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on
 the small team scene with two bounce rays a hit, checks every result, the counters and the release
 accounting, and prints the same figures, but does not check the target.
+
+Box tester workload
+~~~~~~~~~~~~~~~~~~~
+
+``full_perf_box`` sends the team scene three times over on four contexts and counts the nodes that the box
+tester takes (PERF_5) over 20,000 cycles, from 500 cycles after more rays are open than there are slots. Over
+the same window it reads these figures from inside the design. The probes are a few assignments at the top of
+one block of ``dv/top/tb_full_perf.svh``, so you can move them when the cache or the scheduler changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - Lookup ready low, per bank
+     - Cycles in which the bank's lookup port takes nothing, and of those the cycles with a lookup waiting
+   * - Hit rate, per bank
+     - Lookups and replays that hit, of those that reach the search stage
+   * - MSHRs busy, per bank
+     - Mean number of busy MSHRs whose line maps to the bank
+   * - Issue stage, per bank
+     - What the bank's issue stage did each cycle: a box or leaf step, the tag write or issue of an install, a
+       held miss, a box step that lost the box tester's slot to the other bank or had no credit, or nothing
+   * - Box lookups and their misses
+     - Cycles in which either bank issued a box lookup or replay, and the share of those that missed
+   * - Box tester idle cycles
+     - The first reason that holds: no box step in the scheduler's ready queues, a box step waiting at a full
+       lookup port, a box step in the cache without a credit or slot, a bank busy with an install or held
+       miss, box lookups in the cache pipeline or missed
+   * - Credits and queues
+     - Mean box tester credits left, and the mean length of the four ready queues
