@@ -699,6 +699,75 @@ The full measurement takes a long time in the simulator, so it is its own make t
 the small team scene with two bounce rays a hit, checks every result, the counters and the release
 accounting, and prints the same figures, but does not check the target.
 
+Sorting results
+~~~~~~~~~~~~~~~
+
+These figures come from ``make perf`` (test ``perf_sort``, seed 1). Both runs read 6,462 distinct lines, 12.0%
+of the bypassed reads, so the compulsory reads are a small part of the total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make perf``, ``perf_sort``)
+     - Sorted
+     - Bypassed
+   * - Node-line reads
+     - 53,827
+     - 53,781
+   * - Cut against bypass (target at least 30%)
+     - -0.1%
+     -
+   * - Distinct lines read
+     - 6,462
+     - 6,462
+   * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
+     - 285, 23,929, 23,151
+     - 277, 23,762, 23,280
+   * - Reads of the 628 (630) lines read 20 or more times
+     - 21,917
+     - 21,897
+   * - Reads of the TLAS root line
+     - 135
+     - 135
+   * - Cache hit rate of new lookups
+     - 72.3%
+     - 72.3%
+   * - Packets, mean rays a packet
+     - 14,962, 1.10
+     - 5,781, 2.83
+   * - Releases by threshold, rays each
+     - 57, 16.00
+     - 60, 16.00
+   * - Releases by high watermark, rays each
+     - 14,905, 1.04
+     - 5,721, 2.70
+   * - Root lookups after one of the same line on their bank
+     - 2,021 of 16,384
+     - 6,674 of 16,384
+   * - Other lookups after one of the same line on their bank
+     - 20,565 of 222,209
+     - 28,271 of 222,209
+   * - Rays a cycle
+     - 0.056
+     - 0.055
+
+Bins do not fill before they are released. Traversal takes a ray every 18 cycles, so the released packets
+wait in the release chains, and the chains soon hold most of the store. The high watermark compares the whole
+store occupancy, chains included, with STORE_HWM. Every ray accepted above 896 therefore releases the oldest
+open list, which is most often the list that the previous ray opened. In the sorted run 99.6% of the releases
+are watermark releases of about one ray, and the order of the packets is the arrival order again, which is
+why both runs read the same lines. No list reaches its age limit with the limit at 65,535 cycles.
+
+A packet's rays do not stay together. Admission pushes a packet's rays into the ready queue of the root's bank
+while box results of other rays are pushed into the same queue, so even the 16-ray threshold packets are
+interleaved at the root, and below the root only 9.3% (sorted) and 12.7% (bypassed) of the lookups follow one
+of the same line.
+
+The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
+reads come within 1,000 cycles of the previous read of the line. It does evict the lines that every ray
+reads. Round-robin replacement takes no account of hits, so the TLAS root line was fetched 135 times, and the
+628 lines read 20 or more times take 41% of all reads.
+
 Box tester workload
 ~~~~~~~~~~~~~~~~~~~
 
@@ -729,3 +798,55 @@ one block of ``dv/top/tb_full_perf.svh``, so you can move them when the cache or
        miss, box lookups in the cache pipeline or missed
    * - Credits and queues
      - Mean box tester credits left, and the mean length of the four ready queues
+
+Box tester results
+~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,000 cycles with at least 823 rays
+open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``full_perf_box``)
+     - Bank 0
+     - Bank 1
+   * - Box tester busy (target at least 75%)
+     - 70.5%, both banks
+     -
+   * - Lookup ready low, of it with a lookup waiting
+     - 49.2%, 45.3%
+     - 46.9%, 42.0%
+   * - Hit rate of lookups and replays
+     - 76.7%
+     - 75.9%
+   * - MSHRs busy on average
+     - 7.68
+     - 7.53
+   * - Issue stage: box step, leaf step
+     - 44.3%, 13.9%
+     - 41.1%, 14.2%
+   * - Issue stage: install tag write, install issue, held miss
+     - 6.3%, 6.3%, 1.0%
+     - 6.2%, 6.2%, 1.1%
+   * - Issue stage: box step lost to the other bank, without a credit
+     - 22.9%, 0.0%
+     - 23.0%, 0.0%
+   * - Issue stage: nothing offered
+     - 5.3%
+     - 8.3%
+   * - Box steps in the scheduler's ready queue, leaf steps
+     - 138.6, 2.5
+     - 41.7, 1.3
+
+Either bank issued a box lookup or replay on 85.4% of the cycles, and 17.4% of those missed, which leaves
+70.5% for the box tester. All 32 MSHRs were busy on 1.5% of the cycles, 12.2 of the 16 box tester credits
+were free on average, and the box ready queues were never empty, so neither the MSHRs, the credits nor the
+scheduler's supply limit the box tester. On the tester's idle cycles a box step was waiting at a full lookup
+port on 20.9% of all cycles.
+
+The limit is the cache's issue stage. It sends at most one operation a cycle to each tester, so the two banks
+share one box slot, and the box steps at both banks' heads (both banks hold box steps on about two cycles in
+three) take turns. A box lookup that misses takes the slot and gives the tester nothing. Every install also
+takes two issue cycles of its bank, 12.5% of each bank's cycles. The leaf queues are nearly empty, so the
+scheduler's pairing of a box step with a leaf step of the other bank rarely applies.
