@@ -670,6 +670,11 @@ Both runs send the same rays in the same intake order. The sorted run programs t
 bypassed run the same with the bypass bit set, so that every ray of the context goes to one bin in arrival
 order. The figure compared with the target is one minus the ratio of the node-line reads of the two runs.
 
+The test flushes context 0 once the last ray has been sent, and flushes again whenever 2,000 cycles pass
+without a result. A ray that is still in the intake queue when the flush takes effect joins a list after it,
+and that list waits for its age limit, so a single flush does not end the pass. ``full_perf_sort`` met this
+with five rays in its bypassed run.
+
 For each run the test prints:
 
 .. list-table::
@@ -683,6 +688,8 @@ For each run the test prints:
      - Line addresses of those reads
    * - Reads of a line read before, by the time since its previous read
      - The same reads, in three ranges (under 1,000, 1,000 to 10,000, and over 10,000 cycles)
+   * - Reads of the lines read 20 or more times, and of the TLAS root line
+     - The same reads, counted per line
    * - Cache hit rate
      - PERF_7 over PERF_7 plus PERF_8
    * - Packets and their mean size

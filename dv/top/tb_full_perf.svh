@@ -72,8 +72,8 @@
   };
 
   function automatic void probe_clear();
-    probe_cycles = 0;
-    probe_reads = 0;
+    probe_cycles  = 0;
+    probe_reads   = 0;
     probe_refetch = '{default: 0};
     probe_last_read.delete();
     probe_read_count.delete();
@@ -189,7 +189,7 @@
 
     always @(posedge clk) begin
       if (probe_on && rst_n) begin
-        int open[2];
+        int open [2];
         int idle;
         probe_cycles++;
 
@@ -200,7 +200,7 @@
             at_root = (port_line[b] == probe_root) ? 0 : 1;
             probe_lookups[b][at_root]++;
             if (last_known[b] && (last_line[b] == port_line[b])) probe_same_line[b][at_root]++;
-            last_line[b] = port_line[b];
+            last_line[b]  = port_line[b];
             last_known[b] = 1'b1;
           end
           if (!port_ready[b]) probe_ready_low[b]++;
@@ -289,7 +289,8 @@
   // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
   task automatic perf_sort_setup(logic bypass);
     full_setup(bypass, 6, PERF_AGE_LIMIT);
-    set_shadow(0, CREG_GRID, {21'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS)});
+    set_shadow(0, CREG_GRID, {
+               21'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS)});
     set_shadow(0, CREG_HASH_MASK, {15'b0, PERF_HASH_MASK});
     set_shadow(0, CREG_RELEASE, {30'b0, bypass, 1'b1});
     begin
@@ -328,8 +329,13 @@
     while ((u_ray.queued() != 0) || ray_valid) begin
       @(posedge clk);
       if ((cycle - start_cycle) % 20000 == 0) begin
-        note($sformatf("%s: %0d rays left to send, %0d open, %0d node-line reads", mode, u_ray.queued(),
-                       live.size(), u_mem.node_reads));
+        note($sformatf(
+             "%s: %0d rays left to send, %0d open, %0d node-line reads",
+             mode,
+             u_ray.queued(),
+             live.size(),
+             u_mem.node_reads
+             ));
       end
     end
     // Flush again whenever no result came for a while: a ray still in the intake queue at the flush
@@ -343,13 +349,18 @@
         last_result = results_total;
         last_change = cycle;
       end else if (cycle - last_change > PERF_REFLUSH_GAP) begin
-        note($sformatf("%s: no result for %0d cycles with %0d rays open, flushing again", mode,
-                       PERF_REFLUSH_GAP, live.size()));
+        note($sformatf(
+             "%s: no result for %0d cycles with %0d rays open, flushing again",
+             mode,
+             PERF_REFLUSH_GAP,
+             live.size()
+             ));
         flush_all();
         last_change = cycle;
       end
       if ((cycle - start_cycle) % 20000 == 0) begin
-        note($sformatf("%s: %0d rays open, %0d node-line reads", mode, live.size(), u_mem.node_reads));
+        note($sformatf("%s: %0d rays open, %0d node-line reads", mode, live.size(), u_mem.node_reads
+             ));
       end
     end
     drain({"perf_sort ", mode}, PERF_SORT_DRAIN);
@@ -378,7 +389,9 @@
          figures.reads,
          stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES],
          figures.distinct,
-         percent(figures.distinct, figures.reads),
+         percent(
+             figures.distinct, figures.reads
+         ),
          probe_refetch[0],
          probe_refetch[1],
          probe_refetch[2]
@@ -395,7 +408,8 @@
           hot_reads += probe_read_count[line];
         end
       end
-      root_reads = probe_read_count.exists(addr_t'(probe_root)) ? probe_read_count[addr_t'(probe_root)] : 0;
+      root_reads = probe_read_count.exists(addr_t'(probe_root)) ?
+          probe_read_count[addr_t'(probe_root)] : 0;
       note($sformatf(
            "%s: %0d lines read %0d or more times took %0d reads; the TLAS root line was read %0d times",
            mode,
@@ -408,7 +422,9 @@
     note($sformatf(
          "%s: cache hit rate %0.1f%% (%0d hits, %0d misses of new lookups)",
          mode,
-         percent(hits, hits + misses),
+         percent(
+             hits, hits + misses
+         ),
          hits,
          misses
          ));
@@ -440,7 +456,8 @@
     if (probe_reads != figures.reads) fail("the read probe missed reads");
     if (released != rays) fail($sformatf("%0d rays released, %0d accepted", released, rays));
     if (packets < probe_releases.sum()) fail("fewer packets than releases");
-    if (rays != longint'(brute_kind_count(KIND_SECONDARY))) fail("not every bounce ray was accepted");
+    if (rays != longint'(brute_kind_count(KIND_SECONDARY)))
+      fail("not every bounce ray was accepted");
   endtask
 
   function automatic int brute_kind_count(int kind);
@@ -464,7 +481,9 @@
          sorted.reads,
          bypassed.reads,
          100.0 * SORT_CUT_TARGET,
-         percent(bypassed.distinct, bypassed.reads)
+         percent(
+             bypassed.distinct, bypassed.reads
+         )
          ));
     if ($test$plusargs("perf_target") && (cut < SORT_CUT_TARGET)) begin
       fail("sorting cut node-line reads by less than the target");
@@ -533,25 +552,43 @@
       note($sformatf(
            "bank %0d: lookup ready low %0.1f%% of cycles (%0.1f%% with a lookup waiting), hit rate %0.1f%% of %0d lookups and replays, %0.2f MSHRs busy on average",
            b,
-           percent(probe_ready_low[b], probe_cycles),
-           percent(probe_blocked[b], probe_cycles),
-           percent(probe_search_hits[b], probe_searches[b]),
+           percent(
+               probe_ready_low[b], probe_cycles
+           ),
+           percent(
+               probe_blocked[b], probe_cycles
+           ),
+           percent(
+               probe_search_hits[b], probe_searches[b]
+           ),
            probe_searches[b],
            real'(probe_mshr_sum[b]) / real'(probe_cycles)
            ));
       for (int k = 0; k < 8; k++) begin
-        note($sformatf("bank %0d issue stage: %0.1f%% %s", b, percent(probe_issue[b][k], probe_cycles),
-                       PERF_ISSUE_NAME[k]));
+        note($sformatf(
+             "bank %0d issue stage: %0.1f%% %s",
+             b,
+             percent(
+                 probe_issue[b][k], probe_cycles
+             ),
+             PERF_ISSUE_NAME[k]
+             ));
       end
     end
     note($sformatf(
          "box lookups and replays issued on %0.1f%% of cycles, %0.1f%% of them missed",
-         percent(probe_box_issued, probe_cycles),
-         percent(probe_box_missed, probe_box_searches)
+         percent(
+             probe_box_issued, probe_cycles
+         ),
+         percent(
+             probe_box_missed, probe_box_searches
+         )
          ));
     note($sformatf(
          "all 32 MSHRs busy on %0.1f%% of cycles, %0.1f box tester credits left on average",
-         percent(probe_mshr_full, probe_cycles),
+         percent(
+             probe_mshr_full, probe_cycles
+         ),
          real'(probe_box_credit_sum) / real'(probe_cycles)
          ));
     note($sformatf(
@@ -562,8 +599,13 @@
          real'(probe_queue_sum[3]) / real'(probe_cycles)
          ));
     for (int k = 0; k < 6; k++) begin
-      note($sformatf("box tester idle: %0.1f%% of cycles, %s", percent(probe_box_idle[k], probe_cycles),
-                     PERF_IDLE_NAME[k]));
+      note($sformatf(
+           "box tester idle: %0.1f%% of cycles, %s",
+           percent(
+               probe_box_idle[k], probe_cycles
+           ),
+           PERF_IDLE_NAME[k]
+           ));
     end
-    if (probe_box_nodes + probe_box_idle.sum() != probe_cycles) $error("box probe lost cycles");
+    if (probe_box_nodes + probe_box_idle.sum() != probe_cycles) fail("the box probe lost cycles");
   endfunction
