@@ -617,7 +617,7 @@ Performance
 
 Two targets of the specification are measured at the top level with a fixed 100-cycle memory (every burst
 answered 100 cycles after its address, no ready or valid gaps) and the hit port always ready. The tests print
-the figures below and fail when a target is missed.
+the figures below, and ``perf_sort`` and ``full_perf_box`` fail when their target is missed.
 
 Sorting workload
 ~~~~~~~~~~~~~~~~
