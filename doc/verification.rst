@@ -701,10 +701,11 @@ For each run the test prints:
    * - Cycles and rays a cycle
      - The testbench
 
-The full measurement runs for about 600,000 cycles, which took 215 to 337 seconds of wall-clock time on a shared
-machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on
-the small team scene with two bounce rays a hit, checks every result, the counters and the release
-accounting, and prints the same figures, but does not check the target.
+The full measurement runs for about 600,000 cycles, which took 215 to 337 seconds of wall-clock time on a
+shared machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``.
+``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two bounce rays a
+hit, checks every result, the counters and the release accounting, and prints the same figures, but does not
+check the target.
 
 Sorting results
 ~~~~~~~~~~~~~~~
