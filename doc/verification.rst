@@ -611,3 +611,250 @@ lists becomes one function of 32 MB of C++. So no Verilator run with the real to
 
 ``full_perf_sort`` takes ``+grid=N`` to set the grid bits of every context (4, the reset value, unless
 given). The cuts with 3 and 2 bits above come from runs with that plusarg.
+
+Performance
+-----------
+
+Two targets of the specification are measured at the top level with a fixed 100-cycle memory (every burst
+answered 100 cycles after its address, no ready or valid gaps) and the hit port always ready. The tests print
+the figures below, and ``perf_sort`` and ``full_perf_box`` fail when their target is missed.
+
+Sorting workload
+~~~~~~~~~~~~~~~~
+
+The sorting target is about reuse of the 32 KB node cache in steady state, so the workload must read far more
+lines than the scene holds. It stands for one pass of diffuse bounce rays from a shader core:
+
+- The scene is the team scene at the generator's defaults: a closed room of 80 x 30 x 80 units with 25
+  instances of two spheres and a cube grid, 6,913 lines (432 KB, 13.5 times the cache).
+- The camera image has 64 x 64 pixels. Its primary rays are traced in 8 x 4 pixel tiles, one warp of 32 rays
+  each, and the room is closed, so every primary ray hits.
+- Every primary hit sends four cosine-distributed diffuse rays (four samples a pixel). A shader core issues
+  them warp by warp: the 32 pixels of a tile trace their first sample, then their second, and so on, and
+  the tiles follow in image order. That gives 16,384 bounce rays.
+- Only the bounce rays are sent, on context 0, in that order and in warps of 32. The primary rays are not
+  part of the measurement, because they already arrive coherent in tile order.
+
+The context is programmed as a driver would program it for this scene and for the 64 bins that it owns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - Scene bounds
+     - The scene's bounds, from ``scene.txt``
+     - The grid covers the whole room
+   * - Grid bits
+     - 2 on every axis
+     - The coarsest grid that the register allows, of which the hash mask keeps the top bit
+   * - Hash mask
+     - 0x07E00 (the top grid bit of each axis and the three octant bits)
+     - Exactly 64 keys, so that the fold into 64 bins puts no two keys into one bin
+   * - Bin range
+     - Base 0, 64 bins
+     - The whole range goes to the one context
+   * - Release threshold
+     - 16
+     - Full packets
+   * - Age limit
+     - 65,535 cycles, the largest
+     - Bins are released by their threshold or by the high watermark, not by age, and the end of the pass
+       is flushed
+   * - Store high watermark
+     - 896 rays, the reset value
+     -
+
+Both runs send the same rays in the same intake order. The sorted run programs the table above, and the
+bypassed run the same with the bypass bit set, so that every ray of the context goes to one bin in arrival
+order. The figure compared with the target is one minus the ratio of the node-line reads of the two runs.
+
+The test flushes context 0 once the last ray has been sent, and flushes again whenever 2,000 cycles pass
+without a result. A ray that is still in the intake queue when the flush takes effect joins a list after it,
+and that list waits for its age limit, so a single flush does not end the pass. ``full_perf_sort`` met this
+with five rays in its bypassed run.
+
+For each run the test prints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+   * - Node-line reads
+     - AXI reads with an ID below 32, as the memory model saw them, which must equal PERF_4
+   * - Distinct lines read, the compulsory floor
+     - Line addresses of those reads
+   * - Reads of a line read before, by the time since its previous read
+     - The same reads, in three ranges (under 1,000, 1,000 to 10,000, and over 10,000 cycles)
+   * - Reads of the lines read 20 or more times, and of the TLAS root line
+     - The same reads, counted per line
+   * - Cache hit rate
+     - PERF_7 over PERF_7 plus PERF_8
+   * - Packets and their mean size
+     - PERF_3, and the valid rays accepted (PERF_0) over it
+   * - Releases by reason, with the mean rays a release
+     - The release ports of the bin manager
+   * - Lookups that follow a lookup of the same line on their bank
+     - The cache's lookup ports, at the TLAS root and elsewhere
+   * - Cycles and rays a cycle
+     - The testbench
+
+The full measurement runs for about 600,000 cycles, which took 215 to 337 seconds of wall-clock time on a
+shared machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``.
+``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two bounce rays a
+hit, checks every result, the counters and the release accounting, and prints the same figures, but does not
+check the target.
+
+Sorting results
+~~~~~~~~~~~~~~~
+
+These figures come from ``make perf`` (test ``perf_sort``, seed 1). Both runs read 6,462 distinct lines, 12.0%
+of the bypassed reads, so the compulsory reads are a small part of the total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make perf``, ``perf_sort``)
+     - Sorted
+     - Bypassed
+   * - Node-line reads
+     - 53,827
+     - 53,781
+   * - Cut against bypass (target at least 30%)
+     - -0.1%
+     -
+   * - Distinct lines read
+     - 6,462
+     - 6,462
+   * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
+     - 285, 23,929, 23,151
+     - 277, 23,762, 23,280
+   * - Reads of the 628 (630) lines read 20 or more times
+     - 21,917
+     - 21,897
+   * - Reads of the TLAS root line
+     - 135
+     - 135
+   * - Cache hit rate of new lookups
+     - 72.3%
+     - 72.3%
+   * - Packets, mean rays a packet
+     - 14,962, 1.10
+     - 5,781, 2.83
+   * - Releases by threshold, rays each
+     - 57, 16.00
+     - 60, 16.00
+   * - Releases by high watermark, rays each
+     - 14,905, 1.04
+     - 5,721, 2.70
+   * - Root lookups after one of the same line on their bank
+     - 2,021 of 16,384
+     - 6,674 of 16,384
+   * - Other lookups after one of the same line on their bank
+     - 20,565 of 222,209
+     - 28,271 of 222,209
+   * - Rays a cycle
+     - 0.056
+     - 0.055
+
+Bins do not fill before they are released. Traversal takes a ray every 18 cycles, so the released packets
+wait in the release chains, and the chains soon hold most of the store. The high watermark compares the whole
+store occupancy, chains included, with STORE_HWM. Every ray accepted above 896 therefore releases the oldest
+open list, which is most often the list that the previous ray opened. In the sorted run 99.6% of the releases
+are watermark releases of about one ray, and the order of the packets is the arrival order again, which is
+why both runs read the same lines. No list reaches its age limit with the limit at 65,535 cycles.
+
+A packet's rays do not stay together. Admission pushes a packet's rays into the ready queue of the root's bank
+while box results of other rays are pushed into the same queue, so even the 16-ray threshold packets are
+interleaved at the root, and below the root only 9.3% (sorted) and 12.7% (bypassed) of the lookups follow one
+of the same line.
+
+The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
+reads come within 1,000 cycles of the previous read of the line. It does evict the lines that every ray
+reads. Round-robin replacement takes no account of hits, so the TLAS root line was fetched 135 times, and the
+628 lines read 20 or more times take 41% of all reads.
+
+Box tester workload
+~~~~~~~~~~~~~~~~~~~
+
+``full_perf_box`` sends the team scene three times over on four contexts and counts the nodes that the box
+tester takes (PERF_5) over 20,000 cycles, from 500 cycles after more rays are open than there are slots. Over
+the same window it reads these figures from inside the design. The probes are a few assignments at the top of
+one block of ``dv/top/tb_full_perf.svh``, so you can move them when the cache or the scheduler changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Meaning
+   * - Lookup ready low, per bank
+     - Cycles in which the bank's lookup port takes nothing, and of those the cycles with a lookup waiting
+   * - Hit rate, per bank
+     - Lookups and replays that hit, of those that reach the search stage
+   * - MSHRs busy, per bank
+     - Mean number of busy MSHRs whose line maps to the bank
+   * - Issue stage, per bank
+     - What the bank's issue stage did each cycle: a box or leaf step, the tag write or issue of an install, a
+       held miss, a box step that lost the box tester's slot to the other bank or had no credit, or nothing
+   * - Box lookups and their misses
+     - Cycles in which either bank issued a box lookup or replay, and the share of those that missed
+   * - Box tester idle cycles
+     - The first reason that holds: no box step in the scheduler's ready queues, a box step waiting at a full
+       lookup port, a box step in the cache without a credit or slot, a bank busy with an install or held
+       miss, box lookups in the cache pipeline or missed
+   * - Credits and queues
+     - Mean box tester credits left, and the mean length of the four ready queues
+
+Box tester results
+~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,000 cycles with at least 823 rays
+open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``full_perf_box``)
+     - Bank 0
+     - Bank 1
+   * - Box tester busy (target at least 75%)
+     - 70.5%, both banks
+     -
+   * - Lookup ready low, of it with a lookup waiting
+     - 49.2%, 45.3%
+     - 46.9%, 42.0%
+   * - Hit rate of lookups and replays
+     - 76.7%
+     - 75.9%
+   * - MSHRs busy on average
+     - 7.68
+     - 7.53
+   * - Issue stage: box step, leaf step
+     - 44.3%, 13.9%
+     - 41.1%, 14.2%
+   * - Issue stage: install tag write, install issue, held miss
+     - 6.3%, 6.3%, 1.0%
+     - 6.2%, 6.2%, 1.1%
+   * - Issue stage: box step lost to the other bank, without a credit
+     - 22.9%, 0.0%
+     - 23.0%, 0.0%
+   * - Issue stage: nothing offered
+     - 5.3%
+     - 8.3%
+   * - Box steps in the scheduler's ready queue, leaf steps
+     - 138.6, 2.5
+     - 41.7, 1.3
+
+Either bank issued a box lookup or replay on 85.4% of the cycles, and 17.4% of those missed, which leaves
+70.5% for the box tester. All 32 MSHRs were busy on 1.5% of the cycles, 12.2 of the 16 box tester credits
+were free on average, and the box ready queues were never empty, so neither the MSHRs, the credits nor the
+scheduler's supply limit the box tester. On the tester's idle cycles a box step was waiting at a full lookup
+port on 20.9% of all cycles.
+
+The limit is the cache's issue stage. It sends at most one operation a cycle to each tester, so the two banks
+share one box slot, and the box steps at both banks' heads (both banks hold box steps on about two cycles in
+three) take turns. A box lookup that misses takes the slot and gives the tester nothing. Every install also
+takes two issue cycles of its bank, 12.5% of each bank's cycles. The leaf queues are nearly empty, so the
+scheduler's pairing of a box step with a leaf step of the other bank rarely applies.
