@@ -161,19 +161,20 @@ def rcp_table_entry(index):
 
 
 RCP_TABLE = [rcp_table_entry(i) for i in range(1 << RCP_TABLE_BITS)]
-RCP_WIDTHS = {"y": 33, "p": 34, "e": 34}
+# Ranges of d = e - 2^32 for each step and the width of y, as the hardware holds them
+RCP_D_RANGES = [(-(1 << 24), 1 << 24), (0, 1 << 16)]
+RCP_Y_W = 32
 
 
 def rcp_newton(m):
     """Two Newton-Raphson steps on significand m; returns y2 (value y2 / 2^32)."""
     y = RCP_TABLE[(m >> 16) & 0x7F] << 16
-    for _ in range(2):
+    for low, high in RCP_D_RANGES:
         p = (m * y) >> 23
         e = 2**33 - p
-        assert 0 < e < 2 ** RCP_WIDTHS["e"], "reciprocal error term out of range"
-        assert p < 2 ** RCP_WIDTHS["p"], "reciprocal product out of range"
+        assert low <= e - 2**32 < high, "reciprocal error term out of range"
         y = (y * e) >> 32
-        assert y < 2 ** RCP_WIDTHS["y"], "reciprocal estimate out of range"
+        assert y < 2**RCP_Y_W, "reciprocal estimate out of range"
     return y
 
 
@@ -602,8 +603,12 @@ def rcp_sweep():
         progress(f"rcp sweep: step {step + 1} p in [{int(p.min()):#x}, {int(p.max()):#x}], "
                  f"e in [{int(e.min()):#x}, {int(e.max()):#x}], "
                  f"y in [{int(y.min()):#x}, {int(y.max()):#x}]")
-        if int(e.max()) >= 1 << RCP_WIDTHS["e"] or int(y.max()) >= 1 << RCP_WIDTHS["y"]:
-            progress("rcp sweep: an intermediate value exceeds its hardware width")
+        low, high = RCP_D_RANGES[step]
+        d_min = int(e.min()) - (1 << 32)
+        d_max = int(e.max()) - (1 << 32)
+        if d_min < low or d_max >= high or int(y.max()) >= 1 << RCP_Y_W:
+            progress(f"rcp sweep: d of step {step + 1} in [{d_min}, {d_max}] or y leaves its "
+                     "hardware width")
             return None
     if int(y.max()) >> 32 or int(y.min()) >> 31 != 1:
         progress("rcp sweep: y2 left the range [2^31, 2^32) that the exponent-0 rounding below assumes")

@@ -106,8 +106,8 @@ package bhr_pkg;
 
   // Fixed latencies of the FP32 library, in cycles from operands to result
   localparam int FP_ADD_LAT = 3;
-  localparam int FP_MUL_LAT = 3;
-  localparam int FP_RCP_LAT = 12;
+  localparam int FP_MUL_LAT = 4;
+  localparam int FP_RCP_LAT = 10;
   localparam int FP_FIX_LAT = 1;
   localparam int RAY_SETUP_LAT = 1 + FP_RCP_LAT + 1 + FP_MUL_LAT;
 

@@ -24,98 +24,118 @@ module bhr_fp_add
     logic [FP_MAN_W-1:0] man;
   } fields_t;
 
-  // Order the operands by magnitude (stage 1)
+  function automatic logic [EXT_W-1:0] align(logic [SIG_W-1:0] sig, logic [ALIGN_W-1:0] shift);
+    logic [ALIGN_MAX:0] low_mask;
+    logic               sticky;
+    low_mask = ((ALIGN_MAX + 1)'(1) << shift) - (ALIGN_MAX + 1)'(1);
+    sticky = |((ALIGN_MAX + 1)'({sig, 3'b000}) & low_mask);
+
+    // Fold the bits shifted out into the least significant bit
+    align = ({sig, 3'b000} >> shift) | EXT_W'(sticky);
+  endfunction
+
+  function automatic logic [ALIGN_W-1:0] align_limit(logic [FP_EXP_W-1:0] diff);
+    align_limit = (diff > FP_EXP_W'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : diff[ALIGN_W-1:0];
+  endfunction
+
+  // Order the operands by magnitude and align the smaller one (stage 1)
 
   fields_t                    a_fields;
   fields_t                    b_fields;
-  fields_t                    larger;
-  fields_t                    smaller;
   logic                       swap;
   logic                       a_nan;
   logic                       b_nan;
   logic                       a_inf;
   logic                       b_inf;
-  logic        [FP_EXP_W-1:0] larger_exp;
-  logic        [FP_EXP_W-1:0] smaller_exp;
-  logic        [FP_EXP_W-1:0] exp_diff;
+  logic        [FP_EXP_W-1:0] a_exp;
+  logic        [FP_EXP_W-1:0] b_exp;
+  logic        [   SIG_W-1:0] a_sig;
+  logic        [   SIG_W-1:0] b_sig;
+  logic        [   EXT_W-1:0] a_aligned;
+  logic        [   EXT_W-1:0] b_aligned;
 
   logic                       s1_sign;
   logic                       s1_sub;
   logic                       s1_zero_sign;
   logic        [FP_EXP_W-1:0] s1_exp;
-  logic        [ ALIGN_W-1:0] s1_align;
   logic        [   SIG_W-1:0] s1_larger_sig;
-  logic        [   SIG_W-1:0] s1_smaller_sig;
+  logic        [   EXT_W-1:0] s1_aligned;
   round_mode_e                s1_rm;
   logic                       s1_nan;
   logic                       s1_inf;
   logic                       s1_inf_sign;
 
   always_comb begin
-    a_fields    = a;
-    b_fields    = b;
-    a_nan       = fp_is_nan(a);
-    b_nan       = fp_is_nan(b);
-    a_inf       = fp_is_inf(a);
-    b_inf       = fp_is_inf(b);
-
-    // Pick the larger magnitude
-    swap        = a[FP_W-2:0] < b[FP_W-2:0];
-    larger      = swap ? b_fields : a_fields;
-    smaller     = swap ? a_fields : b_fields;
+    a_fields  = a;
+    b_fields  = b;
+    a_nan     = fp_is_nan(a);
+    b_nan     = fp_is_nan(b);
+    a_inf     = fp_is_inf(a);
+    b_inf     = fp_is_inf(b);
 
     // Treat denormals as exponent 1 without the hidden bit
-    larger_exp  = (larger.exp == '0) ? FP_EXP_W'(1) : larger.exp;
-    smaller_exp = (smaller.exp == '0) ? FP_EXP_W'(1) : smaller.exp;
-    exp_diff    = larger_exp - smaller_exp;
+    a_exp     = (a_fields.exp == '0) ? FP_EXP_W'(1) : a_fields.exp;
+    b_exp     = (b_fields.exp == '0) ? FP_EXP_W'(1) : b_fields.exp;
+    a_sig     = {a_fields.exp != '0, a_fields.man};
+    b_sig     = {b_fields.exp != '0, b_fields.man};
+
+    // Align either operand while the magnitudes are compared, then keep the smaller one
+    swap      = a[FP_W-2:0] < b[FP_W-2:0];
+    a_aligned = align(a_sig, align_limit(b_exp - a_exp));
+    b_aligned = align(b_sig, align_limit(a_exp - b_exp));
   end
 
   always_ff @(posedge clk) begin
-    s1_sign <= larger.sign;
-    s1_sub <= larger.sign ^ smaller.sign;
+    s1_sign <= swap ? b_fields.sign : a_fields.sign;
+    s1_sub <= a_fields.sign ^ b_fields.sign;
     s1_zero_sign <= (a_fields.sign == b_fields.sign) ? a_fields.sign : (rm == RM_RDN);
-    s1_exp <= larger_exp;
-    s1_align <= (exp_diff > FP_EXP_W'(ALIGN_MAX)) ? ALIGN_W'(ALIGN_MAX) : exp_diff[ALIGN_W-1:0];
-    s1_larger_sig <= {larger.exp != '0, larger.man};
-    s1_smaller_sig <= {smaller.exp != '0, smaller.man};
+    s1_exp <= swap ? b_exp : a_exp;
+    s1_larger_sig <= swap ? b_sig : a_sig;
+    s1_aligned <= swap ? a_aligned : b_aligned;
     s1_rm <= rm;
     s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a_fields.sign != b_fields.sign));
     s1_inf <= a_inf || b_inf;
     s1_inf_sign <= a_inf ? a_fields.sign : b_fields.sign;
   end
 
-  // Align the smaller operand and add (stage 2)
+  // Add and count the leading zeros of the sum (stage 2)
 
-  logic        [EXT_W+ALIGN_MAX-1:0] aligned_wide;
-  logic        [          EXT_W-1:0] aligned;
-  logic                              align_sticky;
-  logic        [          SUM_W-1:0] sum;
+  logic        [   SUM_W-1:0] sum;
+  logic        [   SUM_W-1:0] marked;
+  logic        [    LZ_W-1:0] lead_zeros;
 
-  logic        [          SUM_W-1:0] s2_sum;
-  logic                              s2_sign;
-  logic                              s2_zero_sign;
-  logic        [       FP_EXP_W-1:0] s2_exp;
-  round_mode_e                       s2_rm;
-  logic                              s2_nan;
-  logic                              s2_inf;
-  logic                              s2_inf_sign;
+  logic        [   SUM_W-1:0] s2_sum;
+  logic        [    LZ_W-1:0] s2_shift;
+  logic                       s2_sign;
+  logic                       s2_zero_sign;
+  logic        [FP_EXP_W-1:0] s2_exp;
+  round_mode_e                s2_rm;
+  logic                       s2_nan;
+  logic                       s2_inf;
+  logic                       s2_inf_sign;
 
   always_comb begin
-    aligned_wide = {s1_smaller_sig, 3'b000, ALIGN_MAX'(0)} >> s1_align;
-    align_sticky = |aligned_wide[ALIGN_MAX-1:0];
-
-    // Fold the bits shifted out into the least significant bit
-    aligned = aligned_wide[EXT_W+ALIGN_MAX-1:ALIGN_MAX] | EXT_W'(align_sticky);
-
     if (s1_sub) begin
-      sum = {1'b0, s1_larger_sig, 3'b000} - {1'b0, aligned};
+      sum = {1'b0, s1_larger_sig, 3'b000} - {1'b0, s1_aligned};
     end else begin
-      sum = {1'b0, s1_larger_sig, 3'b000} + {1'b0, aligned};
+      sum = {1'b0, s1_larger_sig, 3'b000} + {1'b0, s1_aligned};
+    end
+
+    // Stop the shift at the smallest exponent so that tiny results stay denormal: a marker
+    // bit at the exponent limits the count to the exponent
+    marked = sum;
+    if (s1_exp < FP_EXP_W'(SUM_W)) begin
+      marked[SUM_W-1-int'(s1_exp)] = 1'b1;
+    end
+    lead_zeros = LZ_W'(SUM_W);
+    for (int i = 0; i < SUM_W; i++) begin
+      if (marked[i]) lead_zeros = LZ_W'(SUM_W - 1 - i);
     end
   end
 
   always_ff @(posedge clk) begin
     s2_sum       <= sum;
+    s2_shift     <= lead_zeros;
     s2_sign      <= s1_sign;
     s2_zero_sign <= s1_zero_sign;
     s2_exp       <= s1_exp;
@@ -127,8 +147,6 @@ module bhr_fp_add
 
   // Normalize, round and pack (stage 3)
 
-  logic  [      LZ_W-1:0] lead_zeros;
-  logic  [  FP_EXP_W-1:0] norm_shift;
   logic  [     SUM_W-1:0] norm;
   logic  [EXP_WIDE_W-1:0] norm_exp;
   logic  [  FP_EXP_W-1:0] exp_field;
@@ -142,16 +160,8 @@ module bhr_fp_add
   fp32_t                  result;
 
   always_comb begin
-    // Count leading zeros of the sum
-    lead_zeros = LZ_W'(SUM_W);
-    for (int i = 0; i < SUM_W; i++) begin
-      if (s2_sum[i]) lead_zeros = LZ_W'(SUM_W - 1 - i);
-    end
-
-    // Stop the shift at the smallest exponent so that tiny results stay denormal
-    norm_shift = (FP_EXP_W'(lead_zeros) > s2_exp) ? s2_exp : FP_EXP_W'(lead_zeros);
-    norm = s2_sum << norm_shift;
-    norm_exp = EXP_WIDE_W'(s2_exp) + EXP_WIDE_W'(1) - EXP_WIDE_W'(norm_shift);
+    norm = s2_sum << s2_shift;
+    norm_exp = EXP_WIDE_W'(s2_exp) + EXP_WIDE_W'(1) - EXP_WIDE_W'(s2_shift);
     exp_field = norm[SUM_W-1] ? norm_exp[FP_EXP_W-1:0] : '0;
 
     // Round at bit 4 with guard bit 3 and sticky bits 2:0

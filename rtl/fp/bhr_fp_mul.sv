@@ -132,18 +132,21 @@ module bhr_fp_mul
     s2_zero    <= s1_zero;
   end
 
-  // Normalize, round and pack (stage 3)
+  // Shift the product and normalize it (stage 3)
 
   logic        [PROD_W+SHIFT_MAX-1:0] right_wide;
   logic        [          PROD_W-1:0] shifted;
   logic                               shift_sticky;
   logic        [          PROD_W-1:0] norm;
   logic signed [         EXP_S_W-1:0] norm_exp;
-  logic        [        FP_EXP_W-1:0] exp_field;
-  logic                               round_up;
-  logic        [            FP_W-2:0] rounded;
-  logic                               overflow;
-  fp32_t                              result;
+
+  logic        [          PROD_W-1:0] s3_norm;
+  logic signed [         EXP_S_W-1:0] s3_exp;
+  logic                               s3_sticky;
+  logic                               s3_sign;
+  logic                               s3_nan;
+  logic                               s3_inf;
+  logic                               s3_zero;
 
   always_comb begin
     right_wide = {s2_product, SHIFT_MAX'(0)} >> s2_shift;
@@ -163,23 +166,44 @@ module bhr_fp_mul
       norm = shifted;
       norm_exp = s2_exp;
     end
-    exp_field = norm[PROD_W-1] ? norm_exp[FP_EXP_W-1:0] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    s3_norm   <= norm;
+    s3_exp    <= norm_exp;
+    s3_sticky <= shift_sticky;
+    s3_sign   <= s2_sign;
+    s3_nan    <= s2_nan;
+    s3_inf    <= s2_inf;
+    s3_zero   <= s2_zero;
+  end
+
+  // Round and pack (stage 4)
+
+  logic  [FP_EXP_W-1:0] exp_field;
+  logic                 round_up;
+  logic  [    FP_W-2:0] rounded;
+  logic                 overflow;
+  fp32_t                result;
+
+  always_comb begin
+    exp_field = s3_norm[PROD_W-1] ? s3_exp[FP_EXP_W-1:0] : '0;
 
     // Round to nearest even at bit 24
-    round_up  = norm[SIG_W-1] && (norm[SIG_W] || (|norm[SIG_W-2:0]) || shift_sticky);
-    rounded   = {exp_field, norm[PROD_W-2:SIG_W]} + (FP_W - 1)'(round_up);
-    overflow  = (norm[PROD_W-1] && (norm_exp >= EXP_INF)) || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
+    round_up  = s3_norm[SIG_W-1] && (s3_norm[SIG_W] || (|s3_norm[SIG_W-2:0]) || s3_sticky);
+    rounded   = {exp_field, s3_norm[PROD_W-2:SIG_W]} + (FP_W - 1)'(round_up);
+    overflow  = (s3_norm[PROD_W-1] && (s3_exp >= EXP_INF)) || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
 
-    if (s2_nan) begin
+    if (s3_nan) begin
       result = FP_QNAN;
-    end else if (s2_inf) begin
-      result = {s2_sign, FP_POS_INF[FP_W-2:0]};
-    end else if (s2_zero) begin
-      result = {s2_sign, {(FP_W - 1) {1'b0}}};
+    end else if (s3_inf) begin
+      result = {s3_sign, FP_POS_INF[FP_W-2:0]};
+    end else if (s3_zero) begin
+      result = {s3_sign, {(FP_W - 1) {1'b0}}};
     end else if (overflow) begin
-      result = {s2_sign, FP_POS_INF[FP_W-2:0]};
+      result = {s3_sign, FP_POS_INF[FP_W-2:0]};
     end else begin
-      result = {s2_sign, rounded[FP_W-2:0]};
+      result = {s3_sign, rounded[FP_W-2:0]};
     end
   end
 

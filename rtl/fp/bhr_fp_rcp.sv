@@ -9,27 +9,30 @@ module bhr_fp_rcp
 );
 
   localparam int SIG_W = FP_MAN_W + 1;
+  localparam int HALF_W = SIG_W / 2;
   localparam int LZ_W = 5;
   localparam int EXP_S_W = FP_EXP_W + 2;
   localparam int TABLE_SIZE = 1 << RCP_TABLE_BITS;
   localparam int TABLE_W = 16;
   localparam int TABLE_BASE = 257;
 
-  // Newton-Raphson widths: estimate y, product p = m*y >> 23, error term e = 2^33 - p
-  localparam int Y_W = 33;
-  localparam int P_W = 34;
-  localparam int E_W = 34;
+  // Each step is y' = y + floor(y d / 2^32) with d = e - 2^32, which stays small: d1 fits 25 bits
+  // with its sign and d2 is below 2^16, so only the low bits of m y are formed
+  localparam int Y_W = 32;
   localparam int P_SHIFT = 23;
   localparam int Y_SHIFT = 32;
-  localparam logic [E_W-1:0] TWO = E_W'(1) << (Y_SHIFT + 1);
-
-  // Operand splits for the partial products
-  localparam int M_LO_W = SIG_W / 2;
-  localparam int M_HI_W = SIG_W - M_LO_W;
-  localparam int Y_LO_W = 16;
-  localparam int Y_HI_W = Y_W - Y_LO_W;
-  localparam int E_LO_W = 17;
-  localparam int E_HI_W = E_W - E_LO_W;
+  localparam int SEED_SHIFT = P_SHIFT - TABLE_W;
+  localparam int D1_W = 25;
+  localparam int D1_LO_W = 12;
+  localparam int D1_HI_W = D1_W - D1_LO_W;
+  localparam int D2_W = 16;
+  localparam int D2_LO_W = 8;
+  localparam int FIRST_W = SEED_SHIFT + D1_W + 1;
+  localparam int SECOND_W = P_SHIFT + D2_W;
+  localparam int Y_LO_W = 12;
+  localparam int Y_MID_W = 12;
+  localparam int Y_TOP_W = Y_W - Y_LO_W - Y_MID_W;
+  localparam int TOP_KEEP_W = SECOND_W - HALF_W - Y_LO_W - Y_MID_W;
 
   // Pipeline depth after the first stage, holding sign, exponent and special cases
   localparam int CTL_STAGES = FP_RCP_LAT - 1;
@@ -54,6 +57,8 @@ module bhr_fp_rcp
     kind_e                     kind;
     logic                      sign;
     logic signed [EXP_S_W-1:0] exp;
+    logic [1:0]                denorm_shift;
+    logic                      exp_over;
   } ctl_t;
 
   // Seed table entry: 2^24 / (257 + 2i) rounded half up, evaluated at elaboration
@@ -99,7 +104,17 @@ module bhr_fp_rcp
     end
 
     ctl_in.sign = a_fields.sign;
-    ctl_in.exp  = rcp_exp;
+    ctl_in.exp = rcp_exp;
+    ctl_in.exp_over = rcp_exp >= EXP_INF;
+
+    // y2 lies in [2^31, 2^32), so the exponent before rounding is rcp_exp, never below -1, and a
+    // denormal result needs a shift of one or two places
+    if (rcp_exp < EXP_S_W'(1)) begin
+      ctl_in.denorm_shift = (rcp_exp < EXP_S_W'(0)) ? 2'd2 : 2'd1;
+    end else begin
+      ctl_in.denorm_shift = 2'd0;
+    end
+
     if (fp_is_nan(a)) begin
       ctl_in.kind = KIND_NAN;
     end else if (fp_is_zero(a)) begin
@@ -124,207 +139,156 @@ module bhr_fp_rcp
 
   logic [SIG_W-1:0] s2_sig;
   logic [TABLE_W-1:0] s2_seed;
-  logic [M_HI_W+TABLE_W-1:0] s2_seed_hi;
-  logic [M_LO_W+TABLE_W-1:0] s2_seed_lo;
+  logic [HALF_W+TABLE_W-1:0] s2_seed_hi;
+  logic [HALF_W+TABLE_W-1:0] s2_seed_lo;
 
   always_ff @(posedge clk) begin
     s2_sig     <= s1_sig;
     s2_seed    <= s1_seed;
-    s2_seed_hi <= s1_sig[SIG_W-1:M_LO_W] * s1_seed;
-    s2_seed_lo <= s1_sig[M_LO_W-1:0] * s1_seed;
+    s2_seed_hi <= s1_sig[SIG_W-1:HALF_W] * s1_seed;
+    s2_seed_lo <= s1_sig[HALF_W-1:0] * s1_seed;
   end
 
-  // Form the first error term, 2^33 - (m * y0 >> 23) (stage 3)
-
-  localparam int SEED_SHIFT = P_SHIFT - TABLE_W;
+  // Form d1 = 2^32 - floor(m y0 / 2^23) as the floor of (2^7 - 1 - m T) / 2^7 (stage 3)
 
   logic [SIG_W-1:0] s3_sig;
   logic [TABLE_W-1:0] s3_seed;
-  logic [E_W-1:0] s3_err;
+  logic [D1_W-1:0] s3_d1;
 
   always_ff @(posedge clk) begin
-    s3_sig  <= s2_sig;
+    s3_sig <= s2_sig;
     s3_seed <= s2_seed;
-    s3_err  <= TWO - (E_W'(s2_seed_hi) << (M_LO_W - SEED_SHIFT)) - E_W'(s2_seed_lo >> SEED_SHIFT);
+    s3_d1 <= D1_W'((FIRST_W'((1 << SEED_SHIFT) - 1) - (FIRST_W'(s2_seed_hi) << HALF_W) -
+        FIRST_W'(s2_seed_lo)) >> SEED_SHIFT);
   end
 
-  // Multiply y0 by e (stage 4)
+  // Multiply the seed by d1, whose upper part carries the sign (stage 4)
 
-  logic [SIG_W-1:0] s4_sig;
-  logic [TABLE_W+E_HI_W-1:0] s4_first_hi;
-  logic [TABLE_W+E_LO_W-1:0] s4_first_lo;
+  logic        [          SIG_W-1:0] s4_sig;
+  logic        [        TABLE_W-1:0] s4_seed;
+  logic signed [  TABLE_W+D1_HI_W:0] s4_first_hi;
+  logic        [TABLE_W+D1_LO_W-1:0] s4_first_lo;
 
   always_ff @(posedge clk) begin
     s4_sig      <= s3_sig;
-    s4_first_hi <= s3_seed * s3_err[E_W-1:E_LO_W];
-    s4_first_lo <= s3_seed * s3_err[E_LO_W-1:0];
+    s4_seed     <= s3_seed;
+    s4_first_hi <= $signed({1'b0, s3_seed}) * $signed(s3_d1[D1_W-1:D1_LO_W]);
+    s4_first_lo <= s3_seed * s3_d1[D1_LO_W-1:0];
   end
 
-  // Sum y1 = y0 * e >> 32, below 2^32 for every significand (stage 5)
+  // Sum y1 = T 2^16 + floor(T d1 / 2^16), below 2^32 for every significand (stage 5)
 
-  localparam int FIRST_SHIFT = Y_SHIFT - TABLE_W;
+  localparam int FIRST_SUM_W = TABLE_W + Y_SHIFT;
 
+  logic [FIRST_SUM_W-1:0] first_hi_wide;
   logic [SIG_W-1:0] s5_sig;
-  logic [  Y_W-1:0] s5_est;
+  logic [Y_W-1:0] s5_est;
+
+  always_comb begin
+    first_hi_wide = {
+      {(FIRST_SUM_W - $bits(s4_first_hi)) {s4_first_hi[$bits(s4_first_hi)-1]}}, s4_first_hi
+    };
+  end
 
   always_ff @(posedge clk) begin
     s5_sig <= s4_sig;
-    s5_est <= (Y_W'(s4_first_hi) << (E_LO_W - FIRST_SHIFT)) + Y_W'(s4_first_lo >> FIRST_SHIFT);
+    s5_est <= Y_W'(((FIRST_SUM_W'(s4_seed) << Y_SHIFT) + (first_hi_wide << D1_LO_W) +
+        FIRST_SUM_W'(s4_first_lo)) >> (FIRST_SUM_W - Y_W));
   end
 
-  // Form the partial products of m * y1 (stage 6)
+  // Form the partial products of m * y1 that reach bit 38 (stage 6)
 
   logic [Y_W-1:0] s6_est;
-  logic [M_HI_W+Y_HI_W-1:0] s6_prod_hh;
-  logic [M_HI_W+Y_LO_W-1:0] s6_prod_hl;
-  logic [M_LO_W+Y_HI_W-1:0] s6_prod_lh;
-  logic [M_LO_W+Y_LO_W-1:0] s6_prod_ll;
+  logic [HALF_W+Y_LO_W-1:0] s6_prod_ll;
+  logic [HALF_W+Y_MID_W-1:0] s6_prod_lm;
+  logic [HALF_W+Y_TOP_W-1:0] s6_prod_lt;
+  logic [HALF_W+Y_LO_W-1:0] s6_prod_hl;
+  logic [HALF_W+Y_MID_W-1:0] s6_prod_hm;
+  logic [TOP_KEEP_W-1:0] s6_prod_ht;
 
   always_ff @(posedge clk) begin
     s6_est     <= s5_est;
-    s6_prod_hh <= s5_sig[SIG_W-1:M_LO_W] * s5_est[Y_W-1:Y_LO_W];
-    s6_prod_hl <= s5_sig[SIG_W-1:M_LO_W] * s5_est[Y_LO_W-1:0];
-    s6_prod_lh <= s5_sig[M_LO_W-1:0] * s5_est[Y_W-1:Y_LO_W];
-    s6_prod_ll <= s5_sig[M_LO_W-1:0] * s5_est[Y_LO_W-1:0];
+    s6_prod_ll <= s5_sig[HALF_W-1:0] * s5_est[Y_LO_W-1:0];
+    s6_prod_lm <= s5_sig[HALF_W-1:0] * s5_est[Y_LO_W+:Y_MID_W];
+    s6_prod_lt <= s5_sig[HALF_W-1:0] * s5_est[Y_W-1-:Y_TOP_W];
+    s6_prod_hl <= s5_sig[SIG_W-1:HALF_W] * s5_est[Y_LO_W-1:0];
+    s6_prod_hm <= s5_sig[SIG_W-1:HALF_W] * s5_est[Y_LO_W+:Y_MID_W];
+    s6_prod_ht <= TOP_KEEP_W'(s5_sig[HALF_W+:TOP_KEEP_W] * s5_est[Y_LO_W+Y_MID_W+:TOP_KEEP_W]);
   end
 
-  // Add the bits that the shift by 23 drops, keeping their carry (stage 7)
+  // Form d2 = 2^32 - floor(m y1 / 2^23) from the low bits of m y1 (stage 7)
 
-  localparam int LOW_P_W = P_SHIFT + 2;
-
-  logic [LOW_P_W-1:0] low_p;
-  logic [Y_W-1:0] s7_est;
-  logic [M_HI_W+Y_HI_W-1:0] s7_prod_hh;
-  logic [M_HI_W+Y_LO_W-1:0] s7_prod_hl;
-  logic [M_LO_W+Y_HI_W-1:0] s7_prod_lh;
-  logic [M_LO_W+Y_LO_W-1:0] s7_prod_ll;
-  logic [1:0] s7_low_carry;
-
-  always_comb begin
-    low_p = LOW_P_W'(s6_prod_hl[P_SHIFT-M_LO_W-1:0]) << M_LO_W;
-    low_p = low_p + (LOW_P_W'(s6_prod_lh[P_SHIFT-Y_LO_W-1:0]) << Y_LO_W);
-    low_p = low_p + LOW_P_W'(s6_prod_ll[P_SHIFT-1:0]);
-  end
+  logic [ Y_W-1:0] s7_est;
+  logic [D2_W-1:0] s7_d2;
 
   always_ff @(posedge clk) begin
-    s7_est       <= s6_est;
-    s7_prod_hh   <= s6_prod_hh;
-    s7_prod_hl   <= s6_prod_hl;
-    s7_prod_lh   <= s6_prod_lh;
-    s7_prod_ll   <= s6_prod_ll;
-    s7_low_carry <= low_p[LOW_P_W-1:P_SHIFT];
+    s7_est <= s6_est;
+    s7_d2 <= D2_W'((SECOND_W'((1 << P_SHIFT) - 1) - SECOND_W'(s6_prod_ll) -
+        (SECOND_W'(s6_prod_lm) << Y_LO_W) - (SECOND_W'(s6_prod_hl) << HALF_W) -
+        (SECOND_W'(s6_prod_lt) << (Y_LO_W + Y_MID_W)) -
+        (SECOND_W'(s6_prod_hm) << (HALF_W + Y_LO_W)) -
+        (SECOND_W'(s6_prod_ht) << (HALF_W + Y_LO_W + Y_MID_W))) >> P_SHIFT);
   end
 
-  // Form the second error term, 2^33 - (m * y1 >> 23) (stage 8)
+  // Form the partial products of y1 * d2 (stage 8)
 
-  logic [P_W-1:0] second_p;
   logic [Y_W-1:0] s8_est;
-  logic [E_W-1:0] s8_err;
-
-  always_comb begin
-    second_p = (P_W'(s7_prod_hh) << (M_LO_W + Y_LO_W - P_SHIFT)) +
-        P_W'(s7_prod_hl >> (P_SHIFT - M_LO_W)) + P_W'(s7_prod_lh >> (P_SHIFT - Y_LO_W)) +
-        P_W'(s7_prod_ll >> P_SHIFT) + P_W'(s7_low_carry);
-  end
-
-  always_ff @(posedge clk) begin
-    s8_est <= s7_est;
-    s8_err <= TWO - E_W'(second_p);
-  end
-
-  // Form the partial products of y1 * e (stage 9)
-
-  logic [Y_HI_W+E_HI_W-1:0] s9_prod_hh;
-  logic [Y_HI_W+E_LO_W-1:0] s9_prod_hl;
-  logic [Y_LO_W+E_HI_W-1:0] s9_prod_lh;
-  logic [Y_LO_W+E_LO_W-1:0] s9_prod_ll;
+  logic [Y_LO_W+D2_LO_W-1:0] s8_prod_ll;
+  logic [Y_LO_W+D2_LO_W-1:0] s8_prod_lh;
+  logic [Y_MID_W+D2_LO_W-1:0] s8_prod_ml;
+  logic [Y_MID_W+D2_LO_W-1:0] s8_prod_mh;
+  logic [Y_TOP_W+D2_LO_W-1:0] s8_prod_tl;
+  logic [Y_TOP_W+D2_LO_W-1:0] s8_prod_th;
 
   always_ff @(posedge clk) begin
-    s9_prod_hh <= s8_est[Y_W-1:Y_LO_W] * s8_err[E_W-1:E_LO_W];
-    s9_prod_hl <= s8_est[Y_W-1:Y_LO_W] * s8_err[E_LO_W-1:0];
-    s9_prod_lh <= s8_est[Y_LO_W-1:0] * s8_err[E_W-1:E_LO_W];
-    s9_prod_ll <= s8_est[Y_LO_W-1:0] * s8_err[E_LO_W-1:0];
+    s8_est     <= s7_est;
+    s8_prod_ll <= s7_est[Y_LO_W-1:0] * s7_d2[D2_LO_W-1:0];
+    s8_prod_lh <= s7_est[Y_LO_W-1:0] * s7_d2[D2_W-1:D2_LO_W];
+    s8_prod_ml <= s7_est[Y_LO_W+:Y_MID_W] * s7_d2[D2_LO_W-1:0];
+    s8_prod_mh <= s7_est[Y_LO_W+:Y_MID_W] * s7_d2[D2_W-1:D2_LO_W];
+    s8_prod_tl <= s7_est[Y_W-1-:Y_TOP_W] * s7_d2[D2_LO_W-1:0];
+    s8_prod_th <= s7_est[Y_W-1-:Y_TOP_W] * s7_d2[D2_W-1:D2_LO_W];
   end
 
-  // Add the bits that the shift by 32 drops, keeping their carry (stage 10)
+  // Sum y2 = y1 + floor(y1 d2 / 2^32), which lies in [2^31, 2^32) (stage 9)
 
-  localparam int LOW_Y_W = Y_SHIFT + 2;
+  localparam int SECOND_SUM_W = Y_W + Y_SHIFT;
 
-  logic [LOW_Y_W-1:0] low_y;
-  // verilator lint_off UNUSEDSIGNAL
-  // Bit 33 of this product is always clear, because y1 is below 2^32 and e below 2^33
-  logic [Y_HI_W+E_HI_W-1:0] s10_prod_hh;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [Y_HI_W+E_LO_W-1:0] s10_prod_hl;
-  logic [Y_LO_W+E_HI_W-1:0] s10_prod_lh;
-  logic [Y_LO_W+E_LO_W-1:0] s10_prod_ll;
-  logic [1:0] s10_low_carry;
-
-  always_comb begin
-    low_y = LOW_Y_W'(s9_prod_hl[Y_SHIFT-Y_LO_W-1:0]) << Y_LO_W;
-    low_y = low_y + (LOW_Y_W'(s9_prod_lh[Y_SHIFT-E_LO_W-1:0]) << E_LO_W);
-    low_y = low_y + LOW_Y_W'(s9_prod_ll[Y_SHIFT-1:0]);
-  end
+  logic [Y_W-1:0] s9_est;
 
   always_ff @(posedge clk) begin
-    s10_prod_hh   <= s9_prod_hh;
-    s10_prod_hl   <= s9_prod_hl;
-    s10_prod_lh   <= s9_prod_lh;
-    s10_prod_ll   <= s9_prod_ll;
-    s10_low_carry <= low_y[LOW_Y_W-1:Y_SHIFT];
+    s9_est <= Y_W'(((SECOND_SUM_W'(s8_est) << Y_SHIFT) + SECOND_SUM_W'(s8_prod_ll) +
+        (SECOND_SUM_W'(s8_prod_lh) << D2_LO_W) + (SECOND_SUM_W'(s8_prod_ml) << Y_LO_W) +
+        (SECOND_SUM_W'(s8_prod_mh) << (Y_LO_W + D2_LO_W)) +
+        (SECOND_SUM_W'(s8_prod_tl) << (Y_LO_W + Y_MID_W)) +
+        (SECOND_SUM_W'(s8_prod_th) << (Y_LO_W + Y_MID_W + D2_LO_W))) >> Y_SHIFT);
   end
 
-  // Sum y2 = y1 * e >> 32, below 2^32 for every significand (stage 11)
-
-  logic [Y_W-1:0] s11_est;
-
-  always_ff @(posedge clk) begin
-    s11_est <= (Y_W'(s10_prod_hh) << (Y_LO_W + E_LO_W - Y_SHIFT)) +
-        Y_W'(s10_prod_hl >> (Y_SHIFT - Y_LO_W)) + Y_W'(s10_prod_lh >> (Y_SHIFT - E_LO_W)) +
-        Y_W'(s10_prod_ll >> Y_SHIFT) + Y_W'(s10_low_carry);
-  end
-
-  // Normalize, round to nearest even and pack (stage 12)
+  // Shift a denormal result, round to nearest even and pack (stage 10)
 
   localparam int ROUND_POS = Y_W - SIG_W;
 
-  ctl_t                       ctl;
-  logic                       lead_top;
-  logic        [     Y_W-1:0] est_norm;
-  logic signed [ EXP_S_W-1:0] exp_pre;
-  logic        [         1:0] denorm_shift;
-  logic        [   Y_W+2-1:0] denorm_wide;
-  logic        [     Y_W-1:0] est_final;
-  logic        [FP_EXP_W-1:0] exp_field;
-  logic                       round_up;
-  logic        [    FP_W-2:0] rounded;
-  logic                       too_big;
-  fp32_t                      result;
-  logic                       result_overflow;
+  ctl_t                 ctl;
+  logic  [   Y_W+2-1:0] denorm_wide;
+  logic  [     Y_W-1:0] est_final;
+  logic  [FP_EXP_W-1:0] exp_field;
+  logic                 round_up;
+  logic  [    FP_W-2:0] rounded;
+  logic                 too_big;
+  fp32_t                result;
+  logic                 result_overflow;
 
   always_comb begin
-    ctl      = ctl_pipe[CTL_STAGES-1];
+    ctl = ctl_pipe[CTL_STAGES-1];
 
-    // Put the leading one at the top bit
-    lead_top = s11_est[Y_W-1];
-    est_norm = lead_top ? s11_est : {s11_est[Y_W-2:0], 1'b0};
-    exp_pre  = ctl.exp + EXP_S_W'(lead_top);
-
-    // An operand exponent of at most 127 keeps exp_pre at or above -1, so a denormal
-    // result needs a shift of one or two places, done before the single rounding
-    if (exp_pre < EXP_S_W'(1)) begin
-      denorm_shift = (exp_pre < EXP_S_W'(0)) ? 2'd2 : 2'd1;
-    end else begin
-      denorm_shift = 2'd0;
-    end
-    denorm_wide = {est_norm, 2'b00} >> denorm_shift;
+    denorm_wide = {s9_est, 2'b00} >> ctl.denorm_shift;
     est_final = denorm_wide[Y_W+1:2];
-    exp_field = est_final[Y_W-1] ? exp_pre[FP_EXP_W-1:0] : '0;
+    exp_field = est_final[Y_W-1] ? ctl.exp[FP_EXP_W-1:0] : '0;
 
     round_up = est_final[ROUND_POS-1] &&
         (est_final[ROUND_POS] || (|est_final[ROUND_POS-2:0]) || (|denorm_wide[1:0]));
     rounded = {exp_field, est_final[Y_W-2:ROUND_POS]} + (FP_W - 1)'(round_up);
-    too_big = (exp_pre >= EXP_INF) || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
+    too_big = ctl.exp_over || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
 
     result_overflow = 1'b0;
     unique case (ctl.kind)
