@@ -17,7 +17,10 @@ module bhr_tri
   // Cycles from the pop to the result: read and permute, then the operation chain of the test
   // (subtract, shear product, shear subtract, edge products, edge subtract, two determinant adds,
   // reciprocal, scale) and the range check
-  localparam int LATENCY = 2 + 6 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT - FP_ADD_LAT + 1;
+  localparam int LATENCY = 2 + 5 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT + 1;
+
+  // The depth numerator runs beside the determinant and its reciprocal and waits for them
+  localparam int DEPTH_WAIT = FP_RCP_LAT - FP_MUL_LAT;
 
   localparam int TRI_RAY_W = $bits(tri_ray_t);
   localparam int QUEUE_COUNT_W = $clog2(TESTER_QUEUE_DEPTH + 1);
@@ -313,7 +316,7 @@ module bhr_tri
       .out_data (shear_fwd)
   );
 
-  // Stage 8: shear the vertices into the ray's plane
+  // Stage 9: shear the vertices into the ray's plane
 
   logic [2:0][1:0][FP_W-1:0] sheared;
 
@@ -357,7 +360,7 @@ module bhr_tri
       .out_data (cross_fwd)
   );
 
-  // Stage 11: multiply the edge function terms, each edge from its own two vertices
+  // Stage 12: multiply the edge function terms, each edge from its own two vertices
 
   fp32_t [2:0] edge_left;
   fp32_t [2:0] edge_right;
@@ -397,7 +400,7 @@ module bhr_tri
       .out_data (edge_fwd)
   );
 
-  // Stage 14: subtract the terms into the edge functions
+  // Stage 16: subtract the terms into the edge functions
 
   fp32_t [2:0] edge_fn;
 
@@ -426,7 +429,7 @@ module bhr_tri
       .out_data (sum_fwd)
   );
 
-  // Stage 17: test the signs, start the determinant and weight the depths
+  // Stage 19: test the signs, start the determinant and weight the depths
 
   fp32_t       det_partial;
   fp32_t [2:0] depth_prod;
@@ -489,18 +492,12 @@ module bhr_tri
       .out_data (det_fwd)
   );
 
-  // Stage 20: finish the determinant and start the depth sum
+  // Sum the depth numerator once its products are out, then hold it for the reciprocal
 
-  fp32_t det;
   fp32_t depth_partial;
-
-  bhr_fp_add u_det (
-      .clk(clk),
-      .a  (det_partial),
-      .b  (det_fwd.edge_w),
-      .rm (RM_RNE),
-      .y  (det)
-  );
+  fp32_t depth_w[FP_ADD_LAT];
+  fp32_t depth_num;
+  fp32_t depth_late[DEPTH_WAIT+1];
 
   bhr_fp_add u_depth_partial (
       .clk(clk),
@@ -510,17 +507,48 @@ module bhr_tri
       .y  (depth_partial)
   );
 
-  typedef struct packed {
-    seg_det_t det;
-    fp32_t    depth_w;
-  } seg_face_t;
+  always_ff @(posedge clk) begin
+    depth_w[0] <= depth_prod[2];
+    for (int stage = 1; stage < FP_ADD_LAT; stage++) begin
+      depth_w[stage] <= depth_w[stage-1];
+    end
+  end
+
+  bhr_fp_add u_depth_num (
+      .clk(clk),
+      .a  (depth_partial),
+      .b  (depth_w[FP_ADD_LAT-1]),
+      .rm (RM_RNE),
+      .y  (depth_num)
+  );
+
+  always_ff @(posedge clk) begin
+    for (int stage = 1; stage <= DEPTH_WAIT; stage++) begin
+      depth_late[stage] <= depth_late[stage-1];
+    end
+  end
+
+  assign depth_late[0] = depth_num;
+
+  // Finish the determinant
+
+  fp32_t det;
+
+  bhr_fp_add u_det (
+      .clk(clk),
+      .a  (det_partial),
+      .b  (det_fwd.edge_w),
+      .rm (RM_RNE),
+      .y  (det)
+  );
+
+  typedef struct packed {seg_det_t det;} seg_face_t;
 
   logic      face_valid;
   seg_face_t face_in;
   seg_face_t face_fwd;
 
-  assign face_in.det     = det_fwd;
-  assign face_in.depth_w = depth_prod[2];
+  assign face_in.det = det_fwd;
 
   bhr_pipe #(
       .T     (seg_face_t),
@@ -534,7 +562,7 @@ module bhr_tri
       .out_data (face_fwd)
   );
 
-  // Stage 23: invert the determinant, decide facing and culling, finish the depth sum
+  // Invert the determinant, decide facing and culling
 
   fp32_t     det_rcp;
 
@@ -542,7 +570,6 @@ module bhr_tri
   /* verilator lint_off UNUSEDSIGNAL */
   logic      det_rcp_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
-  fp32_t     depth_num;
   logic      front;
   tri_meta_t face_meta;
   hit_meta_t hit_meta;
@@ -566,14 +593,6 @@ module bhr_tri
       .a       (det),
       .y       (det_rcp),
       .overflow(det_rcp_overflow)
-  );
-
-  bhr_fp_add u_depth_num (
-      .clk(clk),
-      .a  (depth_partial),
-      .b  (face_fwd.depth_w),
-      .rm (RM_RNE),
-      .y  (depth_num)
   );
 
   typedef struct packed {
@@ -602,17 +621,13 @@ module bhr_tri
       .out_data (num_fwd)
   );
 
-  typedef struct packed {
-    seg_rcp_t rcp;
-    fp32_t    depth_num;
-  } seg_wait_t;
+  typedef struct packed {seg_rcp_t rcp;} seg_wait_t;
 
   logic      scale_valid;
   seg_wait_t wait_in;
   seg_wait_t scale_fwd;
 
-  assign wait_in.rcp       = num_fwd;
-  assign wait_in.depth_num = depth_num;
+  assign wait_in.rcp = num_fwd;
 
   bhr_pipe #(
       .T     (seg_wait_t),
@@ -626,7 +641,7 @@ module bhr_tri
       .out_data (scale_fwd)
   );
 
-  // Stage 35: scale the distance and barycentrics, fetch the closest hit distance of the slot
+  // Scale the distance and barycentrics, fetch the closest hit distance of the slot
 
   fp32_t hit_dist;
   fp32_t hit_bary_u;
@@ -634,7 +649,7 @@ module bhr_tri
 
   bhr_fp_mul u_hit_t (
       .clk(clk),
-      .a  (scale_fwd.depth_num),
+      .a  (depth_late[DEPTH_WAIT]),
       .b  (det_rcp),
       .y  (hit_dist)
   );
@@ -677,7 +692,7 @@ module bhr_tri
       .out_data (range_fwd)
   );
 
-  // Stage 38: check the range and register the result
+  // Check the range and register the result
 
   logic     hit;
   tri_res_t range_res;
