@@ -51,8 +51,11 @@ module bhr_fp_add
   logic        [FP_EXP_W-1:0] b_exp;
   logic        [   SIG_W-1:0] a_sig;
   logic        [   SIG_W-1:0] b_sig;
-  logic        [   EXT_W-1:0] a_aligned;
-  logic        [   EXT_W-1:0] b_aligned;
+  logic        [  FP_EXP_W:0] exp_ab;
+  logic        [FP_EXP_W-1:0] exp_ba;
+  logic                       exp_ge;
+  logic                       exp_eq;
+  logic        [   EXT_W-1:0] shifted;
 
   logic                       s1_sign;
   logic                       s1_sub;
@@ -66,32 +69,37 @@ module bhr_fp_add
   logic                       s1_inf_sign;
 
   always_comb begin
-    a_fields  = a;
-    b_fields  = b;
-    a_nan     = fp_is_nan(a);
-    b_nan     = fp_is_nan(b);
-    a_inf     = fp_is_inf(a);
-    b_inf     = fp_is_inf(b);
+    a_fields = a;
+    b_fields = b;
+    a_nan = fp_is_nan(a);
+    b_nan = fp_is_nan(b);
+    a_inf = fp_is_inf(a);
+    b_inf = fp_is_inf(b);
 
     // Treat denormals as exponent 1 without the hidden bit
-    a_exp     = (a_fields.exp == '0) ? FP_EXP_W'(1) : a_fields.exp;
-    b_exp     = (b_fields.exp == '0) ? FP_EXP_W'(1) : b_fields.exp;
-    a_sig     = {a_fields.exp != '0, a_fields.man};
-    b_sig     = {b_fields.exp != '0, b_fields.man};
+    a_exp = (a_fields.exp == '0) ? FP_EXP_W'(1) : a_fields.exp;
+    b_exp = (b_fields.exp == '0) ? FP_EXP_W'(1) : b_fields.exp;
+    a_sig = {a_fields.exp != '0, a_fields.man};
+    b_sig = {b_fields.exp != '0, b_fields.man};
 
-    // Align either operand while the magnitudes are compared, then keep the smaller one
-    swap      = a[FP_W-2:0] < b[FP_W-2:0];
-    a_aligned = align(a_sig, align_limit(b_exp - a_exp));
-    b_aligned = align(b_sig, align_limit(a_exp - b_exp));
+    // Align the operand of the lower exponent while the magnitudes are compared. Only equal
+    // exponents need the full compare, and they need no shift.
+    swap = a[FP_W-2:0] < b[FP_W-2:0];
+    exp_ab = {1'b0, a_exp} - {1'b0, b_exp};
+    exp_ba = b_exp - a_exp;
+    exp_ge = !exp_ab[FP_EXP_W];
+    exp_eq = a_exp == b_exp;
+    shifted = exp_ge ? align(b_sig, align_limit(exp_ab[FP_EXP_W-1:0])) :
+        align(a_sig, align_limit(exp_ba));
   end
 
   always_ff @(posedge clk) begin
     s1_sign <= swap ? b_fields.sign : a_fields.sign;
     s1_sub <= a_fields.sign ^ b_fields.sign;
     s1_zero_sign <= (a_fields.sign == b_fields.sign) ? a_fields.sign : (rm == RM_RDN);
-    s1_exp <= swap ? b_exp : a_exp;
+    s1_exp <= exp_ge ? a_exp : b_exp;
     s1_larger_sig <= swap ? b_sig : a_sig;
-    s1_aligned <= swap ? a_aligned : b_aligned;
+    s1_aligned <= exp_eq ? {swap ? a_sig : b_sig, 3'b000} : shifted;
     s1_rm <= rm;
     s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a_fields.sign != b_fields.sign));
     s1_inf <= a_inf || b_inf;
