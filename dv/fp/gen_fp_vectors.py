@@ -606,6 +606,7 @@ def rcp_sweep():
         low, high = RCP_D_RANGES[step]
         d_min = int(e.min()) - (1 << 32)
         d_max = int(e.max()) - (1 << 32)
+        progress(f"rcp sweep: step {step + 1} d = e - 2^32 in [{d_min:#x}, {d_max:#x}]")
         if d_min < low or d_max >= high or int(y.max()) >= 1 << RCP_Y_W:
             progress(f"rcp sweep: d of step {step + 1} in [{d_min}, {d_max}] or y leaves its "
                      "hardware width")

@@ -10,7 +10,9 @@ module bhr_fp_mul
 
   localparam int SIG_W = FP_MAN_W + 1;
   localparam int HALF_W = SIG_W / 2;
-  localparam int PART_W = 2 * HALF_W;
+  localparam int BYTE_W = 8;
+  localparam int BYTES = SIG_W / BYTE_W;
+  localparam int PART_W = HALF_W + BYTE_W;
   localparam int PROD_W = 2 * SIG_W;
   localparam int LZ_W = 5;
   localparam int SHIFT_W = 6;
@@ -44,10 +46,7 @@ module bhr_fp_mul
   logic                      a_inf;
   logic                      b_inf;
 
-  logic        [ PART_W-1:0] s1_part_hh;
-  logic        [ PART_W-1:0] s1_part_hl;
-  logic        [ PART_W-1:0] s1_part_lh;
-  logic        [ PART_W-1:0] s1_part_ll;
+  logic        [ PART_W-1:0] s1_part   [BYTES][2];
   logic        [     LZ_W:0] s1_lz_sum;
   logic signed [EXP_S_W-1:0] s1_exp;
   logic                      s1_sign;
@@ -67,10 +66,11 @@ module bhr_fp_mul
   end
 
   always_ff @(posedge clk) begin
-    s1_part_hh <= a_sig[SIG_W-1:HALF_W] * b_sig[SIG_W-1:HALF_W];
-    s1_part_hl <= a_sig[SIG_W-1:HALF_W] * b_sig[HALF_W-1:0];
-    s1_part_lh <= a_sig[HALF_W-1:0] * b_sig[SIG_W-1:HALF_W];
-    s1_part_ll <= a_sig[HALF_W-1:0] * b_sig[HALF_W-1:0];
+    for (int i = 0; i < BYTES; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        s1_part[i][j] <= a_sig[i*BYTE_W+:BYTE_W] * b_sig[j*HALF_W+:HALF_W];
+      end
+    end
     s1_lz_sum <= {1'b0, lead_zeros(a_sig)} + {1'b0, lead_zeros(b_sig)};
 
     // Biased exponent of the product when its leading one sits at the top bit
@@ -102,12 +102,16 @@ module bhr_fp_mul
   logic                      s2_zero;
 
   always_comb begin
-    product = (PROD_W'(s1_part_hh) << PART_W) +
-        ((PROD_W'(s1_part_hl) + PROD_W'(s1_part_lh)) << HALF_W) + PROD_W'(s1_part_ll);
+    product = '0;
+    for (int i = 0; i < BYTES; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        product = product + (PROD_W'(s1_part[i][j]) << (i * BYTE_W + j * HALF_W));
+      end
+    end
 
     // Shift left by the operands' leading zeros, but never below the smallest exponent
     lz_sum = EXP_S_W'(s1_lz_sum);
-    right = s1_exp < EXP_S_W'(1);
+    right  = s1_exp < EXP_S_W'(1);
     if (right) begin
       left_shift = '0;
       right_shift = (s1_exp < EXP_S_W'(1 - SHIFT_MAX)) ? SHIFT_W'(SHIFT_MAX) :
