@@ -21,11 +21,11 @@ are registered.
      - ``a + b`` rounded in mode ``rm``
    * - ``bhr_fp_mul``
      - ``a``, ``b`` in, ``y`` out
-     - ``FP_MUL_LAT`` (3)
+     - ``FP_MUL_LAT`` (4)
      - ``a x b`` rounded to nearest even
    * - ``bhr_fp_rcp``
      - ``a`` in, ``y``, ``overflow`` out
-     - ``FP_RCP_LAT`` (12)
+     - ``FP_RCP_LAT`` (10)
      - reciprocal of ``a`` by the algorithm below
    * - ``bhr_fp_to_fixed``
      - ``a``, ``bits`` (3 bits) in, ``q`` (4 bits) out
@@ -108,9 +108,13 @@ arithmetic. The result is defined bit for bit by these steps, not by the correct
    (magnitude at most 2^-128). ``overflow`` is clear for every other operand, NaNs, zeros and infinities
    included.
 
-The registers of the pipeline have the widths below. The ranges were measured over all 2^23 significands by
-the vector generator of the FP32 test (``make test TESTS=fp``), which stops the test if a value leaves its
-width. Since the steps depend on ``m`` alone, those ranges hold for every operand.
+The hardware computes each step in the equivalent form ``y' = y + floor(y d / 2^32)`` with ``d = e - 2^32``,
+which is exact because ``y 2^32`` is a multiple of 2^32. Over all significands ``d`` is small, so the
+multipliers are narrow. ``d`` of step 1 lies within 25 bits with its sign, and ``d`` of step 2 lies in [0,
+2^16), so only the low 39 bits of ``m y1`` are formed. The ranges below were measured over all 2^23
+significands by the vector generator of the FP32 test (``make test TESTS=fp``), which stops the test if a
+value leaves the width that the hardware holds. Since the steps depend on ``m`` alone, those ranges hold for
+every operand.
 
 .. list-table::
    :header-rows: 1
@@ -126,31 +130,52 @@ width. Since the steps depend on ``m`` alone, those ranges hold for every operan
      - 16
      - 32832 to 65281
    * - ``p``, step 1
-     - 34
+     - not held
      - 0xFF010000 to 0x100FF0001
-   * - ``e``, step 1
-     - 34
-     - 0xFF00FFFF to 0x100FF0000
+   * - ``d``, step 1
+     - 25, signed
+     - -0xFF0001 to 0xFF0000
    * - ``y1``
-     - 33
+     - 32
      - 0x7FFFE080 to 0xFFFF01FF
    * - ``p``, step 2
-     - 34
+     - not held
      - 0xFFFF01FF to 0x100000000
-   * - ``e``, step 2
-     - 34
-     - 0x100000000 to 0x10000FE01
+   * - ``d``, step 2
+     - 16
+     - 0 to 0xFE01
    * - ``y2``
-     - 33
+     - 32
      - 0x8000007F to 0xFFFFFFFF
 
-The products ``m y`` (57 bits) and ``y e`` (67 bits) are formed from partial products of at most 17 by 17
-bits and summed exactly, so no truncation happens before the shifts of step 5. Because ``y2`` stays below
-2^32, its leading one is always at bit 31 and the exponent before rounding is never below -1, so a denormal
-result is shifted by one or two places.
+Every product is formed from partial products of at most 16 by 13 bits and summed exactly in the next stage.
+Because ``y2`` stays below 2^32, its leading one is always at bit 31 and the exponent before rounding is never
+below -1, so a denormal result is shifted by one or two places.
 
 The result is within one ulp of the correctly rounded reciprocal. Over all significands of a normal result,
 16558 of the 2^23 differ from the correctly rounded value, each by one ulp.
+
+Pipeline stages
+~~~~~~~~~~~~~~~
+
+Each stage holds at most one carry chain or one narrow multiplication, so that the blocks close at 400 MHz
+inside the units that use them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Module
+     - Stages
+   * - ``bhr_fp_add``
+     - 1: order by magnitude and align the operand of the lower exponent, 2: add and count the leading
+       zeros, 3: normalize, round and pack
+   * - ``bhr_fp_mul``
+     - 1: partial products and the exponent sum, 2: sum of the partial products and the choice of shift,
+       3: shift and normalize, 4: round and pack
+   * - ``bhr_fp_rcp``
+     - 1: normalize and look up ``T[i]``, 2 and 3: ``d`` of step 1, 4 and 5: ``y1``, 6 and 7: ``d`` of step
+       2, 8 and 9: ``y2``, 10: round and pack
 
 Conversion to fixed point
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -53,7 +53,7 @@ rows of the matrix then go through one row datapath in three consecutive cycles.
 - ``d'_r = add(add(mul(m[r][0], d_x), mul(m[r][1], d_y)), mul(m[r][2], d_z))``
 
 with six multipliers and five adders, each rounding to nearest even, in the order written. Row 2 reaches the
-end 12 cycles after it started. The three rows then go to the ray setup with the world ``tmin``, the ray
+end 13 cycles after it started. The three rows then go to the ray setup with the world ``tmin``, the ray
 flags, the instance index and the instance flags.
 
 The setup output and the result leave in the same cycle, 33 cycles after the record left the queue. The

@@ -96,16 +96,16 @@ lists no path between registers among its latest paths, the table says none list
      - 626
      - 0
    * - fp
-     - 10,667
-     - 1,397
+     - 9,038
+     - 1,273
      - 0
-     - 1,566
-     - -756
-     - -130
-     - -776
-     - -191
-     - 202
-     - 78
+     - 1,319
+     - -779
+     - 306
+     - -805
+     - 241
+     - 120
+     - 0
    * - hit, full build
      - 70,558
      - 14,576
@@ -173,16 +173,16 @@ lists no path between registers among its latest paths, the table says none list
      - 24,839
      - 18,030
    * - setup
-     - 39,611
-     - 8,269
+     - 34,334
+     - 7,608
      - 0
-     - 6,011
-     - 1
-     - 1
-     - -287
-     - -287
-     - 176
-     - 176
+     - 5,172
+     - 153
+     - 153
+     - 24
+     - 24
+     - 0
+     - 0
 
 Six units and both builds do not pass ``make synth``:
 
@@ -266,27 +266,27 @@ refuses such arrays.
      - 2,263
      - 2,263
    * - tri
-     - 122,477
-     - 22,313
+     - 127,292
+     - 24,178
      - 20
-     - 23,076
-     - 5
-     - 5
-     - -266
-     - -266
-     - 1,051
-     - 1,051
+     - 23,900
+     - 36
+     - 36
+     - -70
+     - -70
+     - 3
+     - 3
    * - inst
-     - 98,221
-     - 22,608
+     - 94,547
+     - 22,637
      - 8
-     - 16,852
+     - 16,339
      - 12
-     - 1
-     - -352
-     - -352
-     - 525
-     - 525
+     - 28
+     - 59
+     - 59
+     - 0
+     - 0
    * - sort-only build
      - 609,084
      - 102,949
@@ -302,13 +302,11 @@ refuses such arrays.
 Paths that miss the clock
 -------------------------
 
-These paths between registers fail by the layout estimate, so they are expected to fail in layout too:
+This path between registers fails by the layout estimate, so it is expected to fail in layout too:
 
 - sched, admission: the busy and spill bits of all 256 slots (``state``) feed the search for the lowest free
   slot, whose result is decoded into the write of every slot's ``state`` in the same cycle (-736 ps
   estimated, -664 ps on the netlist, 15,616 endpoints).
-- fp, reciprocal: the Newton stages ``s8_est`` and ``s8_err`` to the ``s9_prod`` partial products (-130 ps
-  estimated, -168 ps on the netlist).
 
 The estimate lists only the latest few paths of each kind, so in sched it does not tell whether these
 further paths fail as well:
@@ -322,14 +320,12 @@ further paths fail as well:
 
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
-- The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
-  rounding), -191 ps in fp, -245 in key, -266 in tri, -280 in box, -287 in setup (``u_shear_x``) and -352
-  in inst.
-- The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -193
-  in key, -271 in box, -231 in tri and -290 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
-  up to -173 ps in tri.
-- The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
-  ``s11_est`` to the next stage), up to -273 ps.
+- tri: the first stage of the adder ``u_det_partial`` (the edge functions through the exponent compare and the
+  alignment to ``s1_aligned``, -70 ps, one endpoint) and the last stage of one vertex subtraction
+  (``s2_shift`` to ``y``, -16 ps, two endpoints). These are what is left of the FP32 paths in fp, setup, tri
+  and inst, whose figures above were measured after the library was rebalanced (see FP32 library, Pipeline
+  stages). Synthesis spends spare time on area, so the failing stage moves between runs: a variant of the
+  adder that met in tri left a multiplier's partial products at -92 ps.
 - hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
   ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
   (-20 ps).
@@ -363,8 +359,8 @@ Most are paths from an input straight to an output, which the shared port budget
   ``ring`` to ``fault`` (-621 ps) and ``ring_rptr`` to the writer's registers (-284 to -232 ps).
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps).
-- fp: every input to the first stage of the multiplier, and ``a`` to ``widened`` through the combinational
-  widening (-776 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+- fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
+  ``widened`` through the combinational widening (-805 ps). The library is meant to sit behind registers, so these paths belong to the harness.
 
 Layout
 ------

@@ -4,7 +4,7 @@ Triangle tester
 The triangle tester (``bhr_tri``) runs one watertight ray-triangle test per cycle. It follows the
 Triangle test of the interface specification operation by operation, with the ray's shear constants
 and round to nearest even throughout, so its results match a reference model bit for bit. The pipeline
-never stalls. A triangle taken from the input queue leaves exactly 39 cycles later.
+never stalls. A triangle taken from the input queue leaves exactly 40 cycles later.
 
 Ports
 -----
@@ -56,25 +56,32 @@ ray's axes first, so every later stage works on the ``kx``, ``ky`` and ``kz`` co
      - Permute vertices and origin into the ray's axes, resolve opacity and the cull mode
    * - 2 to 4
      - ``A``, ``B``, ``C`` = vertex minus origin (9 adders)
-   * - 5 to 7
+   * - 5 to 8
      - Shear products ``Sx`` and ``Sy`` times the ``kz`` components, and the depths ``Sz`` times them
-   * - 8 to 10
+   * - 9 to 11
      - Sheared coordinates ``Ax``, ``Ay`` and so on (6 adders)
-   * - 11 to 13
+   * - 12 to 15
      - The six products of the edge functions
-   * - 14 to 16
+   * - 16 to 18
      - Edge functions ``U``, ``V``, ``W``
-   * - 17 to 19
-     - Sign test, ``add(U, V)``, and ``U``, ``V``, ``W`` times the depths
-   * - 20 to 22
-     - ``det``, and the first sum of the distance numerator ``T``
-   * - 23 to 34
-     - Facing, culling and the zero test of ``det``, the reciprocal of ``det`` and the second sum of
-       ``T``
-   * - 35 to 37
+   * - 19 to 22
+     - Sign test, ``add(U, V)`` (19 to 21), and ``U``, ``V``, ``W`` times the depths
+   * - 22 to 24
+     - ``det``
+   * - 23 to 28
+     - The two sums of the distance numerator ``T``, which is then held until stage 35
+   * - 25 to 34
+     - Facing, culling and the zero test of ``det``, and the reciprocal of ``det``
+   * - 35 to 38
      - ``t``, ``u``, ``v`` = ``T``, ``V``, ``W`` times the reciprocal, and the read of ``closest_t``
-   * - 38
-     - Range check ``tmin <= t <= tc``, result register, result in stage 39
+   * - 39
+     - Range check ``tmin <= t <= tc``, result register, result in stage 40
+
+The depth is set by the operations that must run one after another: five additions, three
+multiplications and the reciprocal, which take 3 + 5 ``FP_ADD_LAT`` + 3 ``FP_MUL_LAT`` + ``FP_RCP_LAT``
+cycles with the read, the permutation and the result register. The depth sum and the reciprocal run side
+by side, so the sum adds nothing. The requirements ask for about 14 stages, which would need FP32 operations
+of one or two cycles at 400 MHz. The library's are longer (see FP32 library), so this target is not met.
 
 Each edge function is computed from the two vertices of its edge alone (``U`` from ``C`` and ``B``,
 ``V`` from ``A`` and ``C``, ``W`` from ``B`` and ``A``), which is what makes the test watertight.
@@ -96,7 +103,7 @@ Checks
 ------
 
 A bound checker (``bhr_tri_chk``) asserts the credit and queue rules of the box tester, a result
-exactly 39 cycles after each pop, no read of a slot while it is written, known result fields, cleared
+exactly 40 cycles after each pop, no read of a slot while it is written, known result fields, cleared
 fields on a miss and a defined distance on a hit.
 
 Tests
