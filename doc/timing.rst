@@ -323,9 +323,14 @@ These paths between registers fail on the netlist as written but meet the layout
 - tri: the first stage of the adder ``u_det_partial`` (the edge functions through the exponent compare and the
   alignment to ``s1_aligned``, -70 ps, one endpoint) and the last stage of one vertex subtraction
   (``s2_shift`` to ``y``, -16 ps, two endpoints). These are what is left of the FP32 paths in fp, setup, tri
-  and inst, whose figures above were measured after the library was rebalanced (see FP32 library, Pipeline
-  stages). Synthesis spends spare time on area, so the failing stage moves between runs: a variant of the
-  adder that met in tri left a multiplier's partial products at -92 ps.
+  and inst after the library was rebalanced (see FP32 library, Pipeline stages). Synthesis spends spare time
+  on area, so the failing stage moves between runs: a variant of the adder that met in tri left a multiplier's
+  partial products at -92 ps.
+- box and key with the rebalanced library, from ``make synth-box synth-key SYNTH_MEMORY_MAX_BITS=16384``: in
+  box the first stage of the plane adders ``u_lo`` and ``u_hi`` misses by up to -171 ps and of the slab
+  subtraction by -80 ps, beside the box's own clip and sort stages (-143 to -14 ps, 145 endpoints in all,
+  netlist worst -171 ps, estimate 7 ps). key meets with 127 ps between registers on the netlist. The rows of
+  box and key above still give the earlier library.
 - hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
   ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
   (-20 ps).
@@ -369,7 +374,10 @@ Layout
 own ports), from its synthesized netlist through the OpenROAD flow with ``syn/config.mk`` and the same
 constraints. The flow times the slow (WC) and fast (BC) corners, and the table gives setup at the slow one
 and hold at the fast one. Its results are placed in ``build/syn/pnr/<unit>``. The ray setup was laid out by
-``make pnr PNR_UNIT=setup``.
+``make pnr PNR_UNIT=setup``. The adder's column is for the rebalanced FP32 library. The ray setup was laid
+out with the earlier library (a 3-stage multiplier and a 12-stage reciprocal) and has not been laid out since.
+Its register-to-register slack after layout, and that of the adder, were read by OpenROAD's timer from the
+routed DEF and SPEF at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -378,25 +386,25 @@ and hold at the fast one. Its results are placed in ``build/syn/pnr/<unit>``. Th
      - ``bhr_fp_add``
      - ``bhr_ray_setup``
    * - Cells after synthesis
-     - 958
+     - 1,057
      - 39,611
    * - Area of cells after layout, utilization
-     - 159 square micrometres, 51%
+     - 167 square micrometres, 50%
      - 7,372 square micrometres, 49%
    * - Setup slack by synthesis: own, netlist
-     - 16 ps, -48 ps
+     - 16 ps, -25 ps
      - 1 ps, -287 ps
    * - Register-to-register setup slack by synthesis: estimate, netlist
-     - 42 ps, -19 ps
+     - 155 ps, 79 ps
      - 1 ps, -287 ps
    * - Worst setup slack after layout, slow corner
-     - 80 ps
+     - 94 ps
      - 311 ps
    * - Register-to-register setup slack after layout
-     - 311 ps
+     - 539 ps
      - 331 ps
    * - Worst hold slack after layout, fast corner
-     - 5 ps
+     - 6 ps
      - 1 ps
    * - Router DRC violations, antenna violations
      - 0, 0
