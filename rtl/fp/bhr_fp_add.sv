@@ -24,14 +24,19 @@ module bhr_fp_add
     logic [FP_MAN_W-1:0] man;
   } fields_t;
 
+  // A shift drops a set bit exactly when it exceeds the trailing zeros of the extended significand,
+  // so the sticky bit is a compare that runs beside the shifter
   function automatic logic [EXT_W-1:0] align(logic [SIG_W-1:0] sig, logic [ALIGN_W-1:0] shift);
-    logic [ALIGN_MAX:0] low_mask;
+    logic [ALIGN_W+1:0] trailing;
     logic               sticky;
-    low_mask = ((ALIGN_MAX + 1)'(1) << shift) - (ALIGN_MAX + 1)'(1);
-    sticky = |((ALIGN_MAX + 1)'({sig, 3'b000}) & low_mask);
+    trailing = (ALIGN_W + 2)'(ALIGN_MAX + 1);
+    for (int i = SIG_W - 1; i >= 0; i--) begin
+      if (sig[i]) trailing = (ALIGN_W + 2)'(i + 3);
+    end
+    sticky = trailing < (ALIGN_W + 2)'(shift);
 
     // Fold the bits shifted out into the least significant bit
-    align = ({sig, 3'b000} >> shift) | EXT_W'(sticky);
+    align  = ({sig, 3'b000} >> shift) | EXT_W'(sticky);
   endfunction
 
   function automatic logic [ALIGN_W-1:0] align_limit(logic [FP_EXP_W-1:0] diff);
@@ -51,7 +56,7 @@ module bhr_fp_add
   logic        [FP_EXP_W-1:0] b_exp;
   logic        [   SIG_W-1:0] a_sig;
   logic        [   SIG_W-1:0] b_sig;
-  logic        [  FP_EXP_W:0] exp_ab;
+  logic        [FP_EXP_W-1:0] exp_ab;
   logic        [FP_EXP_W-1:0] exp_ba;
   logic                       exp_ge;
   logic                       exp_eq;
@@ -85,12 +90,11 @@ module bhr_fp_add
     // Align the operand of the lower exponent while the magnitudes are compared. Only equal
     // exponents need the full compare, and they need no shift.
     swap = a[FP_W-2:0] < b[FP_W-2:0];
-    exp_ab = {1'b0, a_exp} - {1'b0, b_exp};
+    exp_ab = a_exp - b_exp;
     exp_ba = b_exp - a_exp;
-    exp_ge = !exp_ab[FP_EXP_W];
+    exp_ge = a_fields.exp >= b_fields.exp;
     exp_eq = a_exp == b_exp;
-    shifted = exp_ge ? align(b_sig, align_limit(exp_ab[FP_EXP_W-1:0])) :
-        align(a_sig, align_limit(exp_ba));
+    shifted = exp_ge ? align(b_sig, align_limit(exp_ab)) : align(a_sig, align_limit(exp_ba));
   end
 
   always_ff @(posedge clk) begin
