@@ -96,15 +96,15 @@ lists no path between registers among its latest paths, the table says none list
      - 626
      - 0
    * - fp
-     - 9,038
+     - 9,105
      - 1,273
      - 0
-     - 1,319
-     - -779
-     - 306
-     - -805
-     - 241
-     - 120
+     - 1,327
+     - -758
+     - 234
+     - -778
+     - 159
+     - 144
      - 0
    * - hit, full build
      - 70,558
@@ -266,23 +266,23 @@ refuses such arrays.
      - 2,263
      - 2,263
    * - tri
-     - 127,292
+     - 127,384
      - 24,178
      - 20
-     - 23,900
-     - 36
-     - 36
-     - -70
-     - -70
-     - 3
-     - 3
+     - 23,885
+     - 23
+     - 45
+     - -91
+     - -91
+     - 4
+     - 4
    * - inst
-     - 94,547
+     - 94,680
      - 22,637
      - 8
-     - 16,339
-     - 12
-     - 28
+     - 16,344
+     - 8
+     - 8
      - 59
      - 59
      - 0
@@ -320,17 +320,17 @@ further paths fail as well:
 
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
-- tri: the first stage of the adder ``u_det_partial`` (the edge functions through the exponent compare and the
-  alignment to ``s1_aligned``, -70 ps, one endpoint) and the last stage of one vertex subtraction
-  (``s2_shift`` to ``y``, -16 ps, two endpoints). These are what is left of the FP32 paths in fp, setup, tri
-  and inst after the library was rebalanced (see FP32 library, Pipeline stages). Synthesis spends spare time
-  on area, so the failing stage moves between runs: a variant of the adder that met in tri left a multiplier's
-  partial products at -92 ps.
+- tri: the first stage of the multiplier ``g_edge_prod[1].u_left`` (a sheared coordinate through the partial
+  products to ``s1_part``, -91 ps, three endpoints) and the second stage of the reciprocal ``u_det_rcp``
+  (``s1_sig`` to ``s2_seed_lo``, -24 ps). These are what is left of the FP32 paths in fp, setup, tri and inst
+  after the library was rebalanced (see FP32 library, Pipeline stages). Synthesis spends spare time on area,
+  so the failing stage moves between runs: an earlier version of the adder left its own first stage at -70 ps
+  in tri instead.
 - box and key with the rebalanced library, from ``make synth-box synth-key SYNTH_MEMORY_MAX_BITS=16384``: in
-  box the first stage of the plane adders ``u_lo`` and ``u_hi`` misses by up to -171 ps and of the slab
-  subtraction by -80 ps, beside the box's own clip and sort stages (-143 to -14 ps, 145 endpoints in all,
-  netlist worst -171 ps, estimate 7 ps). key meets with 127 ps between registers on the netlist. The rows of
-  box and key above still give the earlier library.
+  box the first stage of the plane adders ``u_hi`` misses by -7 ps, beside the box's own stages
+  (``reduce_near`` -308 ps, ``clip_entry``, ``reduce_far``, ``clip_exit``, ``widen_near_in`` and
+  ``sort_items`` -172 to -12 ps, 225 endpoints in all, estimate 8 ps). key meets with 127 ps between registers
+  on the netlist. The rows of box and key above still give the earlier library.
 - hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
   ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
   (-20 ps).
@@ -365,7 +365,7 @@ Most are paths from an input straight to an output, which the shared port budget
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps).
 - fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
-  ``widened`` through the combinational widening (-805 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+  ``widened`` through the combinational widening (-778 ps). The library is meant to sit behind registers, so these paths belong to the harness.
 
 Layout
 ------
@@ -386,22 +386,22 @@ routed DEF and SPEF at the slow corner.
      - ``bhr_fp_add``
      - ``bhr_ray_setup``
    * - Cells after synthesis
-     - 1,057
+     - 1,048
      - 39,611
    * - Area of cells after layout, utilization
-     - 167 square micrometres, 50%
+     - 166 square micrometres, 50%
      - 7,372 square micrometres, 49%
    * - Setup slack by synthesis: own, netlist
-     - 16 ps, -25 ps
+     - 25 ps, -25 ps
      - 1 ps, -287 ps
    * - Register-to-register setup slack by synthesis: estimate, netlist
-     - 155 ps, 79 ps
+     - 439 ps, 432 ps
      - 1 ps, -287 ps
    * - Worst setup slack after layout, slow corner
-     - 94 ps
+     - 109 ps
      - 311 ps
    * - Register-to-register setup slack after layout
-     - 539 ps
+     - 627 ps
      - 331 ps
    * - Worst hold slack after layout, fast corner
      - 6 ps
