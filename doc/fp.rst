@@ -155,6 +155,10 @@ below -1, so a denormal result is shifted by one or two places.
 The result is within one ulp of the correctly rounded reciprocal. Over all significands of a normal result,
 16558 of the 2^23 differ from the correctly rounded value, each by one ulp.
 
+``make test TESTS=fp_rcp_sweep`` presents ``1.m`` for all 2^23 significands to ``bhr_fp_rcp`` and compares
+every result with the vectorized model of the vector generator, which is checked against the scalar model
+first. Operands of other exponents and the special cases are covered by ``make test TESTS=fp``.
+
 Pipeline stages
 ~~~~~~~~~~~~~~~
 

@@ -625,7 +625,7 @@ def rcp_sweep():
     operand = (np.uint64(127 << 23) | (m & np.uint64(0x7FFFFF))).astype(np.uint32)
     exact = (np.float32(1.0) / operand.view(np.float32)).view(np.uint32)
     diff = np.abs(result.astype(np.int64) - exact.astype(np.int64))
-    return int(diff.max()), int(np.count_nonzero(diff)), int(y.min()), int(y.max())
+    return int(diff.max()), int(np.count_nonzero(diff)), int(y.min()), int(y.max()), result
 
 
 def gen_fix(out_dir, count):
@@ -658,6 +658,8 @@ def main():
     parser.add_argument("out_dir", help="folder for the .hex vector files")
     parser.add_argument("--random", type=int, default=24000,
                         help="random vectors per operation and rounding mode")
+    parser.add_argument("--sweep-hex", action="store_true",
+                        help="also write rcp_sweep.hex, the reciprocal of 1.m for every significand")
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
 
@@ -672,11 +674,22 @@ def main():
     if sweep is None:
         rcp_failures += 1
     else:
-        max_ulps, inexact, y_min, y_max = sweep
+        max_ulps, inexact, y_min, y_max, results = sweep
         progress(f"rcp sweep: max {max_ulps} ulp from 1/M, {inexact} of 8388608 "
                  f"significands not correctly rounded, y2 in [{y_min:#x}, {y_max:#x}]")
         if max_ulps > 1:
             rcp_failures += 1
+
+        # Check the sweep against the scalar model before the testbench relies on it
+        for index in (0, 1, 0x12345, 0x400000, (1 << 23) - 1):
+            if model_rcp((127 << 23) | index)[0] != int(results[index]):
+                progress(f"rcp sweep: significand {index:#x} disagrees with the scalar model")
+                rcp_failures += 1
+        if args.sweep_hex:
+            path = os.path.join(args.out_dir, "rcp_sweep.hex")
+            with open(path, "w") as out:
+                out.write("\n".join(np.char.mod("%08x", results.astype(np.uint32))) + "\n")
+            progress(f"rcp sweep: {len(results)} results written to {path}")
 
     if rcp_failures or widen_disagree:
         progress(f"FAILED: {rcp_failures} reciprocal bound failures, "
