@@ -133,8 +133,8 @@ module bhr_fp_add
       sum = {1'b0, s1_larger_sig, 3'b000} + {1'b0, s1_aligned};
     end
 
-    // Stop the shift at the smallest exponent so that tiny results stay denormal: a marker
-    // bit at the exponent limits the count to the exponent
+    // Stop the shift at the smallest exponent so that tiny results stay denormal. A marker
+    // bit at the exponent limits the count to the exponent.
     marked = sum;
     if (s1_exp < FP_EXP_W'(SUM_W)) begin
       marked[SUM_W-1-int'(s1_exp)] = 1'b1;

@@ -16,8 +16,8 @@ module bhr_fp_rcp
   localparam int TABLE_W = 16;
   localparam int TABLE_BASE = 257;
 
-  // Each step is y' = y + floor(y d / 2^32) with d = e - 2^32, which stays small: d1 fits 25 bits
-  // with its sign and d2 is below 2^16, so only the low bits of m y are formed
+  // Each step is y' = y + floor(y d / 2^32) with d = e - 2^32. d stays small (d1 fits 25 bits with
+  // its sign, d2 is below 2^16), so only the low bits of m y are formed.
   localparam int Y_W = 32;
   localparam int P_SHIFT = 23;
   localparam int Y_SHIFT = 32;
