@@ -135,10 +135,7 @@ module bhr_fp_add
 
     // Stop the shift at the smallest exponent so that tiny results stay denormal. A marker
     // bit at the exponent limits the count to the exponent.
-    marked = sum;
-    if (s1_exp < FP_EXP_W'(SUM_W)) begin
-      marked[SUM_W-1-int'(s1_exp)] = 1'b1;
-    end
+    marked = sum | ({1'b1, (SUM_W - 1)'(0)} >> s1_exp);
     lead_zeros = LZ_W'(SUM_W);
     for (int i = 0; i < SUM_W; i++) begin
       if (marked[i]) lead_zeros = LZ_W'(SUM_W - 1 - i);
