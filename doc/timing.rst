@@ -96,15 +96,15 @@ lists no path between registers among its latest paths, the table says none list
      - 626
      - 0
    * - fp
-     - 9,105
+     - 9,075
      - 1,273
      - 0
-     - 1,327
-     - -758
-     - 234
-     - -778
-     - 159
-     - 144
+     - 1,322
+     - -767
+     - 236
+     - -789
+     - 119
+     - 148
      - 0
    * - hit, full build
      - 70,558
@@ -266,23 +266,23 @@ refuses such arrays.
      - 2,263
      - 2,263
    * - tri
-     - 127,384
+     - 130,800
      - 24,178
      - 20
-     - 23,885
-     - 23
-     - 45
+     - 24,055
+     - 7
+     - 7
      - -91
      - -91
-     - 4
-     - 4
+     - 5
+     - 5
    * - inst
-     - 94,680
+     - 94,605
      - 22,637
      - 8
-     - 16,344
-     - 8
-     - 8
+     - 16,346
+     - 2
+     - 23
      - 59
      - 59
      - 0
@@ -320,17 +320,18 @@ further paths fail as well:
 
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
-- tri: the first stage of the multiplier ``g_edge_prod[1].u_left`` (a sheared coordinate through the partial
-  products to ``s1_part``, -91 ps, three endpoints) and the second stage of the reciprocal ``u_det_rcp``
-  (``s1_sig`` to ``s2_seed_lo``, -24 ps). These are what is left of the FP32 paths in fp, setup, tri and inst
-  after the library was rebalanced (see FP32 library, Pipeline stages). Synthesis spends spare time on area,
-  so the failing stage moves between runs: an earlier version of the adder left its own first stage at -70 ps
-  in tri instead.
+- tri: the first stage of the edge-function multipliers ``g_edge_prod[1]`` (a sheared coordinate through the
+  partial products to ``s1_part``, -91 ps in ``u_right`` and -10 ps in ``u_left``, five endpoints). This is
+  what is left of the FP32 paths in fp, setup, tri and inst after the library was rebalanced (see FP32
+  library, Pipeline stages). Synthesis spends spare time on area, so the failing stage moves between runs of
+  nearly equal RTL: earlier versions of the adder left its own first stage at -70 ps in tri, or the second
+  stage of the reciprocal at -24 ps.
 - box and key with the rebalanced library, from ``make synth-box synth-key SYNTH_MEMORY_MAX_BITS=16384``: in
-  box the first stage of the plane adders ``u_hi`` misses by -7 ps, beside the box's own stages
-  (``reduce_near`` -308 ps, ``clip_entry``, ``reduce_far``, ``clip_exit``, ``widen_near_in`` and
-  ``sort_items`` -172 to -12 ps, 225 endpoints in all, estimate 8 ps). key meets with 127 ps between registers
-  on the netlist. The rows of box and key above still give the earlier library.
+  box the first stage of the slab subtraction ``g_diff_child[1].g_diff_axis[2]`` misses by -50 ps (29
+  endpoints of FP32 stages), beside the box's own stages (``sort_items`` -204 ps, ``reduce_near``,
+  ``clip_entry``, ``widen_near_in``, ``clip_exit`` and ``reduce_far`` -149 to -1 ps, 297 endpoints in all,
+  estimate 22 ps). key meets with 127 ps between registers on the netlist. The rows of box and key above still
+  give the earlier library.
 - hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
   ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
   (-20 ps).
@@ -365,7 +366,7 @@ Most are paths from an input straight to an output, which the shared port budget
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps).
 - fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
-  ``widened`` through the combinational widening (-778 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+  ``widened`` through the combinational widening (-789 ps). The library is meant to sit behind registers, so these paths belong to the harness.
 
 Layout
 ------
@@ -386,25 +387,25 @@ routed DEF and SPEF at the slow corner.
      - ``bhr_fp_add``
      - ``bhr_ray_setup``
    * - Cells after synthesis
-     - 1,048
+     - 1,038
      - 39,611
    * - Area of cells after layout, utilization
      - 166 square micrometres, 50%
      - 7,372 square micrometres, 49%
    * - Setup slack by synthesis: own, netlist
-     - 25 ps, -25 ps
+     - 15 ps, -40 ps
      - 1 ps, -287 ps
    * - Register-to-register setup slack by synthesis: estimate, netlist
-     - 439 ps, 432 ps
+     - 400 ps, 403 ps
      - 1 ps, -287 ps
    * - Worst setup slack after layout, slow corner
-     - 109 ps
+     - 92 ps
      - 311 ps
    * - Register-to-register setup slack after layout
-     - 627 ps
+     - 646 ps
      - 331 ps
    * - Worst hold slack after layout, fast corner
-     - 6 ps
+     - 7 ps
      - 1 ps
    * - Router DRC violations, antenna violations
      - 0, 0
