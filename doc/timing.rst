@@ -124,16 +124,16 @@ lists no path between registers among its latest paths, the table says none list
      - 137
      - 0
    * - fp
-     - 10,667
-     - 1,397
+     - 9,075
+     - 1,273
      - 0
-     - 1,566
-     - -756
-     - -130
-     - -776
-     - -191
-     - 202
-     - 78
+     - 1,322
+     - -767
+     - 236
+     - -789
+     - 119
+     - 148
+     - 0
    * - hit, full build
      - 75,358
      - 16,029
@@ -201,16 +201,16 @@ lists no path between registers among its latest paths, the table says none list
      - 24,839
      - 18,030
    * - setup
-     - 39,611
-     - 8,269
+     - 34,334
+     - 7,608
      - 0
-     - 6,011
-     - 1
-     - 1
-     - -287
-     - -287
-     - 176
-     - 176
+     - 5,172
+     - 153
+     - 153
+     - 24
+     - 24
+     - 0
+     - 0
 
 Six units and both builds do not pass ``make synth``:
 
@@ -294,27 +294,27 @@ refuses such arrays.
      - 2,263
      - 2,263
    * - tri
-     - 122,477
-     - 22,313
+     - 130,800
+     - 24,178
      - 20
-     - 23,076
+     - 24,055
+     - 7
+     - 7
+     - -91
+     - -91
      - 5
      - 5
-     - -266
-     - -266
-     - 1,051
-     - 1,051
    * - inst
-     - 98,221
-     - 22,608
+     - 94,605
+     - 22,637
      - 8
-     - 16,852
-     - 12
-     - 1
-     - -352
-     - -352
-     - 525
-     - 525
+     - 16,346
+     - 2
+     - 23
+     - 59
+     - 59
+     - 0
+     - 0
    * - sort-only build
      - 609,084
      - 102,949
@@ -330,13 +330,11 @@ refuses such arrays.
 Paths that miss the clock
 -------------------------
 
-These paths between registers fail by the layout estimate, so they are expected to fail in layout too:
+This path between registers fails by the layout estimate, so it is expected to fail in layout too:
 
 - sched, admission: the busy and spill bits of all 256 slots (``state``) feed the search for the lowest free
   slot, whose result is decoded into the write of every slot's ``state`` in the same cycle (-736 ps
   estimated, -664 ps on the netlist, 15,616 endpoints).
-- fp, reciprocal: the Newton stages ``s8_est`` and ``s8_err`` to the ``s9_prod`` partial products (-130 ps
-  estimated, -168 ps on the netlist).
 
 The estimate lists only the latest few paths of each kind, so in sched it does not tell whether these
 further paths fail as well:
@@ -350,14 +348,23 @@ further paths fail as well:
 
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
-- The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
-  rounding), -191 ps in fp, -245 in key, -266 in tri, -280 in box, -287 in setup (``u_shear_x``) and -352
-  in inst.
-- The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -193
-  in key, -271 in box, -231 in tri and -290 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
-  up to -173 ps in tri.
-- The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
-  ``s11_est`` to the next stage), up to -273 ps.
+- tri: the first stage of the edge-function multipliers ``g_edge_prod[1]`` (a sheared coordinate through the
+  partial products to ``s1_part``, -91 ps in ``u_right`` and -10 ps in ``u_left``, five endpoints). This is
+  what is left of the FP32 paths in fp, setup, tri and inst after the library was rebalanced (see FP32
+  library, Pipeline stages). Synthesis spends spare time on area, so the failing stage moves between runs of
+  nearly equal RTL: earlier versions of the adder left its own first stage at -70 ps in tri, or the second
+  stage of the reciprocal at -24 ps.
+- box and key with the rebalanced library, from ``make synth-box synth-key SYNTH_MEMORY_MAX_BITS=16384``: in
+  box the first stage of the slab subtraction ``g_diff_child[1].g_diff_axis[2]`` misses by -50 ps (29
+  endpoints of FP32 stages), beside the box's own stages (``sort_items`` -204 ps, ``reduce_near``,
+  ``clip_entry``, ``widen_near_in``, ``clip_exit`` and ``reduce_far`` -149 to -1 ps, 297 endpoints in all,
+  estimate 22 ps). key meets with 127 ps between registers on the netlist. The rows of box and key above still
+  give the earlier library.
+- hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
+  ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
+  (-20 ps).
+- mem, sort-only build: ``done_ptr`` of the packet writer to ``entry_count``, ``entry_epoch``,
+  ``issue_ptr`` and the stage queue (-135 ps, 232 endpoints).
 - bin: the intake register ``u_lists.intake`` to the ``next_ptr`` write (-16 ps in the full build, -247 ps
   over 15,948 endpoints in the sort-only build).
 - sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
@@ -392,8 +399,8 @@ Most are paths from an input straight to an output, which the shared port budget
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps). That figure predates
   the context manager's change that adds the acceptance after the adders and tests for zero with it as one
   gate, and the build has not been synthesized since.
-- fp: every input to the first stage of the multiplier, and ``a`` to ``widened`` through the combinational
-  widening (-776 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+- fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
+  ``widened`` through the combinational widening (-789 ps). The library is meant to sit behind registers, so these paths belong to the harness.
 
 Layout
 ------
@@ -402,7 +409,10 @@ Layout
 own ports), from its synthesized netlist through the OpenROAD flow with ``syn/config.mk`` and the same
 constraints. The flow times the slow (WC) and fast (BC) corners, and the table gives setup at the slow one
 and hold at the fast one. Its results are placed in ``build/syn/pnr/<unit>``. The ray setup was laid out by
-``make pnr PNR_UNIT=setup``.
+``make pnr PNR_UNIT=setup``. The adder's column is for the rebalanced FP32 library. The ray setup was laid
+out with the earlier library (a 3-stage multiplier and a 12-stage reciprocal) and has not been laid out since.
+Its register-to-register slack after layout, and that of the adder, were read by OpenROAD's timer from the
+routed DEF and SPEF at the slow corner.
 
 .. list-table::
    :header-rows: 1
@@ -411,25 +421,25 @@ and hold at the fast one. Its results are placed in ``build/syn/pnr/<unit>``. Th
      - ``bhr_fp_add``
      - ``bhr_ray_setup``
    * - Cells after synthesis
-     - 958
+     - 1,038
      - 39,611
    * - Area of cells after layout, utilization
-     - 159 square micrometres, 51%
+     - 166 square micrometres, 50%
      - 7,372 square micrometres, 49%
    * - Setup slack by synthesis: own, netlist
-     - 16 ps, -48 ps
+     - 15 ps, -40 ps
      - 1 ps, -287 ps
    * - Register-to-register setup slack by synthesis: estimate, netlist
-     - 42 ps, -19 ps
+     - 400 ps, 403 ps
      - 1 ps, -287 ps
    * - Worst setup slack after layout, slow corner
-     - 80 ps
+     - 92 ps
      - 311 ps
    * - Register-to-register setup slack after layout
-     - 311 ps
+     - 646 ps
      - 331 ps
    * - Worst hold slack after layout, fast corner
-     - 5 ps
+     - 7 ps
      - 1 ps
    * - Router DRC violations, antenna violations
      - 0, 0

@@ -161,19 +161,20 @@ def rcp_table_entry(index):
 
 
 RCP_TABLE = [rcp_table_entry(i) for i in range(1 << RCP_TABLE_BITS)]
-RCP_WIDTHS = {"y": 33, "p": 34, "e": 34}
+# Ranges of d = e - 2^32 for each step and the width of y, as the hardware holds them
+RCP_D_RANGES = [(-(1 << 24), 1 << 24), (0, 1 << 16)]
+RCP_Y_W = 32
 
 
 def rcp_newton(m):
     """Two Newton-Raphson steps on significand m; returns y2 (value y2 / 2^32)."""
     y = RCP_TABLE[(m >> 16) & 0x7F] << 16
-    for _ in range(2):
+    for low, high in RCP_D_RANGES:
         p = (m * y) >> 23
         e = 2**33 - p
-        assert 0 < e < 2 ** RCP_WIDTHS["e"], "reciprocal error term out of range"
-        assert p < 2 ** RCP_WIDTHS["p"], "reciprocal product out of range"
+        assert low <= e - 2**32 < high, "reciprocal error term out of range"
         y = (y * e) >> 32
-        assert y < 2 ** RCP_WIDTHS["y"], "reciprocal estimate out of range"
+        assert y < 2**RCP_Y_W, "reciprocal estimate out of range"
     return y
 
 
@@ -602,8 +603,13 @@ def rcp_sweep():
         progress(f"rcp sweep: step {step + 1} p in [{int(p.min()):#x}, {int(p.max()):#x}], "
                  f"e in [{int(e.min()):#x}, {int(e.max()):#x}], "
                  f"y in [{int(y.min()):#x}, {int(y.max()):#x}]")
-        if int(e.max()) >= 1 << RCP_WIDTHS["e"] or int(y.max()) >= 1 << RCP_WIDTHS["y"]:
-            progress("rcp sweep: an intermediate value exceeds its hardware width")
+        low, high = RCP_D_RANGES[step]
+        d_min = int(e.min()) - (1 << 32)
+        d_max = int(e.max()) - (1 << 32)
+        progress(f"rcp sweep: step {step + 1} d = e - 2^32 in [{d_min:#x}, {d_max:#x}]")
+        if d_min < low or d_max >= high or int(y.max()) >= 1 << RCP_Y_W:
+            progress(f"rcp sweep: d of step {step + 1} in [{d_min}, {d_max}] or y leaves its "
+                     "hardware width")
             return None
     if int(y.max()) >> 32 or int(y.min()) >> 31 != 1:
         progress("rcp sweep: y2 left the range [2^31, 2^32) that the exponent-0 rounding below assumes")
@@ -619,7 +625,7 @@ def rcp_sweep():
     operand = (np.uint64(127 << 23) | (m & np.uint64(0x7FFFFF))).astype(np.uint32)
     exact = (np.float32(1.0) / operand.view(np.float32)).view(np.uint32)
     diff = np.abs(result.astype(np.int64) - exact.astype(np.int64))
-    return int(diff.max()), int(np.count_nonzero(diff)), int(y.min()), int(y.max())
+    return int(diff.max()), int(np.count_nonzero(diff)), int(y.min()), int(y.max()), result
 
 
 def gen_fix(out_dir, count):
@@ -652,6 +658,8 @@ def main():
     parser.add_argument("out_dir", help="folder for the .hex vector files")
     parser.add_argument("--random", type=int, default=24000,
                         help="random vectors per operation and rounding mode")
+    parser.add_argument("--sweep-hex", action="store_true",
+                        help="also write rcp_sweep.hex, the reciprocal of 1.m for every significand")
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
 
@@ -666,11 +674,22 @@ def main():
     if sweep is None:
         rcp_failures += 1
     else:
-        max_ulps, inexact, y_min, y_max = sweep
+        max_ulps, inexact, y_min, y_max, results = sweep
         progress(f"rcp sweep: max {max_ulps} ulp from 1/M, {inexact} of 8388608 "
                  f"significands not correctly rounded, y2 in [{y_min:#x}, {y_max:#x}]")
         if max_ulps > 1:
             rcp_failures += 1
+
+        # Check the sweep against the scalar model before the testbench relies on it
+        for index in (0, 1, 0x12345, 0x400000, (1 << 23) - 1):
+            if model_rcp((127 << 23) | index)[0] != int(results[index]):
+                progress(f"rcp sweep: significand {index:#x} disagrees with the scalar model")
+                rcp_failures += 1
+        if args.sweep_hex:
+            path = os.path.join(args.out_dir, "rcp_sweep.hex")
+            with open(path, "w") as out:
+                out.write("\n".join(np.char.mod("%08x", results.astype(np.uint32))) + "\n")
+            progress(f"rcp sweep: {len(results)} results written to {path}")
 
     if rcp_failures or widen_disagree:
         progress(f"FAILED: {rcp_failures} reciprocal bound failures, "
