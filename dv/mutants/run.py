@@ -157,13 +157,18 @@ def run_mutant(row, tests, options):
     with open(folder / "mutant.log", "w") as log:
         target = folder / row["file"]
         lines = target.read_text().split("\n")
-        if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
-            return "line gone", "", "", f"line {row['line']} of {row['file']} no longer reads as in the table"
-        old_line = lines[row["line"] - 1]
+        # Follow a drawn line that edits above it have moved, as long as its text is unique
+        number = row["line"]
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                return "line gone", "", "", f"line {row['line']} of {row['file']} no longer reads as in the table"
+            number = matches[0]
+        old_line = lines[number - 1]
         indent = old_line[:len(old_line) - len(old_line.lstrip())]
-        lines[row["line"] - 1] = indent + row["new"]
+        lines[number - 1] = indent + row["new"]
         target.write_text("\n".join(lines))
-        log.write(f"{row['file']}:{row['line']}\n- {old_line}\n+ {lines[row['line'] - 1]}\n")
+        log.write(f"{row['file']}:{number} (drawn at line {row['line']})\n- {old_line}\n+ {lines[number - 1]}\n")
 
         failing = build_check(folder, tests, names, options.elab, log)
         if failing:
