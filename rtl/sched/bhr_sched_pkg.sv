@@ -64,7 +64,7 @@ package bhr_sched_pkg;
     FINISH_OVERFLOW = 2'd3
   } finish_e;
 
-  // Queues, all linked through one next-slot array
+  // Queues of slots
   typedef enum logic [2:0] {
     QUEUE_BOX0   = 3'd0,
     QUEUE_BOX1   = 3'd1,
@@ -94,6 +94,25 @@ package bhr_sched_pkg;
     queue_e            target;
     logic [SLOT_W-1:0] slot;
   } push_t;
+
+  // Enqueue ports that can reach a queue, which sets the pushes a queue takes in one cycle
+  function automatic logic [NUM_PUSH-1:0] queue_ports(queue_e queue);
+    case (queue)
+      QUEUE_BOX0, QUEUE_BOX1:   return NUM_PUSH'('b0000_1111);
+      QUEUE_LEAF0, QUEUE_LEAF1: return NUM_PUSH'('b0000_1110);
+      QUEUE_REFILL:             return NUM_PUSH'('b0000_0110);
+      QUEUE_SPILL:              return NUM_PUSH'('b0000_0010);
+      default:                  return NUM_PUSH'('b1111_1110);
+    endcase
+  endfunction
+
+  function automatic int queue_banks(queue_e queue);
+    case (queue)
+      QUEUE_BOX0, QUEUE_BOX1, QUEUE_LEAF0, QUEUE_LEAF1: return 4;
+      QUEUE_EVENT:                                      return 8;
+      default:                                          return 2;
+    endcase
+  endfunction
 
   // Per-slot state
   typedef struct packed {

@@ -1,4 +1,5 @@
 rtl/sched/bhr_sched_pkg.sv
+rtl/sched/bhr_sched_queue.sv
 rtl/sched/bhr_sched_lists.sv
 rtl/sched/bhr_sched_admit.sv
 rtl/sched/bhr_sched_issue.sv
