@@ -27,11 +27,54 @@ module bhr_sched
   localparam int QUEUE_COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam int GROUP_DATA_W = GROUP_W + GROUP_ROW_W;
 
+  // Register the spill area settings, which feed address arithmetic
+
   addr_t               spill_base;
   logic  [GROUP_W-1:0] spill_stride;
 
-  assign spill_base   = cfg.global_cfg.spill_base;
-  assign spill_stride = cfg.global_cfg.spill_stride[15:GROUP_BYTES_W];
+  always_ff @(posedge clk) begin
+    spill_base   <= cfg.global_cfg.spill_base;
+    spill_stride <= cfg.global_cfg.spill_stride[15:GROUP_BYTES_W];
+  end
+
+  // Register the result inputs, and drop any that arrive before the slots are set up after reset
+
+  logic                 accepting;
+  logic                 done_valid;
+  leaf_done_t           done_data;
+  logic                 inst_valid;
+  logic    [SLOT_W-1:0] inst_slot;
+  inst_note_t           inst_note;
+  logic                 fault_in_valid;
+  fill_fault_t          fault_in;
+  logic                 free_valid;
+  logic    [SLOT_W-1:0] free_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid     <= 1'b0;
+      inst_valid     <= 1'b0;
+      fault_in_valid <= 1'b0;
+      free_valid     <= 1'b0;
+    end else begin
+      done_valid     <= leaf_done.valid && accepting;
+      inst_valid     <= inst_res.valid && accepting;
+      fault_in_valid <= fill_fault.valid && accepting;
+      free_valid     <= slot_free.valid && accepting;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_data <= leaf_done.data;
+    inst_slot <= inst_res.data.slot;
+    inst_note <= '{
+        enter: inst_res.data.enter,
+        inst_id: inst_res.data.inst_id,
+        blas_root: inst_res.data.blas_root
+    };
+    fault_in  <= fill_fault.data;
+    free_slot <= slot_free.data;
+  end
 
   // Slot state
 
@@ -58,16 +101,17 @@ module bhr_sched
       arrival_write[a]           = '0;
       arrival_write[a].set_event = 1'b1;
     end
-    arrival_write[0].valid      = leaf_done.valid;
-    arrival_write[0].slot       = leaf_done.data.slot;
+    arrival_write[0].valid      = done_valid;
+    arrival_write[0].slot       = done_data.slot;
     arrival_write[0].event_kind = EVENT_LEAF_DONE;
-    arrival_write[0].event_arg  = {1'b0, leaf_done.data.terminate};
-    arrival_write[1].valid      = inst_res.valid;
-    arrival_write[1].slot       = inst_res.data.slot;
+    arrival_write[0].event_arg  = {1'b0, done_data.terminate};
+    arrival_write[1].valid      = inst_valid;
+    arrival_write[1].slot       = inst_slot;
     arrival_write[1].event_kind = EVENT_INST;
-    arrival_write[2].valid      = fill_fault.valid;
-    arrival_write[2].slot       = fill_fault.data.slot;
+    arrival_write[2].valid      = fault_in_valid;
+    arrival_write[2].slot       = fault_in.slot;
     arrival_write[2].event_kind = EVENT_FILL_FAULT;
+    arrival_write[2].event_arg  = fault_in.resp;
   end
 
   function automatic slot_state_t apply_write(slot_state_t current, slot_write_t write,
@@ -119,7 +163,7 @@ module bhr_sched
           SPILLS_W'(spill_done_valid && spill_done_slot == index);
       if (admit_valid && admit_slot == index) begin
         updated.busy = 1'b1;
-      end else if (slot_free.valid && slot_free.data == index) begin
+      end else if (free_valid && free_slot == index) begin
         updated.busy = 1'b0;
       end
     end
@@ -136,27 +180,21 @@ module bhr_sched
 
   // A slot is free once its result is taken and its spill writes have their responses
 
-  logic [NUM_SLOTS-1:0] free_slots;
-  logic [  NUM_CTX-1:0] release_a;
-  logic [  NUM_CTX-1:0] release_b;
-
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_free
-    assign free_slots[s] = !state[s].busy && state[s].spills == '0;
-  end
+  logic [1:0]             release_valid;
+  logic [1:0][SLOT_W-1:0] release_slot;
+  logic [1:0][ CTX_W-1:0] release_ctx;
 
   always_comb begin
     logic [SPILLS_W-1:0] freed_spills;
-    freed_spills = state[slot_free.data].spills -
-        SPILLS_W'(spill_done_valid && spill_done_slot == slot_free.data);
-    release_a = '0;
-    release_b = '0;
-    if (slot_free.valid && freed_spills == '0) begin
-      release_a[state[slot_free.data].ctx] = 1'b1;
-    end
-    if (spill_done_valid && !state[spill_done_slot].busy &&
-        state[spill_done_slot].spills == SPILLS_W'(1)) begin
-      release_b[state[spill_done_slot].ctx] = 1'b1;
-    end
+    freed_spills = state[free_slot].spills -
+        SPILLS_W'(spill_done_valid && spill_done_slot == free_slot);
+    release_valid[0] = free_valid && freed_spills == '0;
+    release_slot[0]  = free_slot;
+    release_ctx[0]   = state[free_slot].ctx;
+    release_valid[1] = spill_done_valid && !state[spill_done_slot].busy &&
+        state[spill_done_slot].spills == SPILLS_W'(1);
+    release_slot[1]  = spill_done_slot;
+    release_ctx[1]   = state[spill_done_slot].ctx;
   end
 
   // Queues
@@ -171,20 +209,12 @@ module bhr_sched
   logic                                        refill_pop;
   logic                                        spill_pop;
 
-  assign push[PUSH_LEAF_DONE] = '{
-          valid: leaf_done.valid,
-          target: QUEUE_EVENT,
-          slot: leaf_done.data.slot
-      };
-  assign push[PUSH_INST] = '{
-          valid: inst_res.valid,
-          target: QUEUE_EVENT,
-          slot: inst_res.data.slot
-      };
+  assign push[PUSH_LEAF_DONE] = '{valid: done_valid, target: QUEUE_EVENT, slot: done_data.slot};
+  assign push[PUSH_INST] = '{valid: inst_valid, target: QUEUE_EVENT, slot: inst_slot};
   assign push[PUSH_FILL_FAULT] = '{
-          valid: fill_fault.valid,
+          valid: fault_in_valid,
           target: QUEUE_EVENT,
-          slot: fill_fault.data.slot
+          slot: fault_in.slot
       };
 
   always_comb begin
@@ -215,9 +245,10 @@ module bhr_sched
       .world_ray_wr   (world_ray),
       .ray_wr         (world_setup),
       .slot_init      (slot_init),
-      .free_slots     (free_slots),
-      .release_ctx_a  (release_a),
-      .release_ctx_b  (release_b),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .release_ctx    (release_ctx),
+      .accepting      (accepting),
       .admit_valid    (admit_valid),
       .admit_slot     (admit_slot),
       .admit_ctx      (admit_ctx),
@@ -319,14 +350,8 @@ module bhr_sched
   logic       [            SLOT_W-1:0] note_raddr;
   logic       [$bits(inst_note_t)-1:0] note_rdata;
   logic                                note_we;
-  inst_note_t                          note_wdata;
 
-  assign note_we = inst_res.valid && rst_n;
-  assign note_wdata = '{
-          enter: inst_res.data.enter,
-          inst_id: inst_res.data.inst_id,
-          blas_root: inst_res.data.blas_root
-      };
+  assign note_we = inst_valid && rst_n;
 
   bhr_ram_1r1w #(
       .WIDTH($bits(inst_note_t)),
@@ -337,8 +362,8 @@ module bhr_sched
       .raddr(note_raddr),
       .rdata(note_rdata),
       .we   (note_we),
-      .waddr(inst_res.data.slot),
-      .wdata(note_wdata)
+      .waddr(inst_slot),
+      .wdata(inst_note)
   );
 
   // Spill groups parked until a write ID is free
@@ -372,6 +397,7 @@ module bhr_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .box_res     (box_res),
+      .accepting   (accepting),
       .state       (state),
       .closest_t   (closest_t),
       .ctx_abort   (cfg.abort),

@@ -10,9 +10,10 @@ module bhr_sched_admit
            bhr_pipe_if.src                 world_ray_wr,
            bhr_pipe_if.src                 ray_wr,
            bhr_pipe_if.src                 slot_init,
-    input  logic           [NUM_SLOTS-1:0] free_slots,
-    input  logic           [  NUM_CTX-1:0] release_ctx_a,
-    input  logic           [  NUM_CTX-1:0] release_ctx_b,
+    input  logic           [          1:0] release_valid,
+    input  logic           [1:0][SLOT_W-1:0] release_slot,
+    input  logic           [1:0][ CTX_W-1:0] release_ctx,
+    output logic                           accepting,
     output logic                           admit_valid,
     output logic           [   SLOT_W-1:0] admit_slot,
     output logic           [    CTX_W-1:0] admit_ctx,
@@ -22,93 +23,167 @@ module bhr_sched_admit
 );
 
   localparam int IN_USE_W = QUOTA_W + 1;
+  localparam int ROOM_W = IN_USE_W + 1;
+  localparam logic signed [ROOM_W-1:0] ROOM_MAX = ROOM_W'((1 << PKT_COUNT_W) - 1);
+  localparam int FREE_COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam int ORDER_DEPTH = 32;
   localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
-  // Pick the lowest free slot
+  // Fill the free-slot queue with every slot after reset, two a cycle, and admit nothing until then
 
-  logic              slot_found;
-  logic [SLOT_W-1:0] free_slot;
+  logic                    initializing;
+  logic [      SLOT_W-1:0] init_slot;
+  logic [             1:0] free_push_valid;
+  logic [1:0][SLOT_W-1:0]  free_push_slot;
+  logic                    slot_found;
+  logic [      SLOT_W-1:0] free_slot;
+  logic [FREE_COUNT_W-1:0] free_count;
+  logic                    take_beat;
 
-  always_comb begin
-    slot_found = 1'b0;
-    free_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (free_slots[s]) begin
-        slot_found = 1'b1;
-        free_slot  = SLOT_W'(s);
-      end
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      initializing <= 1'b1;
+      init_slot    <= '0;
+    end else if (initializing) begin
+      init_slot <= init_slot + SLOT_W'(2);
+      if (init_slot == SLOT_W'(NUM_SLOTS - 2)) initializing <= 1'b0;
     end
   end
+
+  assign accepting = !initializing;
+
+  always_comb begin
+    if (initializing) begin
+      free_push_valid = 2'b11;
+      free_push_slot  = {init_slot + 1'b1, init_slot};
+    end else begin
+      free_push_valid = release_valid;
+      free_push_slot  = release_slot;
+    end
+  end
+
+  bhr_sched_queue #(
+      .PORTS(2),
+      .BANKS(2)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(free_push_valid),
+      .push_slot (free_push_slot),
+      .pop       (take_beat),
+      .filled    (slot_found),
+      .head      (free_slot),
+      .count     (free_count)
+  );
 
   // Count the slots each context holds until they are free again
 
   logic [    NUM_CTX-1:0][IN_USE_W-1:0] in_use;
-  logic [     IN_USE_W:0]               in_use_total;
+  logic [    NUM_CTX-1:0][IN_USE_W-1:0] in_use_kept;
+  logic [    NUM_CTX-1:0]               beat_of_ctx;
   logic [PKT_COUNT_W-1:0]               packet_left;
-  logic                                 take_beat;
+  logic [PKT_COUNT_W-1:0]               packet_left_next;
   logic [      CTX_W-1:0]               beat_ctx;
 
   assign beat_ctx  = pkt.data.ray.ctx;
-  assign pkt.ready = rst_n && slot_found;
+  assign pkt.ready = rst_n && accepting && slot_found;
   assign take_beat = pkt.valid && pkt.ready;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      in_use_kept[c] = in_use[c];
+      for (int r = 0; r < 2; r++) begin
+        in_use_kept[c] = in_use_kept[c] - IN_USE_W'(release_valid[r] && release_ctx[r] == CTX_W'(c));
+      end
+      beat_of_ctx[c] = take_beat && beat_ctx == CTX_W'(c);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_use <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        in_use[c] <= in_use[c] + IN_USE_W'(take_beat && beat_ctx == CTX_W'(c)) -
-            IN_USE_W'(release_ctx_a[c]) - IN_USE_W'(release_ctx_b[c]);
+        in_use[c] <= in_use_kept[c] + IN_USE_W'(beat_of_ctx[c]);
       end
     end
   end
 
+  // Track the beats still to come of the packet being admitted
   always_comb begin
-    in_use_total = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      in_use_total = in_use_total + (IN_USE_W + 1)'(in_use[c]);
-    end
+    packet_left_next = packet_left;
+    if (take_beat) packet_left_next = pkt.data.sop ? pkt.data.count - 1'b1 : packet_left - 1'b1;
   end
 
-  // Track the beats still to come of the packet being admitted
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       packet_left <= '0;
-    end else if (take_beat) begin
-      packet_left <= pkt.data.sop ? pkt.data.count - 1'b1 : packet_left - 1'b1;
+    end else begin
+      packet_left <= packet_left_next;
+    end
+  end
+
+  // Register the room each context has for a new packet, so that the offer only compares with it
+  function automatic logic [PKT_COUNT_W-1:0] clamp_room(logic signed [ROOM_W-1:0] room);
+    if (room < 0) return '0;
+    if (room > ROOM_MAX) return PKT_COUNT_W'(ROOM_MAX);
+    return PKT_COUNT_W'(room);
+  endfunction
+
+  logic [NUM_CTX-1:0][PKT_COUNT_W-1:0] room;
+  logic [PKT_COUNT_W-1:0]              shared_room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room        <= '0;
+      shared_room <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        logic signed [ROOM_W-1:0] left;
+        left = ROOM_W'(cfg.global_cfg.quota[c]) - ROOM_W'(in_use_kept[c]);
+        // Pick between the two outcomes of this cycle's beat, which arrives late
+        room[c] <= beat_of_ctx[c] ? clamp_room(left - 1'b1) : clamp_room(left);
+      end
+      // The slots left free keep one spare for a beat of the next cycle
+      shared_room <= accepting ? clamp_room(
+          ROOM_W'(free_count) - ROOM_W'(packet_left_next) - ROOM_W'(2)) : '0;
     end
   end
 
   // Offer room for a whole packet within the context's quota and the free slots
-  logic [IN_USE_W:0] free_total;
-
   always_comb begin
-    logic [IN_USE_W:0] promised;
-    promised   = (IN_USE_W + 1)'(packet_left) + (IN_USE_W + 1)'(take_beat);
-    free_total = (IN_USE_W + 1)'(NUM_SLOTS) - in_use_total;
     for (int c = 0; c < NUM_CTX; c++) begin
-      logic [IN_USE_W:0] held;
-      held = (IN_USE_W + 1)'(in_use[c]) + (IN_USE_W + 1)'(take_beat && beat_ctx == CTX_W'(c));
-      pkt.take[c] = pkt.head_count[c] != '0 &&
-          held + (IN_USE_W + 1)'(pkt.head_count[c]) <=
-          (IN_USE_W + 1)'(cfg.global_cfg.quota[c]) &&
-          free_total >= promised + (IN_USE_W + 1)'(pkt.head_count[c]);
+      pkt.take[c] = pkt.head_count[c] != '0 && pkt.head_count[c] <= room[c] &&
+          pkt.head_count[c] <= shared_room;
     end
   end
 
-  // Claim the slot and start from the TLAS root of the ray's bank
+  // Claim the slot, and write its state a cycle later from registers
 
-  assign admit_valid     = take_beat;
-  assign admit_slot      = free_slot;
-  assign admit_ctx       = beat_ctx;
-  assign admit_skip_proc = pkt.data.ray.flags[RAY_FLAG_SKIP_PROCEDURAL];
+  logic ray_skip_proc;
 
-  always_comb begin
-    admit_step       = '0;
-    admit_step.line  = cfg.bank[beat_ctx][pkt.data.epoch].tlas_root;
-    admit_step.level = 1'b0;
-    admit_step.work  = WORK_BOX;
+  assign ray_skip_proc = pkt.data.ray.flags[RAY_FLAG_SKIP_PROCEDURAL];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_valid <= 1'b0;
+    end else begin
+      admit_valid <= take_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_beat) begin
+      admit_slot      <= free_slot;
+      admit_ctx       <= beat_ctx;
+      admit_skip_proc <= ray_skip_proc;
+      admit_step <= '{
+          line: cfg.bank[beat_ctx][pkt.data.epoch].tlas_root,
+          rest: '0,
+          level: 1'b0,
+          work: WORK_BOX
+      };
+    end
   end
 
   // Hand the ray to the hit unit, the instance transformer and the ray setup
@@ -186,6 +261,7 @@ module bhr_sched_admit
   assign ray_wr.data  = setup_out;
 
   // Keep the root bank of each ray in step with the setup, which never reorders
+  logic                     root_bank;
   logic                     order_ready;
   logic                     order_valid;
   logic                     order_bank;
@@ -196,6 +272,8 @@ module bhr_sched_admit
   logic [ORDER_COUNT_W-1:0] order_free;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign root_bank = cfg.bank[beat_ctx][pkt.data.epoch].tlas_root[0];
+
   bhr_fifo #(
       .T    (logic),
       .DEPTH(ORDER_DEPTH)
@@ -204,7 +282,7 @@ module bhr_sched_admit
       .rst_n    (rst_n),
       .in_valid (take_beat),
       .in_ready (order_ready),
-      .in_data  (admit_step.line[0]),
+      .in_data  (root_bank),
       .out_valid(order_valid),
       .out_ready(setup_out_valid),
       .out_data (order_bank),

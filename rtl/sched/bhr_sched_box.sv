@@ -6,6 +6,7 @@ module bhr_sched_box
     input logic                         clk,
     input logic                         rst_n,
           bhr_pipe_if.dst               box_res,
+    input logic                         accepting,
     input slot_state_t                  state    [NUM_SLOTS],
     input fp32_t                        closest_t[NUM_SLOTS],
     input logic           [NUM_CTX-1:0] ctx_abort,
@@ -32,9 +33,12 @@ module bhr_sched_box
 
   // Stage 0: read the stack and the cursor of the slot
 
-  assign stack_re     = box_res.valid && rst_n;
+  logic take;
+
+  assign take         = box_res.valid && accepting && rst_n;
+  assign stack_re     = take;
   assign stack_raddr  = box_res.data.slot;
-  assign cursor_re    = box_res.valid && rst_n;
+  assign cursor_re    = take;
   assign cursor_raddr = box_res.data.slot;
 
   // The nearest child is taken at once, so only the others keep their entry distance
@@ -71,12 +75,12 @@ module bhr_sched_box
     if (!rst_n) begin
       read_valid <= 1'b0;
     end else begin
-      read_valid <= box_res.valid;
+      read_valid <= take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (box_res.valid) begin
+    if (take) begin
       read_result.slot    <= box_res.data.slot;
       read_result.level   <= box_res.data.level;
       read_result.num_hit <= kept_count;

@@ -12,7 +12,7 @@ module bhr_sched_chk
     input logic        [       GROUP_W-1:0]                    spill_stride,
     input logic                                                admit_valid,
     input logic        [        SLOT_W-1:0]                    admit_slot,
-    input logic        [     NUM_SLOTS-1:0]                    free_slots,
+    input logic                                                accepting,
     input push_t       [      NUM_PUSH-1:0]                    push,
     input logic        [    NUM_QUEUES-1:0]                    pop,
     input logic        [    NUM_QUEUES-1:0]                    filled,
@@ -342,9 +342,18 @@ module bhr_sched_chk
       admit_valid |-> !state[admit_slot].busy && state[admit_slot].spills == '0)
   else $error("slot %0d admitted while busy or with spill writes outstanding", admit_slot);
 
-  a_free_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> free_slots[admit_slot])
-  else $error("slot %0d admitted but not marked free", admit_slot);
+  // Nothing is taken while the free-slot queue is being filled after reset
+  a_no_admission_at_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !accepting |-> !pkt_ready && !admit_valid)
+  else $error("packet beat taken while the scheduler initializes");
+
+  // Each push reaches only the queues whose banks count it
+  for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
+    a_push_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push[p].valid |-> queue_ports(push[p].target)[p])
+    else $error("push port %0d reaches queue %0d", p, push[p].target);
+  end
 
   a_free_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> state[free_slot].busy)
@@ -468,14 +477,15 @@ module bhr_sched_chk
   else $error("refill completion queue full");
 
   // Responses come only for IDs in use
+  // Responses to requests made before a reset may still arrive while the scheduler initializes
   a_b_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid |-> b_id < axi_id_t'(NUM_SPILL_IDS) && spill_id_busy[b_id[SPILL_ID_W-1:0]])
+      b_valid && accepting |-> b_id < axi_id_t'(NUM_SPILL_IDS) && spill_id_busy[b_id[SPILL_ID_W-1:0]])
   else $error("write response for ID %0d, which has no spill outstanding", b_id);
 
   a_r_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid |-> r_id >= axi_id_t'(AXI_RID_REFILL_BASE) &&
+      r_valid && accepting |-> r_id >= axi_id_t'(AXI_RID_REFILL_BASE) &&
       r_id < axi_id_t'(AXI_RID_REFILL_BASE + NUM_REFILL_IDS) &&
       refill_id_busy[r_id[REFILL_ID_W-1:0]])
   else $error("read data for ID %0d, which has no refill outstanding", r_id);
@@ -495,22 +505,22 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .spill_stride      (spill_stride),
     .admit_valid       (admit_valid),
     .admit_slot        (admit_slot),
-    .free_slots        (free_slots),
+    .accepting         (accepting),
     .push              (push),
     .pop               (pop),
     .filled            (filled),
     .head              (head),
     .queue_count       (queue_count),
-    .box_valid         (box_res.valid),
+    .box_valid         (u_box.take),
     .box_slot          (box_res.data.slot),
-    .done_valid        (leaf_done.valid),
-    .done_slot         (leaf_done.data.slot),
-    .inst_valid        (inst_res.valid),
-    .inst_slot         (inst_res.data.slot),
-    .fault_valid       (fill_fault.valid),
-    .fault_slot        (fill_fault.data.slot),
-    .free_valid        (slot_free.valid),
-    .free_slot         (slot_free.data),
+    .done_valid        (done_valid),
+    .done_slot         (done_data.slot),
+    .inst_valid        (inst_valid),
+    .inst_slot         (inst_slot),
+    .fault_valid       (fault_in_valid),
+    .fault_slot        (fault_in.slot),
+    .free_valid        (free_valid),
+    .free_slot         (free_slot),
     .finish_valid      (finish.valid),
     .finish_slot       (finish.data.slot),
     .proc_valid        (proc_req.valid),
@@ -552,7 +562,7 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .spill_out_ready   (u_spill.out_ready),
     .spill_fault_in    (u_spill.done_valid && u_spill.b_error),
     .spill_fault_ready (u_spill.fault_ready),
-    .refill_done_in    (u_refill.r_take && refill_rd.r_last),
+    .refill_done_in    (u_refill.r_take && u_refill.r_last),
     .refill_done_ready (u_refill.done_ready),
     .spill_issue_valid (spill_issue_valid),
     .b_valid           (spill_wr.b_valid),

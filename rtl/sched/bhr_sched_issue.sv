@@ -18,20 +18,40 @@ module bhr_sched_issue
   localparam int LEAF0 = int'(QUEUE_LEAF0);
   localparam int LEAF1 = int'(QUEUE_LEAF1);
 
-  // Output register per bank
+  // Skid buffer per bank, so that no step waits on the ready of its own cycle
 
-  logic        [1:0] out_valid;
-  lookup_req_t [1:0] out_data;
-  logic        [1:0] out_ready;
+  logic        [1:0] in_ready;
   logic        [1:0] out_free;
+  logic        [1:0] issue;
+  lookup_req_t [1:0] request;
 
-  assign out_ready[0]       = lookup_bank0.ready;
-  assign out_ready[1]       = lookup_bank1.ready;
-  assign lookup_bank0.valid = out_valid[0];
-  assign lookup_bank0.data  = out_data[0];
-  assign lookup_bank1.valid = out_valid[1];
-  assign lookup_bank1.data  = out_data[1];
-  assign out_free           = ~out_valid | out_ready;
+  bhr_skid #(
+      .T(lookup_req_t)
+  ) u_bank0 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue[0]),
+      .in_ready (in_ready[0]),
+      .in_data  (request[0]),
+      .out_valid(lookup_bank0.valid),
+      .out_ready(lookup_bank0.ready),
+      .out_data (lookup_bank0.data)
+  );
+
+  bhr_skid #(
+      .T(lookup_req_t)
+  ) u_bank1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue[1]),
+      .in_ready (in_ready[1]),
+      .in_data  (request[1]),
+      .out_valid(lookup_bank1.valid),
+      .out_ready(lookup_bank1.ready),
+      .out_data (lookup_bank1.data)
+  );
+
+  assign out_free = in_ready;
 
   // Pair a box step with a leaf step of the other bank, alternating on a tie
 
@@ -75,9 +95,6 @@ module bhr_sched_issue
 
   // Build the requests from the steps of the head slots
 
-
-  logic        [1:0]             issue;
-  lookup_req_t [1:0]             request;
   logic        [1:0][SLOT_W-1:0] slot;
 
   always_comb begin
@@ -97,22 +114,6 @@ module bhr_sched_issue
           kind: step_kind_e'(state[slot[b]].step.work),
           line: state[slot[b]].step.line
       };
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (out_free[b]) out_valid[b] <= issue[b];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      if (issue[b]) out_data[b] <= request[b];
     end
   end
 

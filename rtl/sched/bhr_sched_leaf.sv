@@ -174,7 +174,7 @@ module bhr_sched_leaf
       EVENT_FILL_FAULT: begin
         decide.record     = 1'b1;
         decide.fault_kind = FAULT_FILL;
-        decide.resp       = AXI_SLVERR;
+        decide.resp       = axi_resp_e'(gather.event_arg);
       end
       EVENT_REFILL_ERROR: begin
         decide.record     = 1'b1;

@@ -6,7 +6,7 @@ module bhr_sched_queue
     parameter  logic [PORTS-1:0]  PORT_MASK = '1,
     parameter  int                BANKS     = 8,
     parameter  int                DEPTH     = NUM_SLOTS,
-    localparam int                COUNT_W   = $clog2(DEPTH + 1)
+    localparam int                FILL_W   = $clog2(DEPTH + 1)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -15,7 +15,7 @@ module bhr_sched_queue
     input  logic                          pop,
     output logic                          filled,
     output logic [SLOT_W-1:0]             head,
-    output logic [COUNT_W-1:0]            count
+    output logic [FILL_W-1:0]            count
 );
 
   localparam int BANK_W = $clog2(BANKS);
@@ -49,7 +49,7 @@ module bhr_sched_queue
 
   logic [ POS_W-1:0] write_pos;
   logic [ POS_W-1:0] read_pos;
-  logic [COUNT_W-1:0] stored;
+  logic [FILL_W-1:0] stored;
   logic              out_valid;
   logic              out_fresh;
   logic [SLOT_W-1:0] out_slot;
@@ -73,8 +73,7 @@ module bhr_sched_queue
     logic              read;
 
     assign offset = BANK_W'(b) - write_pos[BANK_W-1:0];
-    assign waddr = write_pos[POS_W-1:BANK_W] +
-        ROW_W'(BANK_W'(b) < write_pos[BANK_W-1:0]);
+    assign waddr = ROW_W'((write_pos + POS_W'(offset)) >> BANK_W);
     assign read = fetch && read_pos[BANK_W-1:0] == BANK_W'(b) && rst_n;
 
     always_comb begin
@@ -118,8 +117,8 @@ module bhr_sched_queue
     end else begin
       write_pos <= write_pos + POS_W'(pushes);
       read_pos  <= read_pos + POS_W'(fetch || bypass);
-      stored    <= stored + COUNT_W'(pushes) - COUNT_W'(fetch || bypass);
-      count     <= count + COUNT_W'(pushes) - COUNT_W'(taken);
+      stored    <= stored + FILL_W'(pushes) - FILL_W'(fetch || bypass);
+      count     <= count + FILL_W'(pushes) - FILL_W'(taken);
       out_fresh <= fetch;
       if (fetch || bypass) begin
         out_valid <= 1'b1;

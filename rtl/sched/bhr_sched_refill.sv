@@ -83,13 +83,34 @@ module bhr_sched_refill
 
   // Land the beats, two entries each, in per-ID buffers
 
+  logic                   r_valid;
   logic [REFILL_ID_W-1:0] r_index;
+  axi_data_t              r_data;
+  axi_resp_e              r_resp;
+  logic                   r_last;
   logic                   r_take;
   logic                   r_error;
 
-  assign r_index = axi.r_id[REFILL_ID_W-1:0];
-  assign r_take  = axi.r_valid && rst_n;
-  assign r_error = axi.r_resp == AXI_SLVERR || axi.r_resp == AXI_DECERR;
+  // Register the beat, and take it only for an ID in use, so that data of a read issued before a
+  // reset is dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+    end else begin
+      r_valid <= axi.r_valid && axi.r_id >= AXI_ID_W'(AXI_RID_REFILL_BASE) &&
+          axi.r_id < AXI_ID_W'(AXI_RID_REFILL_BASE + NUM_REFILL_IDS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_index <= axi.r_id[REFILL_ID_W-1:0];
+    r_data  <= axi.r_data;
+    r_resp  <= axi.r_resp;
+    r_last  <= axi.r_last;
+  end
+
+  assign r_take  = r_valid && id_busy[r_index] && rst_n;
+  assign r_error = r_resp == AXI_SLVERR || r_resp == AXI_DECERR;
 
   logic [SPILL_BEATS-1:0]                 buffer_we;
   logic [SPILL_BEATS-1:0][AXI_DATA_W-1:0] buffer_rdata;
@@ -109,7 +130,7 @@ module bhr_sched_refill
         .rdata(buffer_rdata[b]),
         .we   (buffer_we[b]),
         .waddr(r_index),
-        .wdata(axi.r_data)
+        .wdata(r_data)
     );
   end
 
@@ -138,7 +159,7 @@ module bhr_sched_refill
         id_beat[i] <= id_beat[i] + 1'b1;
         if (r_error && !id_error[i]) begin
           id_error[i] <= 1'b1;
-          id_resp[i]  <= axi.r_resp;
+          id_resp[i]  <= r_resp;
         end
       end
     end
@@ -163,7 +184,7 @@ module bhr_sched_refill
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (r_take && axi.r_last),
+      .in_valid (r_take && r_last),
       .in_ready (done_ready),
       .in_data  (r_index),
       .out_valid(done_valid),

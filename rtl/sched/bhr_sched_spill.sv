@@ -169,14 +169,30 @@ module bhr_sched_spill
     end
   end
 
-  // Free the ID on its response, and on an error mark the slot and record the fault
+  // Register the response, and take it only for an ID in use, so that a response to a write issued
+  // before a reset is dropped
 
+  logic                  b_valid;
   logic [SPILL_ID_W-1:0] b_index;
+  axi_resp_e             b_resp;
   logic                  b_error;
 
-  assign b_index    = axi.b_id[SPILL_ID_W-1:0];
-  assign b_error    = axi.b_resp == AXI_SLVERR || axi.b_resp == AXI_DECERR;
-  assign done_valid = axi.b_valid && rst_n;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= axi.b_valid && axi.b_id < AXI_ID_W'(NUM_SPILL_IDS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_index <= axi.b_id[SPILL_ID_W-1:0];
+    b_resp  <= axi.b_resp;
+  end
+
+  // Free the ID on its response, and on an error mark the slot and record the fault
+  assign b_error    = b_resp == AXI_SLVERR || b_resp == AXI_DECERR;
+  assign done_valid = b_valid && id_busy[b_index];
   assign done_slot  = id_slot[b_index];
   assign done_error = b_error;
 
@@ -187,7 +203,7 @@ module bhr_sched_spill
       for (int i = 0; i < NUM_SPILL_IDS; i++) begin
         if (spill_pop && free_id == SPILL_ID_W'(i)) begin
           id_busy[i] <= 1'b1;
-        end else if (axi.b_valid && b_index == SPILL_ID_W'(i)) begin
+        end else if (done_valid && b_index == SPILL_ID_W'(i)) begin
           id_busy[i] <= 1'b0;
         end
       end
@@ -211,7 +227,7 @@ module bhr_sched_spill
   assign spill_fault = '{
           ctx: state[done_slot].ctx,
           kind: FAULT_SPILL,
-          resp: axi.b_resp,
+          resp: b_resp,
           addr: id_addr[b_index]
       };
 
