@@ -7,6 +7,7 @@ module bhr_sched_tb;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ABORT_CTX = 2;
   localparam int STEP_SLACK = 12;
+  localparam int RESET_CYCLES = 4;
   localparam addr_t SPILL_BASE = 40'h40_0000_0000;
 
   logic clk;
@@ -76,7 +77,7 @@ module bhr_sched_tb;
   int            num_rays;
   int            stride_bytes;
   int            capacity;
-  int            quota         [  NUM_CTX];
+  int            quota            [  NUM_CTX];
   int            ready_percent;
   int            long_percent;
   bit            abort_test;
@@ -86,40 +87,46 @@ module bhr_sched_tb;
   int            window_box;
   int            window_leaf;
   int            window_full;
-  int            since_kind    [NUM_SLOTS];
-  int            since_cycle   [NUM_SLOTS];
-  int            fastest       [        3];
+  int            since_kind       [NUM_SLOTS];
+  int            since_cycle      [NUM_SLOTS];
+  int            fastest          [        3];
   int            abort_start;
   int            abort_end;
+  bit            reset_test;
+  int            reset_at;
+  int            lost_rays;
+  int            rays_after_reset;
 
   // Rays and what the model expects of them
 
-  tb_ray_t       rays          [ MAX_RAYS];
-  expect_t       expects       [ MAX_RAYS];
-  bit            admitted      [ MAX_RAYS];
-  bit            finished      [ MAX_RAYS];
-  int            op_done       [ MAX_RAYS];
-  int            steps_late    [ MAX_RAYS];
-  int            spill_fault_at[ MAX_RAYS];
-  bit            spill_failed  [ MAX_RAYS];
-  int            ray_refills   [ MAX_RAYS];
-  int            ray_slot      [ MAX_RAYS];
-  status_e       final_status  [ MAX_RAYS];
-  int            packets       [  NUM_CTX] [$];
-  int            packet_size   [  NUM_CTX] [$];
+  tb_ray_t       rays             [ MAX_RAYS];
+  expect_t       expects          [ MAX_RAYS];
+  bit            admitted         [ MAX_RAYS];
+  bit            finished         [ MAX_RAYS];
+  bit            sent             [ MAX_RAYS];
+  bit            lost             [ MAX_RAYS];
+  int            op_done          [ MAX_RAYS];
+  int            steps_late       [ MAX_RAYS];
+  int            spill_fault_at   [ MAX_RAYS];
+  bit            spill_failed     [ MAX_RAYS];
+  int            ray_refills      [ MAX_RAYS];
+  int            ray_slot         [ MAX_RAYS];
+  status_e       final_status     [ MAX_RAYS];
+  int            packets          [  NUM_CTX] [$];
+  int            packet_size      [  NUM_CTX] [$];
 
   // Per-slot state of the stand-ins
 
-  int            slot_ray      [NUM_SLOTS];
-  bit            has_hit       [NUM_SLOTS];
-  bit            lookup_out    [NUM_SLOTS];
-  int            groups_mem    [NUM_SLOTS];
-  int            writes_out    [NUM_SLOTS];
-  bit            slot_held     [NUM_SLOTS];
-  bit            freed         [NUM_SLOTS];
-  int            in_use        [  NUM_CTX];
-  logic    [1:0] slot_ctx      [NUM_SLOTS];
-  int            in_use_peak   [  NUM_CTX];
+  int            slot_ray         [NUM_SLOTS];
+  bit            has_hit          [NUM_SLOTS];
+  bit            lookup_out       [NUM_SLOTS];
+  int            groups_mem       [NUM_SLOTS];
+  int            writes_out       [NUM_SLOTS];
+  bit            slot_held        [NUM_SLOTS];
+  bit            freed            [NUM_SLOTS];
+  int            in_use           [  NUM_CTX];
+  logic    [1:0] slot_ctx         [NUM_SLOTS];
+  int            in_use_peak      [  NUM_CTX];
 
   // Counters
   int            errors;
@@ -128,6 +135,7 @@ module bhr_sched_tb;
   int            leaf_dones;
   int            inst_results;
   int            fill_faults;
+  int            fill_decerrs;
   int            proc_reqs;
   int            finishes;
   int            spills;
@@ -185,6 +193,8 @@ module bhr_sched_tb;
         expects[id]        = simulate(ray, capacity);
         admitted[id]       = 0;
         finished[id]       = 0;
+        sent[id]           = 0;
+        lost[id]           = 0;
         op_done[id]        = 0;
         steps_late[id]     = 0;
         spill_fault_at[id] = -1;
@@ -331,6 +341,7 @@ module bhr_sched_tb;
       if (pkt.valid && pkt.ready) begin
         int id;
         id = packets[stream_ctx].pop_front();
+        sent[id] = 1;
         in_use[stream_ctx]++;
         if (in_use[stream_ctx] > quota[stream_ctx]) begin
           report($sformatf(
@@ -450,6 +461,15 @@ module bhr_sched_tb;
             end else begin
               op_t op;
               op = expects[id].ops[op_done[id]];
+              if (request.ctx != rays[id].ctx) begin
+                report($sformatf(
+                       "ray %0d of context %0d looks up %h as context %0d",
+                       id,
+                       rays[id].ctx,
+                       request.line,
+                       request.ctx
+                       ));
+              end
               if (int'(request.kind) != int'(op.kind) || request.line != op.line ||
                   request.level != op.level) begin
                 report($sformatf(
@@ -544,6 +564,7 @@ module bhr_sched_tb;
           bit allowed;
           finished[id] = 1;
           final_status[id] = finish.data.status;
+          if (reset_test && cycle > reset_at) rays_after_reset++;
           normal = finish.data.status == expects[id].status &&
               op_done[id] == expects[id].ops.size();
           allowed = 0;
@@ -821,14 +842,16 @@ module bhr_sched_tb;
       fill_fault.valid <= 1'b0;
       if (i >= 0) begin
         response_t response;
+        axi_resp_e resp;
         response = fault_queue[i];
         fault_queue.delete(i);
         lookup_out[response.slot] = 0;
         fill_faults++;
-        expect_fault(rays[slot_ray[response.slot]].ctx, FAULT_FILL, AXI_SLVERR, {response.line, 6'd0
-                     });
+        resp = $urandom_range(1) ? AXI_DECERR : AXI_SLVERR;
+        if (resp == AXI_DECERR) fill_decerrs++;
+        expect_fault(rays[slot_ray[response.slot]].ctx, FAULT_FILL, resp, {response.line, 6'd0});
         fill_fault.valid <= 1'b1;
-        fill_fault.data  <= '{slot: SLOT_W'(response.slot), resp: AXI_SLVERR};
+        fill_fault.data  <= '{slot: SLOT_W'(response.slot), resp: resp};
       end
     end
 
@@ -932,8 +955,117 @@ module bhr_sched_tb;
 
     if (rst_n) offer_packets();
     else pkt.head_count <= '0;
+
+    // Reset in mid-traffic, then inputs on every port in the first cycle after it
+    if (reset_test && cycle + 1 == reset_at) begin
+      rst_n <= 1'b0;
+      drop_traffic();
+    end
+    if (reset_test && cycle + 1 == reset_at + RESET_CYCLES) begin
+      rst_n <= 1'b1;
+      drive_stale();
+    end
+
+    // Nothing is taken while the scheduler sets up its slots after the reset
+    if (reset_test && rst_n && cycle >= reset_at + RESET_CYCLES &&
+        cycle < reset_at + RESET_CYCLES + NUM_SLOTS / 2) begin
+      if (pkt.ready || pkt.take != '0) begin
+        report($sformatf(
+               "packet port offers room %0d cycles after the reset", cycle - reset_at - RESET_CYCLES
+               ));
+      end
+    end
     match_faults();
   end
+
+  // What was in flight at the reset, kept to be sent again after it
+  int      stale_box_slot;
+  int      stale_leaf_slot;
+  int      stale_inst_slot;
+  int      stale_fault_slot;
+  int      stale_free_slot;
+  axi_id_t stale_b_id;
+  axi_id_t stale_r_id;
+
+  function automatic void drop_traffic();
+    stale_box_slot   = box_queue.size() != 0 ? box_queue[0].slot : 0;
+    stale_leaf_slot  = leaf_queue.size() != 0 ? leaf_queue[0].slot : 1;
+    stale_inst_slot  = inst_queue.size() != 0 ? inst_queue[0].slot : 2;
+    stale_fault_slot = fault_queue.size() != 0 ? fault_queue[0].slot : 3;
+    stale_free_slot  = free_queue.size() != 0 ? free_queue[0].slot : 4;
+    stale_b_id       = write_done.size() != 0 ? write_done[0].id : '0;
+    stale_r_id       = read_bursts.size() != 0 ? read_bursts[0].id : axi_id_t'(AXI_RID_REFILL_BASE);
+
+    // Rays of the packet being streamed are lost with the ones in traversal
+    if (streaming) begin
+      repeat (stream_left) sent[packets[stream_ctx].pop_front()] = 1;
+      streaming = 0;
+    end
+    for (int id = 0; id < num_rays; id++) begin
+      if (sent[id] && !finished[id]) begin
+        lost[id] = 1;
+        lost_rays++;
+      end
+    end
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_ray[s]   = -1;
+      lookup_out[s] = 0;
+      groups_mem[s] = 0;
+      writes_out[s] = 0;
+      slot_held[s]  = 0;
+      freed[s]      = 1;
+      has_hit[s]    = 0;
+      since_kind[s] = -1;
+    end
+    for (int c = 0; c < NUM_CTX; c++) in_use[c] = 0;
+    box_queue.delete();
+    inst_queue.delete();
+    leaf_queue.delete();
+    fault_queue.delete();
+    free_queue.delete();
+    write_bursts.delete();
+    write_done.delete();
+    read_bursts.delete();
+    write_ids.delete();
+    read_ids.delete();
+    expected_faults.delete();
+    seen_faults.delete();
+    $display("sched: reset at cycle %0d with %0d rays in flight", reset_at, lost_rays);
+  endfunction
+
+  // Results, responses and a packet beat for work from before the reset, which must all be dropped
+  function automatic void drive_stale();
+    box_result.valid        <= 1'b1;
+    box_result.data         <= '0;
+    box_result.data.slot    <= SLOT_W'(stale_box_slot);
+    box_result.data.num_hit <= 3'd2;
+    leaf_done.valid         <= 1'b1;
+    leaf_done.data          <= '{slot: SLOT_W'(stale_leaf_slot), terminate: 1'b0};
+    inst_result.valid       <= 1'b1;
+    inst_result.data        <= '0;
+    inst_result.data.slot   <= SLOT_W'(stale_inst_slot);
+    inst_result.data.enter  <= 1'b1;
+    fill_fault.valid        <= 1'b1;
+    fill_fault.data         <= '{slot: SLOT_W'(stale_fault_slot), resp: AXI_DECERR};
+    slot_free.valid         <= 1'b1;
+    slot_free.data          <= SLOT_W'(stale_free_slot);
+    spill.b_valid           <= 1'b1;
+    spill.b_id              <= stale_b_id;
+    spill.b_resp            <= AXI_SLVERR;
+    refill.r_valid          <= 1'b1;
+    refill.r_id             <= stale_r_id;
+    refill.r_data           <= '1;
+    refill.r_resp           <= AXI_OKAY;
+    refill.r_last           <= 1'b1;
+    lookup_bank0.ready      <= 1'b1;
+    lookup_bank1.ready      <= 1'b1;
+    spill.aw_ready          <= 1'b1;
+    spill.w_ready           <= 1'b1;
+    refill.ar_ready         <= 1'b1;
+    pkt.valid               <= 1'b1;
+    pkt.data                <= beat_of(0, 1, 1'b1, 1'b1, 1'b0);
+    pkt.head_count          <= '{default: PKT_COUNT_W'(1)};
+  endfunction
 
 
   // Test sequence
@@ -944,20 +1076,24 @@ module bhr_sched_tb;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "traverse";
     if (!$value$plusargs("rays=%d", num_rays)) num_rays = 1500;
-    stride_bytes  = (test_name == "overflow") ? 64 : 256;
-    capacity      = stride_bytes / 32;
-    rate_test     = test_name == "rate";
-    quota         = rate_test ? '{64, 64, 64, 64} : '{96, 64, 64, 16};
-    ready_percent = rate_test ? 100 : 80;
-    window_start  = 3000;
-    window_end    = 13000;
-    window_box    = 0;
-    window_leaf   = 0;
-    window_full   = 0;
-    long_percent  = 10;
-    abort_test    = test_name == "abort";
-    abort_start   = 3000;
-    abort_end     = 6000;
+    stride_bytes     = (test_name == "overflow") ? 64 : 256;
+    capacity         = stride_bytes / 32;
+    rate_test        = test_name == "rate";
+    quota            = rate_test ? '{64, 64, 64, 64} : '{96, 64, 64, 16};
+    ready_percent    = rate_test ? 100 : 80;
+    window_start     = 3000;
+    window_end       = 13000;
+    window_box       = 0;
+    window_leaf      = 0;
+    window_full      = 0;
+    long_percent     = 10;
+    abort_test       = test_name == "abort";
+    reset_test       = test_name == "reset";
+    reset_at         = 4000;
+    lost_rays        = 0;
+    rays_after_reset = 0;
+    abort_start      = 3000;
+    abort_end        = 6000;
     if (num_rays > MAX_RAYS) num_rays = MAX_RAYS;
 
     build_scene(test_name == "errors");
@@ -1047,7 +1183,7 @@ module bhr_sched_tb;
       @(posedge clk);
       all_done = 1;
       for (int id = 0; id < num_rays; id++) begin
-        if (!finished[id]) begin
+        if (!finished[id] && !lost[id]) begin
           all_done = 0;
           break;
         end
@@ -1070,7 +1206,7 @@ module bhr_sched_tb;
     // Final accounting
     if (cycle >= WATCHDOG_CYCLES) report("watchdog: rays still in traversal");
     for (int id = 0; id < num_rays; id++) begin
-      if (!finished[id]) begin
+      if (!finished[id] && !lost[id]) begin
         report($sformatf(
                "ray %0d (ctx %0d) never finished, slot %0d, %0d of %0d steps",
                id,
@@ -1094,8 +1230,8 @@ module bhr_sched_tb;
 
     $display("sched: %0d lookups, %0d box results, %0d leaf dones, %0d instance results", lookups,
              box_results, leaf_dones, inst_results);
-    $display("sched: %0d procedural requests, %0d fill faults, %0d finishes", proc_reqs,
-             fill_faults, finishes);
+    $display("sched: %0d procedural requests, %0d fill faults (%0d DECERR), %0d finishes",
+             proc_reqs, fill_faults, fill_decerrs, finishes);
     $display("sched: %0d spills, %0d refills, %0d spill errors, %0d refill errors, %0d overflows",
              spills, refills, spill_errors, refill_errors, overflows);
     $display("sched: %0d fault records, %0d rays ended early by an error or abort (%0d aborted)",
@@ -1122,11 +1258,19 @@ module bhr_sched_tb;
     // The run must have reached what it was written to exercise
     if (lookups < expected_ops / 2) report("too few lookups checked");
     if (spills == 0 || refills == 0) report("no spill or refill took place");
-    if (test_name == "errors" && (spill_errors == 0 || refill_errors == 0 || fill_faults == 0)) begin
+    if (test_name == "errors" && (spill_errors == 0 || refill_errors == 0 || fill_decerrs == 0 ||
+                                  fill_decerrs == fill_faults)) begin
       report("an error kind was never injected");
     end
     if (test_name == "overflow" && overflows == 0) report("no overflow took place");
     if (test_name == "abort" && aborted == 0) report("no ray was aborted");
+    if (reset_test) begin
+      $display("sched: %0d rays lost to the reset, %0d finished after it", lost_rays,
+               rays_after_reset);
+      if (lost_rays == 0 || rays_after_reset < num_rays / 4) begin
+        report("the reset did not meet traffic on both sides");
+      end
+    end
     if (in_use_peak[3] != quota[3]) report("the smallest quota was never reached");
 
     if (errors == 0) $display("PASS");

@@ -35,3 +35,11 @@ sched_rate_F := dv/sched/sched_tb.f
 sched_rate_TOP := bhr_sched_tb
 sched_rate_SEEDS := 1
 sched_rate_ARGS := +test=rate +rays=5000
+
+# Reset in mid-traffic, with results, responses and a packet beat in the first cycle after it
+TESTS += sched_reset
+sched_reset_F := dv/sched/sched_tb.f
+sched_reset_TOP := bhr_sched_tb
+sched_reset_SEEDS := 1 2 3
+sched_reset_RANDOM_INIT := bhr_sched
+sched_reset_ARGS := +test=reset +rays=$(SCHED_RAYS)

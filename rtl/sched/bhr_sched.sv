@@ -39,16 +39,16 @@ module bhr_sched
 
   // Register the result inputs, and drop any that arrive before the slots are set up after reset
 
-  logic                 accepting;
-  logic                 done_valid;
-  leaf_done_t           done_data;
-  logic                 inst_valid;
-  logic    [SLOT_W-1:0] inst_slot;
-  inst_note_t           inst_note;
-  logic                 fault_in_valid;
-  fill_fault_t          fault_in;
-  logic                 free_valid;
-  logic    [SLOT_W-1:0] free_slot;
+  logic                     accepting;
+  logic                     done_valid;
+  leaf_done_t               done_data;
+  logic                     inst_valid;
+  logic        [SLOT_W-1:0] inst_slot;
+  inst_note_t               inst_note;
+  logic                     fault_in_valid;
+  fill_fault_t              fault_in;
+  logic                     free_valid;
+  logic        [SLOT_W-1:0] free_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +72,7 @@ module bhr_sched
         inst_id: inst_res.data.inst_id,
         blas_root: inst_res.data.blas_root
     };
-    fault_in  <= fill_fault.data;
+    fault_in <= fill_fault.data;
     free_slot <= slot_free.data;
   end
 
@@ -189,12 +189,12 @@ module bhr_sched
     freed_spills = state[free_slot].spills -
         SPILLS_W'(spill_done_valid && spill_done_slot == free_slot);
     release_valid[0] = free_valid && freed_spills == '0;
-    release_slot[0]  = free_slot;
-    release_ctx[0]   = state[free_slot].ctx;
+    release_slot[0] = free_slot;
+    release_ctx[0] = state[free_slot].ctx;
     release_valid[1] = spill_done_valid && !state[spill_done_slot].busy &&
         state[spill_done_slot].spills == SPILLS_W'(1);
-    release_slot[1]  = spill_done_slot;
-    release_ctx[1]   = state[spill_done_slot].ctx;
+    release_slot[1] = spill_done_slot;
+    release_ctx[1] = state[spill_done_slot].ctx;
   end
 
   // Queues
@@ -208,13 +208,25 @@ module bhr_sched
   logic                                        event_pop;
   logic                                        refill_pop;
   logic                                        spill_pop;
+  logic                                        event_fault;
 
-  assign push[PUSH_LEAF_DONE] = '{valid: done_valid, target: QUEUE_EVENT, slot: done_data.slot};
-  assign push[PUSH_INST] = '{valid: inst_valid, target: QUEUE_EVENT, slot: inst_slot};
+  assign push[PUSH_LEAF_DONE] = '{
+          valid: done_valid,
+          target: QUEUE_EVENT,
+          slot: done_data.slot,
+          fault: 1'b0
+      };
+  assign push[PUSH_INST] = '{
+          valid: inst_valid,
+          target: QUEUE_EVENT,
+          slot: inst_slot,
+          fault: 1'b0
+      };
   assign push[PUSH_FILL_FAULT] = '{
           valid: fault_in_valid,
           target: QUEUE_EVENT,
-          slot: fault_in.slot
+          slot: fault_in.slot,
+          fault: 1'b1
       };
 
   always_comb begin
@@ -226,13 +238,14 @@ module bhr_sched
   end
 
   bhr_sched_lists u_lists (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .push  (push),
-      .pop   (pop),
-      .filled(filled),
-      .head  (head),
-      .count (queue_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push),
+      .pop        (pop),
+      .filled     (filled),
+      .head       (head),
+      .count      (queue_count),
+      .event_fault(event_fault)
   );
 
   // Admission
@@ -346,10 +359,10 @@ module bhr_sched
 
   // Instance results, kept until the leaf lane takes them
 
-  logic                                note_re;
-  logic       [            SLOT_W-1:0] note_raddr;
-  logic       [$bits(inst_note_t)-1:0] note_rdata;
-  logic                                note_we;
+  logic                          note_re;
+  logic [            SLOT_W-1:0] note_raddr;
+  logic [$bits(inst_note_t)-1:0] note_rdata;
+  logic                          note_we;
 
   assign note_we = inst_valid && rst_n;
 
@@ -430,6 +443,7 @@ module bhr_sched
       .rst_n              (rst_n),
       .event_filled       (filled[QUEUE_EVENT]),
       .event_head         (head[QUEUE_EVENT]),
+      .event_fault        (event_fault),
       .event_pop          (event_pop),
       .spill_fault_pending(spill_fault_pending),
       .state              (state),

@@ -3,23 +3,23 @@ module bhr_sched_admit
   import bhr_pkg::*;
   import bhr_sched_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-           bhr_cfg_if.unit                 cfg,
-           bhr_pkt_if.dst                  pkt,
-           bhr_pipe_if.src                 world_ray_wr,
-           bhr_pipe_if.src                 ray_wr,
-           bhr_pipe_if.src                 slot_init,
-    input  logic           [          1:0] release_valid,
-    input  logic           [1:0][SLOT_W-1:0] release_slot,
-    input  logic           [1:0][ CTX_W-1:0] release_ctx,
-    output logic                           accepting,
-    output logic                           admit_valid,
-    output logic           [   SLOT_W-1:0] admit_slot,
-    output logic           [    CTX_W-1:0] admit_ctx,
-    output logic                           admit_skip_proc,
-    output step_t                          admit_step,
-    output push_t                          push
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           bhr_cfg_if.unit                          cfg,
+           bhr_pkt_if.dst                           pkt,
+           bhr_pipe_if.src                          world_ray_wr,
+           bhr_pipe_if.src                          ray_wr,
+           bhr_pipe_if.src                          slot_init,
+    input  logic           [       1:0]             release_valid,
+    input  logic           [       1:0][SLOT_W-1:0] release_slot,
+    input  logic           [       1:0][ CTX_W-1:0] release_ctx,
+    output logic                                    accepting,
+    output logic                                    admit_valid,
+    output logic           [SLOT_W-1:0]             admit_slot,
+    output logic           [ CTX_W-1:0]             admit_ctx,
+    output logic                                    admit_skip_proc,
+    output step_t                                   admit_step,
+    output push_t                                   push
 );
 
   localparam int IN_USE_W = QUOTA_W + 1;
@@ -31,14 +31,14 @@ module bhr_sched_admit
 
   // Fill the free-slot queue with every slot after reset, two a cycle, and admit nothing until then
 
-  logic                    initializing;
-  logic [      SLOT_W-1:0] init_slot;
-  logic [             1:0] free_push_valid;
-  logic [1:0][SLOT_W-1:0]  free_push_slot;
-  logic                    slot_found;
-  logic [      SLOT_W-1:0] free_slot;
-  logic [FREE_COUNT_W-1:0] free_count;
-  logic                    take_beat;
+  logic                                initializing;
+  logic [      SLOT_W-1:0]             init_slot;
+  logic [             1:0]             free_push_valid;
+  logic [             1:0][SLOT_W-1:0] free_push_slot;
+  logic                                slot_found;
+  logic [      SLOT_W-1:0]             free_slot;
+  logic [FREE_COUNT_W-1:0]             free_count;
+  logic                                take_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,38 +123,48 @@ module bhr_sched_admit
     end
   end
 
-  // Register the room each context has for a new packet, so that the offer only compares with it
+  // Decide the offer of each context a cycle ahead, and keep it only while the offer is unchanged
   function automatic logic [PKT_COUNT_W-1:0] clamp_room(logic signed [ROOM_W-1:0] room);
     if (room < 0) return '0;
     if (room > ROOM_MAX) return PKT_COUNT_W'(ROOM_MAX);
     return PKT_COUNT_W'(room);
   endfunction
 
-  logic [NUM_CTX-1:0][PKT_COUNT_W-1:0] room;
-  logic [PKT_COUNT_W-1:0]              shared_room;
+  logic [    NUM_CTX-1:0][PKT_COUNT_W-1:0] offered;
+  logic [    NUM_CTX-1:0]                  fits;
+  logic [PKT_COUNT_W-1:0]                  shared_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      room        <= '0;
+      fits        <= '0;
       shared_room <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [ROOM_W-1:0] left;
+        logic                     fits_now;
+        logic                     fits_after_beat;
         left = ROOM_W'(cfg.global_cfg.quota[c]) - ROOM_W'(in_use_kept[c]);
-        // Pick between the two outcomes of this cycle's beat, which arrives late
-        room[c] <= beat_of_ctx[c] ? clamp_room(left - 1'b1) : clamp_room(left);
+        fits_now = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left) &&
+            pkt.head_count[c] <= shared_room;
+        fits_after_beat = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left - 1'b1) &&
+            pkt.head_count[c] <= shared_room;
+        // Pick between the outcomes of this cycle's beat, which arrives late
+        fits[c] <= accepting && (beat_of_ctx[c] ? fits_after_beat : fits_now);
       end
-      // The slots left free keep one spare for a beat of the next cycle
+      // The slots left free keep a spare for the beats of the next two cycles
       shared_room <= accepting ? clamp_room(
-          ROOM_W'(free_count) - ROOM_W'(packet_left_next) - ROOM_W'(2)) : '0;
+          ROOM_W'(free_count) - ROOM_W'(packet_left_next) - ROOM_W'(2)
+      ) : '0;
     end
   end
 
-  // Offer room for a whole packet within the context's quota and the free slots
+  always_ff @(posedge clk) begin
+    offered <= pkt.head_count;
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      pkt.take[c] = pkt.head_count[c] != '0 && pkt.head_count[c] <= room[c] &&
-          pkt.head_count[c] <= shared_room;
+      pkt.take[c] = fits[c] && pkt.head_count[c] == offered[c];
     end
   end
 
@@ -174,8 +184,8 @@ module bhr_sched_admit
 
   always_ff @(posedge clk) begin
     if (take_beat) begin
-      admit_slot      <= free_slot;
-      admit_ctx       <= beat_ctx;
+      admit_slot <= free_slot;
+      admit_ctx <= beat_ctx;
       admit_skip_proc <= ray_skip_proc;
       admit_step <= '{
           line: cfg.bank[beat_ctx][pkt.data.epoch].tlas_root,
@@ -296,6 +306,7 @@ module bhr_sched_admit
     push.valid  = setup_out_valid;
     push.target = order_bank ? QUEUE_BOX1 : QUEUE_BOX0;
     push.slot   = setup_out.slot;
+    push.fault  = 1'b0;
   end
 
 endmodule

@@ -314,6 +314,11 @@ module bhr_sched_box
     slot_write.event_arg  = act.event_arg;
   end
 
-  assign push = '{valid: act_valid, target: act.target, slot: act.slot};
+  assign push = '{
+          valid: act_valid,
+          target: act.target,
+          slot: act.slot,
+          fault: act.defer && act.event_arg == FINISH_OVERFLOW
+      };
 
 endmodule

@@ -18,6 +18,7 @@ module bhr_sched_chk
     input logic        [    NUM_QUEUES-1:0]                    filled,
     input logic        [    NUM_QUEUES-1:0][       SLOT_W-1:0] head,
     input logic        [    NUM_QUEUES-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic                                                event_fault,
     input logic                                                box_valid,
     input logic        [        SLOT_W-1:0]                    box_slot,
     input logic                                                done_valid,
@@ -350,8 +351,9 @@ module bhr_sched_chk
   // Each push reaches only the queues whose banks count it
   for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
     a_push_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        push[p].valid |-> queue_ports(push[p].target)[p])
+    assert property (@(posedge clk) disable iff (!rst_n) push[p].valid |-> queue_ports(
+        push[p].target
+    ) [p])
     else $error("push port %0d reaches queue %0d", p, push[p].target);
   end
 
@@ -378,6 +380,36 @@ module bhr_sched_chk
       int'(queue_count[3]) + int'(queue_count[4]) + int'(queue_count[5]) +
       int'(queue_count[6]) <= NUM_SLOTS)
   else $error("queues hold more entries than there are slots");
+
+  // The mark kept in the event queue matches the slot's event
+  a_event_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filled[QUEUE_EVENT] |-> event_fault == fault_event(
+      state[head[QUEUE_EVENT]].event_kind, state[head[QUEUE_EVENT]].event_arg
+  ))
+  else $error("event of slot %0d queued with the wrong fault mark", head[QUEUE_EVENT]);
+
+  // Every event is taken within a fixed time of its arrival, which bounds the end of an aborted ray
+  longint cycle_count;
+  longint event_since [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    cycle_count <= rst_n ? cycle_count + 1 : '0;
+    for (int p = 0; p < NUM_PUSH; p++) begin
+      if (push[p].valid && push[p].target == QUEUE_EVENT) event_since[push[p].slot] <= cycle_count;
+    end
+  end
+
+  a_event_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop[QUEUE_EVENT] && filled[QUEUE_EVENT] |->
+      cycle_count - event_since[head[QUEUE_EVENT]] <= longint'(EVENT_WAIT_MAX))
+  else
+    $error(
+        "slot %0d waited %0d cycles in the event queue",
+        head[QUEUE_EVENT],
+        cycle_count - event_since[head[QUEUE_EVENT]]
+    );
 
   // Stack depth and spill area bounds
   a_box_depth :
@@ -511,6 +543,7 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .filled            (filled),
     .head              (head),
     .queue_count       (queue_count),
+    .event_fault       (event_fault),
     .box_valid         (u_box.take),
     .box_slot          (box_res.data.slot),
     .done_valid        (done_valid),

@@ -95,7 +95,7 @@ module bhr_sched_issue
 
   // Build the requests from the steps of the head slots
 
-  logic        [1:0][SLOT_W-1:0] slot;
+  logic [1:0][SLOT_W-1:0] slot;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin

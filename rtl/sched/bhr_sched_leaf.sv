@@ -7,6 +7,7 @@ module bhr_sched_leaf
     input  logic                      rst_n,
     input  logic                      event_filled,
     input  logic        [ SLOT_W-1:0] event_head,
+    input  logic                      event_fault,
     output logic                      event_pop,
     input  logic                      spill_fault_pending,
     input  slot_state_t               state              [NUM_SLOTS],
@@ -40,9 +41,7 @@ module bhr_sched_leaf
   logic              read_valid;
   logic [SLOT_W-1:0] read_slot;
 
-  assign event_pop = event_filled && !(spill_fault_pending && fault_event(
-      state[event_head].event_kind, state[event_head].event_arg
-  ));
+  assign event_pop = event_filled && !(spill_fault_pending && event_fault);
   assign stack_re = event_pop && rst_n;
   assign stack_raddr = event_head;
   assign note_re = event_pop && rst_n;
@@ -309,7 +308,12 @@ module bhr_sched_leaf
     slot_write.cursor     = 1'b1;
   end
 
-  assign push = '{valid: act_valid && act.enqueue, target: act.target, slot: act.slot};
+  assign push = '{
+          valid: act_valid && act.enqueue,
+          target: act.target,
+          slot: act.slot,
+          fault: 1'b0
+      };
 
   assign finish.valid = act_valid && act.end_ray;
   assign finish.data = '{slot: act.slot, status: act.status};

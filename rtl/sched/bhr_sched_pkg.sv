@@ -76,6 +76,10 @@ package bhr_sched_pkg;
   } queue_e;
 
   localparam int NUM_QUEUES = 7;
+
+  // Longest stay of a slot in the event queue: every other slot ahead of it, and the spill fault
+  // records that the leaf lane lets pass before a fault record of its own
+  localparam int EVENT_WAIT_MAX = NUM_SLOTS + NUM_SPILL_IDS + 4;
   localparam int READY_QUEUES = 4;
 
   // Enqueue ports, in the order in which same-cycle arrivals join a queue
@@ -89,10 +93,12 @@ package bhr_sched_pkg;
   localparam int PUSH_FILL_FAULT = 7;
   localparam int NUM_PUSH = 8;
 
+  // A push into the event queue is marked when its event makes a fault record
   typedef struct packed {
     logic              valid;
     queue_e            target;
     logic [SLOT_W-1:0] slot;
+    logic              fault;
   } push_t;
 
   // Enqueue ports that can reach a queue, which sets the pushes a queue takes in one cycle

@@ -2,19 +2,20 @@
 module bhr_sched_queue
   import bhr_pkg::*;
 #(
-    parameter  int                PORTS     = 8,
-    parameter  logic [PORTS-1:0]  PORT_MASK = '1,
-    parameter  int                BANKS     = 8,
-    parameter  int                DEPTH     = NUM_SLOTS,
-    localparam int                FILL_W   = $clog2(DEPTH + 1)
+    parameter  int               PORTS     = 8,
+    parameter  logic [PORTS-1:0] PORT_MASK = '1,
+    parameter  int               BANKS     = 8,
+    parameter  int               WIDTH     = SLOT_W,
+    parameter  int               DEPTH     = NUM_SLOTS,
+    localparam int               FILL_W    = $clog2(DEPTH + 1)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic [PORTS-1:0]              push_valid,
-    input  logic [PORTS-1:0][SLOT_W-1:0]  push_slot,
-    input  logic                          pop,
-    output logic                          filled,
-    output logic [SLOT_W-1:0]             head,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [ PORTS-1:0]            push_valid,
+    input  logic [ PORTS-1:0][WIDTH-1:0] push_slot,
+    input  logic                         pop,
+    output logic                         filled,
+    output logic [ WIDTH-1:0]            head,
     output logic [FILL_W-1:0]            count
 );
 
@@ -26,10 +27,10 @@ module bhr_sched_queue
 
   // Give each push its rank among the pushes of the cycle, in port order
 
-  logic [PORTS-1:0]             valid;
-  logic [PORTS-1:0][RANK_W-1:0] rank;
-  logic [RANK_W-1:0]            pushes;
-  logic [SLOT_W-1:0]            first_slot;
+  logic [ PORTS-1:0]             valid;
+  logic [ PORTS-1:0][RANK_W-1:0] rank;
+  logic [RANK_W-1:0]             pushes;
+  logic [ WIDTH-1:0]             first_slot;
 
   assign valid = push_valid & PORT_MASK;
 
@@ -52,7 +53,7 @@ module bhr_sched_queue
   logic [FILL_W-1:0] stored;
   logic              out_valid;
   logic              out_fresh;
-  logic [SLOT_W-1:0] out_slot;
+  logic [ WIDTH-1:0] out_slot;
   logic [BANK_W-1:0] read_bank;
   logic              taken;
   logic              bypass;
@@ -63,18 +64,18 @@ module bhr_sched_queue
   assign bypass = stored == '0 && (!out_valid || pop) && pushes != '0;
 
   // Bank b takes the push whose position falls on it, so the pushes of a cycle never share a bank
-  logic [BANKS-1:0][SLOT_W-1:0] bank_rdata;
+  logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [BANK_W-1:0] offset;
     logic              write;
-    logic [SLOT_W-1:0] wdata;
+    logic [ WIDTH-1:0] wdata;
     logic [ ROW_W-1:0] waddr;
     logic              read;
 
     assign offset = BANK_W'(b) - write_pos[BANK_W-1:0];
-    assign waddr = ROW_W'((write_pos + POS_W'(offset)) >> BANK_W);
-    assign read = fetch && read_pos[BANK_W-1:0] == BANK_W'(b) && rst_n;
+    assign waddr  = ROW_W'((write_pos + POS_W'(offset)) >> BANK_W);
+    assign read   = fetch && read_pos[BANK_W-1:0] == BANK_W'(b) && rst_n;
 
     always_comb begin
       write = 1'b0;
@@ -88,7 +89,7 @@ module bhr_sched_queue
     end
 
     bhr_ram_1r1w #(
-        .WIDTH(SLOT_W),
+        .WIDTH(WIDTH),
         .DEPTH(ROWS)
     ) u_bank (
         .clk  (clk),

@@ -54,42 +54,60 @@ module bhr_sched_refill
 
   // Issue the read once every earlier spill of the slot has its response
 
-  logic ar_valid;
-  logic ar_free;
+  typedef struct packed {
+    axi_id_t id;
+    addr_t   addr;
+  } read_t;
 
-  assign ar_free     = !ar_valid || axi.ar_ready;
-  assign refill_pop  = refill_filled && state[refill_head].spills == '0 && id_found && ar_free;
-  assign perf_refill = refill_pop;
+  logic  ar_free;
+  read_t read_request;
+  read_t ar_out;
+
+  assign refill_pop = refill_filled && state[refill_head].spills == '0 && id_found && ar_free;
+  assign read_request = '{
+          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(free_id),
+          addr:
+          group_address
+          (
+              spill_base, spill_stride, refill_head, state[refill_head].groups - 1'b1
+          )
+      };
+
+  // Skid buffer, so that the read address channel's ready reaches no further than a register
+  bhr_skid #(
+      .T(read_t)
+  ) u_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (refill_pop),
+      .in_ready (ar_free),
+      .in_data  (read_request),
+      .out_valid(axi.ar_valid),
+      .out_ready(axi.ar_ready),
+      .out_data (ar_out)
+  );
+
+  assign axi.ar_id   = ar_out.id;
+  assign axi.ar_addr = ar_out.addr;
+  assign axi.ar_len  = AXI_LEN_W'(SPILL_BEATS - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid <= refill_pop;
+      perf_refill <= 1'b0;
+    end else begin
+      perf_refill <= refill_pop;
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (refill_pop) begin
-      axi.ar_id <= AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(free_id);
-      axi.ar_addr <= group_address(
-          spill_base, spill_stride, refill_head, state[refill_head].groups - 1'b1
-      );
-    end
-  end
-
-  assign axi.ar_valid = ar_valid;
-  assign axi.ar_len   = AXI_LEN_W'(SPILL_BEATS - 1);
 
   // Land the beats, two entries each, in per-ID buffers
 
-  logic                   r_valid;
-  logic [REFILL_ID_W-1:0] r_index;
-  axi_data_t              r_data;
-  axi_resp_e              r_resp;
-  logic                   r_last;
-  logic                   r_take;
-  logic                   r_error;
+  logic                        r_valid;
+  logic      [REFILL_ID_W-1:0] r_index;
+  axi_data_t                   r_data;
+  axi_resp_e                   r_resp;
+  logic                        r_last;
+  logic                        r_take;
+  logic                        r_error;
 
   // Register the beat, and take it only for an ID in use, so that data of a read issued before a
   // reset is dropped
@@ -267,6 +285,6 @@ module bhr_sched_refill
     slot_write.event_arg  = hold_resp;
   end
 
-  assign push = '{valid: hold_go, target: QUEUE_EVENT, slot: hold_slot};
+  assign push = '{valid: hold_go, target: QUEUE_EVENT, slot: hold_slot, fault: hold_error};
 
 endmodule

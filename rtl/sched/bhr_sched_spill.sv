@@ -82,7 +82,8 @@ module bhr_sched_spill
   assign push = '{
           valid: spill_pop,
           target: queue_of(state[spill_head].step.work, state[spill_head].step.line[0]),
-          slot: spill_head
+          slot: spill_head,
+          fault: 1'b0
       };
 
   always_ff @(posedge clk) begin
@@ -172,10 +173,10 @@ module bhr_sched_spill
   // Register the response, and take it only for an ID in use, so that a response to a write issued
   // before a reset is dropped
 
-  logic                  b_valid;
-  logic [SPILL_ID_W-1:0] b_index;
-  axi_resp_e             b_resp;
-  logic                  b_error;
+  logic                       b_valid;
+  logic      [SPILL_ID_W-1:0] b_index;
+  axi_resp_e                  b_resp;
+  logic                       b_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
