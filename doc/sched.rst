@@ -37,8 +37,8 @@ Ports
      - ``bhr_pipe_if.dst`` of ``inst_res_t``
      - Outcome of an instance record, from the instance transformer
    * - ``fill_fault``
-     - ``bhr_pipe_if.dst`` of the slot
-     - A slot whose line read failed, from the node cache
+     - ``bhr_pipe_if.dst`` of ``fill_fault_t``
+     - A slot whose line read failed, with the response, from the node cache
    * - ``slot_init``
      - ``bhr_pipe_if.src`` of ``slot_init_t``
      - A ray taken into a slot, to the hit unit
@@ -79,11 +79,16 @@ Admission
 A context's packet is offered (``take``) only when the whole packet fits, both in the context's quota and in
 the slots that are free. A slot counts against its context from the beat that takes it until it is free
 again, and it is free only when the hit unit has sent ``slot_free`` and every spill write of the slot has its
-response. The free-slot check also subtracts the beats still to come of the packet being taken. A packet
-that another context started before its beats arrive can still find the slots short, and the scheduler then
-holds ``pkt.ready`` low until a slot frees.
+response. The free-slot check also subtracts the beats still to come of the packet being taken and keeps two
+slots spare. A packet that another context started before its beats arrive can still find the slots short,
+and the scheduler then holds ``pkt.ready`` low until a slot frees.
 
-Each beat takes the lowest free slot, one per cycle. In the cycle after the beat the scheduler sends
+The offer is decided a cycle ahead from the ``head_count`` of the previous cycle, and ``take[c]`` is high only
+while ``head_count[c]`` still equals that value. A new offer is therefore taken no earlier than the second
+cycle in which it is shown.
+
+Free slots wait in the free-slot queue, and each beat takes the slot at its head, one per cycle. A slot joins
+the queue when it becomes free. In the cycle after the beat the scheduler writes the slot's state, sends
 ``slot_init`` and the world ray, and starts the ray setup (``bhr_ray_setup``). The ray enters the box queue of
 its TLAS root's bank in the cycle in which the setup writes the world box and triangle rays, so it is never
 looked up before its rays are in the testers. The root is the TLAS root of the bank of the ray's context and
@@ -92,13 +97,46 @@ epoch, read in the cycle of the beat.
 Queues and issue
 ----------------
 
-Slots wait in queues linked through one 256-entry next-slot array, since a slot is in at most one queue at a
-time. Each bank has a box queue and a leaf queue (triangle and instance steps), all in arrival order. In each
-cycle the issue logic sends at most one box step and one leaf step, and they go to different banks. It takes
-the pairing that sends the most steps and alternates between the two pairings on a tie. Each bank's port has
-an output register, so a step waits there while the cache holds ``ready`` low.
+A slot is in at most one queue at a time, so every queue holds at most 256 slot numbers. Each bank has a box
+queue and a leaf queue (triangle and instance steps), and the others are the event queue of the leaf lane,
+the refill queue, the spill queue and the free-slot queue. Every queue keeps arrival order, and slots that
+join one queue in the same cycle are taken in the order of the table below.
 
-The other queues are the event queue of the leaf lane, the refill queue and the spill queue.
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Source
+     - Queues it can join
+   * - 0
+     - Admission (after the ray setup)
+     - box
+   * - 1
+     - Box lane
+     - box, leaf, event, refill, spill
+   * - 2
+     - Leaf lane
+     - box, leaf, event, refill
+   * - 3
+     - Spill engine
+     - box, leaf, event
+   * - 4
+     - Refill engine
+     - event
+   * - 5, 6, 7
+     - Leaf done, instance result, fill fault
+     - event
+
+A queue (``bhr_sched_queue``) is a ring of slot numbers split into banks of ``bhr_ram_1r1w``, one bank for
+each slot that can join it in one cycle (4 for the box and leaf queues, 8 for the event queue, 2 for the
+others). The slots of one cycle go to consecutive positions and therefore to different banks. The head is
+held in a register, which a bank read refills in the cycle after a pop and a push into an empty queue loads
+directly. The event queue also keeps, beside each slot, whether its event makes a fault record.
+
+In each cycle the issue logic sends at most one box step and one leaf step, and they go to different banks.
+It takes the pairing that sends the most steps and alternates between the two pairings on a tie. Each bank's
+port has a two-entry skid buffer, so issue depends only on registers and a step waits there while the cache
+holds ``ready`` low.
 
 Steps
 -----
@@ -144,7 +182,7 @@ distance of minus infinity, so it is never skipped, and takes one place of the 8
 hits the ray goes to the next instance record at once. An instance child of a BLAS node counts as empty,
 because instances do not nest, and the box lane drops it from the box result.
 
-Through empty queues the next lookup of a ray reaches ``lookup`` five cycles after its box result and six
+Through empty queues the next lookup of a ray reaches ``lookup`` five cycles after its box result and seven
 cycles after its leaf done, and a ray's first lookup comes 20 cycles after its packet beat. These are the
 shortest delays that ``sched_traverse`` measured.
 
@@ -181,7 +219,7 @@ Errors and abort
      - Fault record (``trav_fault``)
    * - ``fill_fault`` for the slot
      - ``ST_FAULT``
-     - FILL, the line address of the step, response SLVERR
+     - FILL, the line address of the step, the response of ``fill_fault``
    * - Error response on a refill beat
      - ``ST_FAULT``
      - REFILL, the address of the group, the first error response
@@ -202,6 +240,33 @@ lookup first. Fault records from spill responses wait in a 16-entry queue and le
 the leaf lane has none, and the leaf lane holds back an event that would make a record while that queue is
 not empty.
 
+An event waits in the event queue for at most ``EVENT_WAIT_MAX`` = 276 cycles (every other slot ahead of it,
+and the 16 spill fault records with a few cycles of the leaf lane), and the leaf lane then ends an aborted
+ray three cycles later. A ray of an aborted context that waits for a verdict therefore returns ``finish``
+with ``ST_ABORTED`` no later than 280 cycles after the hit unit's ``leaf_done`` for it, whatever the leaf
+traffic. The bound assumes that spill write errors do not arrive in every cycle, because each spill fault
+record that arrives while an event waits can hold it back by one more cycle.
+
+Reset
+-----
+
+Reset clears every slot's busy bit and spill count, every queue, the quota counts, the lane pipelines, the
+lookup skid buffers and the spill and refill IDs. After reset the scheduler spends 128 cycles filling the
+free-slot queue, two slots a cycle. Until then ``pkt.ready`` and ``take`` are low, and results that arrive
+(``box_res``, ``leaf_done``, ``inst_res``, ``fill_fault``, ``slot_free``) are dropped. Spill write responses
+and refill read beats are taken only for an ID that has a request outstanding, so a response to a request
+made before the reset is dropped as well.
+
+Port timing
+-----------
+
+The scheduler registers ``leaf_done``, ``inst_res``, ``fill_fault``, ``slot_free``, the spill write
+response, the refill read beats and the spill base and stride before they reach slot state or a queue. The
+lookups and the refill read address leave from skid buffers, so neither ``ready`` reaches further than a
+register. ``box_res`` goes straight to the stack read address and the first box lane register, and
+``closest_t`` and ``cfg.abort`` to the lane registers. The only path from an input to an output is the
+comparison of ``head_count`` with the registered offer in ``take``. ``doc/timing.rst`` gives the budgets.
+
 Verification
 ------------
 
@@ -210,12 +275,14 @@ memory with stand-ins, and runs rays through a small hand-written scene of TLAS 
 leaves, triangle leaves and procedural leaves. The stand-ins decide hits, entry distances, instance masks and
 verdicts from a hash of the ray and the line, and a traversal model written from the traversal rules of the
 specification follows every ray through the same decisions. The testbench checks each lookup and procedural
-request against the model's sequence, the status of every finish, that every admitted ray finishes exactly
+request against the model's sequence, the context carried by every lookup, the status of every finish, that every admitted ray finishes exactly
 once, the quotas, that spills and refills address the slot's groups in last-in first-out order, that no
 refill is read before the spill responses of its slot and no slot is reused with spill writes outstanding,
 and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
 on a second operation in flight, checks stack depth and spill area bounds, RAM read and write collisions,
-the lookup handshakes and the internal queues.
+the lookup handshakes and the internal queues, that nothing is admitted while the free-slot queue is being
+filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and
+``EVENT_WAIT_MAX``. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +299,10 @@ the lookup handshakes and the internal queues.
      - An abort of context 2 for 3,000 cycles
    * - ``sched_rate``
      - Every context at its quota with stand-in latencies of 20 to 30 cycles, 5,000 rays
+   * - ``sched_reset``
+     - A reset at cycle 4,000 under traffic, then in the first cycle after it a result on every result port,
+       a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The
+       rays in flight at the reset are dropped, and the rest must finish as the model expects. Three seeds.
 
 On the scene of the testbench, ``sched_rate`` measured 0.47 box steps and 0.87 leaf steps issued a cycle
 with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
@@ -240,8 +311,6 @@ issue is the limit there.
 Known limitations
 -----------------
 
-- ``fill_fault`` carries only the slot, so the record of a fill fault gives SLVERR whatever the response
-  was.
 - A fill fault that several rays wait for makes one record for each of them, so the fault count grows by
   the number of rays.
 - The remaining records of an instance leaf take a stack entry while the ray is in the BLAS, so a stack can

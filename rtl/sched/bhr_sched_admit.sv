@@ -130,6 +130,7 @@ module bhr_sched_admit
     return PKT_COUNT_W'(room);
   endfunction
 
+  logic [    NUM_CTX-1:0][    QUOTA_W-1:0] quota;
   logic [    NUM_CTX-1:0][PKT_COUNT_W-1:0] offered;
   logic [    NUM_CTX-1:0]                  fits;
   logic [PKT_COUNT_W-1:0]                  shared_room;
@@ -143,7 +144,7 @@ module bhr_sched_admit
         logic signed [ROOM_W-1:0] left;
         logic                     fits_now;
         logic                     fits_after_beat;
-        left = ROOM_W'(cfg.global_cfg.quota[c]) - ROOM_W'(in_use_kept[c]);
+        left = ROOM_W'(quota[c]) - ROOM_W'(in_use_kept[c]);
         fits_now = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left) &&
             pkt.head_count[c] <= shared_room;
         fits_after_beat = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left - 1'b1) &&
@@ -159,6 +160,7 @@ module bhr_sched_admit
   end
 
   always_ff @(posedge clk) begin
+    quota   <= cfg.global_cfg.quota;
     offered <= pkt.head_count;
   end
 

@@ -50,11 +50,24 @@ module bhr_sched_box
     logic [CHILDREN-1:1][ENTRY_KEEP_W-1:0] key;
   } result_t;
 
+  typedef struct packed {
+    logic [SLOT_W-1:0]         slot;
+    logic                      level;
+    logic [2:0]                num_hit;
+    child_ref_t [CHILDREN-1:0] child;
+    fp32_t [CHILDREN-1:1]      entry;
+  } taken_t;
+
   logic                      read_valid;
-  result_t                   read_result;
+  taken_t                    read_result;
+  result_t                   keyed;
   logic       [         2:0] kept_count;
   child_ref_t [CHILDREN-1:0] kept_child;
+
+  // The entry distance of the nearest child is not kept
+  /* verilator lint_off UNUSEDSIGNAL */
   fp32_t      [CHILDREN-1:0] kept_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Drop instance children of BLAS nodes, which count as empty because instances do not nest
   always_comb begin
@@ -85,10 +98,17 @@ module bhr_sched_box
       read_result.level   <= box_res.data.level;
       read_result.num_hit <= kept_count;
       read_result.child   <= kept_child;
-      for (int c = 1; c < CHILDREN; c++) begin
-        read_result.key[c] <= entry_key(kept_entry[c]);
-      end
+      read_result.entry   <= kept_entry[CHILDREN-1:1];
     end
+  end
+
+  // Round the entry distances a stage after the port, to keep the input path short
+  always_comb begin
+    keyed.slot    = read_result.slot;
+    keyed.level   = read_result.level;
+    keyed.num_hit = read_result.num_hit;
+    keyed.child   = read_result.child;
+    for (int c = 1; c < CHILDREN; c++) keyed.key[c] = entry_key(read_result.entry[c]);
   end
 
   // Stage 1: gather the slot state
@@ -119,7 +139,7 @@ module bhr_sched_box
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      gather.result      <= read_result;
+      gather.result      <= keyed;
       gather.row         <= stack_rdata;
       gather.cursor      <= cursor_rdata;
       gather.depth       <= state[read_result.slot].depth;

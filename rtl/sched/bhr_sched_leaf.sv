@@ -70,6 +70,7 @@ module bhr_sched_leaf
     logic               spill_error;
     logic [DEPTH_W-1:0] depth;
     logic [GROUP_W-1:0] groups;
+    logic [AREA_W-1:0]  area;
     step_t              step;
     event_e             event_kind;
     logic [1:0]         event_arg;
@@ -98,6 +99,7 @@ module bhr_sched_leaf
       gather.spill_error <= state[read_slot].spill_error;
       gather.depth       <= state[read_slot].depth;
       gather.groups      <= state[read_slot].groups;
+      gather.area        <= area_of(spill_stride, read_slot);
       gather.step        <= state[read_slot].step;
       gather.event_kind  <= state[read_slot].event_kind;
       gather.event_arg   <= state[read_slot].event_arg;
@@ -194,7 +196,7 @@ module bhr_sched_leaf
     if (gather.event_kind == EVENT_FILL_FAULT) begin
       decide.fault_addr = {gather.step.line, {LINE_OFFSET_W{1'b0}}};
     end else begin
-      decide.fault_addr = group_address(spill_base, spill_stride, gather.slot, fault_group);
+      decide.fault_addr = area_address(spill_base, gather.area, fault_group);
     end
 
     if (gather.aborting) begin

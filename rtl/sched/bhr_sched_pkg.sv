@@ -212,12 +212,23 @@ package bhr_sched_pkg;
   endfunction
 
   // Byte address of a spill group of a slot, with the stride in 32-byte units
+  localparam int AREA_W = SLOT_W + GROUP_W + 1;
+
+  function automatic logic [AREA_W-1:0] area_of(logic [GROUP_W-1:0] stride,
+                                                logic [SLOT_W-1:0] slot);
+    return AREA_W'(slot) * AREA_W'(stride);
+  endfunction
+
+  function automatic addr_t area_address(addr_t base, logic [AREA_W-1:0] area,
+                                         logic [GROUP_W-1:0] group);
+    logic [AREA_W-1:0] offset;
+    offset = area + AREA_W'(group);
+    return base + ADDR_W'({offset, {GROUP_BYTES_W{1'b0}}});
+  endfunction
+
   function automatic addr_t group_address(addr_t base, logic [GROUP_W-1:0] stride,
                                           logic [SLOT_W-1:0] slot, logic [GROUP_W-1:0] group);
-    localparam int OFFSET_W = SLOT_W + GROUP_W + 1;
-    logic [OFFSET_W-1:0] offset;
-    offset = OFFSET_W'(slot) * OFFSET_W'(stride) + OFFSET_W'(group);
-    return base + ADDR_W'({offset, {GROUP_BYTES_W{1'b0}}});
+    return area_address(base, area_of(stride, slot), group);
   endfunction
 
   function automatic logic fault_event(event_e kind, logic [1:0] arg);
