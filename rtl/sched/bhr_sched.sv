@@ -178,23 +178,29 @@ module bhr_sched
     end
   end
 
-  // A slot is free once its result is taken and its spill writes have their responses
+  // A slot is free once its result is taken and its spill writes have their responses, and it is
+  // handed to admission a cycle later from registers
 
   logic [1:0]             release_valid;
   logic [1:0][SLOT_W-1:0] release_slot;
   logic [1:0][ CTX_W-1:0] release_ctx;
 
-  always_comb begin
-    logic [SPILLS_W-1:0] freed_spills;
-    freed_spills = state[free_slot].spills -
-        SPILLS_W'(spill_done_valid && spill_done_slot == free_slot);
-    release_valid[0] = free_valid && freed_spills == '0;
-    release_slot[0] = free_slot;
-    release_ctx[0] = state[free_slot].ctx;
-    release_valid[1] = spill_done_valid && !state[spill_done_slot].busy &&
-        state[spill_done_slot].spills == SPILLS_W'(1);
-    release_slot[1] = spill_done_slot;
-    release_ctx[1] = state[spill_done_slot].ctx;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= '0;
+    end else begin
+      release_valid[0] <= free_valid && state[free_slot].spills ==
+          SPILLS_W'(spill_done_valid && spill_done_slot == free_slot);
+      release_valid[1] <= spill_done_valid && !state[spill_done_slot].busy &&
+          state[spill_done_slot].spills == SPILLS_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_slot[0] <= free_slot;
+    release_ctx[0]  <= state[free_slot].ctx;
+    release_slot[1] <= spill_done_slot;
+    release_ctx[1]  <= state[spill_done_slot].ctx;
   end
 
   // Queues

@@ -96,6 +96,7 @@ module bhr_sched_chk
     PHASE_BOX_LANE,
     PHASE_LEAF_LANE,
     PHASE_REFILL,
+    PHASE_SPILL,
     PHASE_DONE
   } phase_e;
 
@@ -285,19 +286,23 @@ module bhr_sched_chk
           name     = "refill done";
         end
         18: begin
-          // The spill engine takes a parked slot and queues it on in the same cycle
           happens  = pop[QUEUE_SPILL] && filled[QUEUE_SPILL];
           slot     = head[QUEUE_SPILL];
           expect_a = PHASE_QUEUED;
           expect_b = PHASE_QUEUED;
           expect_c = PHASE_QUEUED;
+          to_phase = PHASE_SPILL;
+          name     = "spill";
+        end
+        19: begin
+          happens  = push[PUSH_SPILL].valid;
+          slot     = push[PUSH_SPILL].slot;
+          expect_a = PHASE_SPILL;
+          expect_b = PHASE_SPILL;
+          expect_c = PHASE_SPILL;
           to_queue = 1'b1;
           target   = push[PUSH_SPILL].target;
-          name     = "spill";
-          if (happens && (!push[PUSH_SPILL].valid || push[PUSH_SPILL].slot != slot)) begin
-            owner_error   = 1'b1;
-            owner_message = $sformatf("spilled slot %0d not queued on", slot);
-          end
+          name     = "queued on after its spill";
         end
         default: begin
         end

@@ -59,18 +59,38 @@ module bhr_sched_refill
     addr_t   addr;
   } read_t;
 
-  logic  ar_free;
-  read_t read_request;
-  read_t ar_out;
+  logic                    ar_free;
+  logic                    issue_valid;
+  logic                    issue_free;
+  logic  [REFILL_ID_W-1:0] issue_id;
+  logic  [     SLOT_W-1:0] issue_slot;
+  logic  [    GROUP_W-1:0] issue_group;
+  read_t                   read_request;
+  read_t                   ar_out;
 
-  assign refill_pop = refill_filled && state[refill_head].spills == '0 && id_found && ar_free;
+  assign issue_free = !issue_valid || ar_free;
+  assign refill_pop = refill_filled && state[refill_head].spills == '0 && id_found && issue_free;
+
+  // Form the address a cycle after the pop, from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else if (issue_free) begin
+      issue_valid <= refill_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_pop) begin
+      issue_id    <= free_id;
+      issue_slot  <= refill_head;
+      issue_group <= state[refill_head].groups - 1'b1;
+    end
+  end
+
   assign read_request = '{
-          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(free_id),
-          addr:
-          group_address
-          (
-              spill_base, spill_stride, refill_head, state[refill_head].groups - 1'b1
-          )
+          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(issue_id),
+          addr: group_address(spill_base, spill_stride, issue_slot, issue_group)
       };
 
   // Skid buffer, so that the read address channel's ready reaches no further than a register
@@ -79,7 +99,7 @@ module bhr_sched_refill
   ) u_ar (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (refill_pop),
+      .in_valid (issue_valid),
       .in_ready (ar_free),
       .in_data  (read_request),
       .out_valid(axi.ar_valid),

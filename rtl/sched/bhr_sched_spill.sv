@@ -78,13 +78,15 @@ module bhr_sched_spill
   assign issue_slot = spill_head;
   assign perf_spill = spill_pop;
 
-  // The slot goes on to the step its box result chose
-  assign push = '{
-          valid: spill_pop,
-          target: queue_of(state[spill_head].step.work, state[spill_head].step.line[0]),
-          slot: spill_head,
-          fault: 1'b0
-      };
+  // The slot goes on to the step its box result chose, a cycle after it leaves the spill queue
+  queue_e next_queue;
+
+  always_ff @(posedge clk) begin
+    if (spill_pop)
+      next_queue <= queue_of(state[spill_head].step.work, state[spill_head].step.line[0]);
+  end
+
+  assign push = '{valid: read_valid, target: next_queue, slot: read_slot, fault: 1'b0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
