@@ -162,16 +162,16 @@ lists no path between registers among its latest paths, the table says none list
      - 0
      - 0
    * - sched
-     - 238,077
-     - 38,367
+     - 261,637
+     - 53,982
      - 48
-     - 46,414
-     - -1,266
-     - -736
-     - -1,503
-     - -670
-     - 24,839
-     - 18,030
+     - 50,831
+     - -117
+     - 54
+     - -656
+     - -251
+     - 130
+     - 126
    * - setup
      - 39,611
      - 8,269
@@ -304,23 +304,14 @@ Paths that miss the clock
 
 These paths between registers fail by the layout estimate, so they are expected to fail in layout too:
 
-- sched, admission: the busy and spill bits of all 256 slots (``state``) feed the search for the lowest free
-  slot, whose result is decoded into the write of every slot's ``state`` in the same cycle (-736 ps
-  estimated, -664 ps on the netlist, 15,616 endpoints).
 - fp, reciprocal: the Newton stages ``s8_est`` and ``s8_err`` to the ``s9_prod`` partial products (-130 ps
   estimated, -168 ps on the netlist).
 
-The estimate lists only the latest few paths of each kind, so in sched it does not tell whether these
-further paths fail as well:
-
-- sched, slot lists: a pop reads ``next_slot[head]`` (a 256-way read), and the pushes of the same cycle
-  decode ``link_from`` into the write of ``next_slot`` (-670 ps on the netlist, 2,048 endpoints, and also
-  ``head`` to ``count``, ``head`` and the refill address).
-- sched, the ray setup inside the admission stage: the FP32 stages listed for setup below miss by 300 to
-  534 ps on the netlist here, against at most 287 ps in the setup unit. The unit misses the clock by far,
-  and synthesis then aims at what it can reach.
-
 These paths between registers fail on the netlist as written but meet the layout estimate:
+
+- sched: only the FP32 stages of the ray setup inside admission (``u_admit.u_setup``), 126 endpoints, the
+  worst the reciprocal's last stage (``u_rcp_y``, ``s11_est`` to ``y``, -251 ps). The scheduler's own
+  paths between registers all meet the netlist timing.
 
 - The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
   rounding), -191 ps in fp, -245 in key, -266 in tri, -280 in box, -287 in setup (``u_shear_x``) and -352
@@ -353,8 +344,8 @@ Most are paths from an input straight to an output, which the shared port budget
   ``perf_intake_stall`` (-683 to -572 ps).
 - bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
   (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
-- sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
-  (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
+- sched: only ``head_count`` to ``take`` (-656 ps on the netlist, -117 ps by the estimate), which is the
+  scheduler's one path from an input to an output (see Port budgets).
 - hit: ``source_valid`` to ``source_ready`` (-623 ps), ``tri_valid`` to ``verdict_ready`` and
   ``hit_ready`` to ``retire_valid``, and ``tri_valid`` to the result arbiter, the finished bits and the hit
   RAM read address (-343 to -220 ps).
@@ -365,6 +356,20 @@ Most are paths from an input straight to an output, which the shared port budget
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps).
 - fp: every input to the first stage of the multiplier, and ``a`` to ``widened`` through the combinational
   widening (-776 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+
+Port budgets
+------------
+
+Inside the top a path between two units crosses an output of one and an input of the other, and the two
+share one cycle. Each unit states here what its ports take of it.
+
+The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
+and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
+1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
+one path from an input to an output is ``head_count`` to ``take``: a 5-bit comparison with the offer
+registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
+171 ps. The scheduler's budget for that path is 200 ps, so the bin manager must produce ``head_count`` from
+its registers and take ``take`` into its registers within the other 2,250 ps, less the uncertainty.
 
 Layout
 ------
