@@ -261,11 +261,12 @@ Port timing
 -----------
 
 The scheduler registers ``leaf_done``, ``inst_res``, ``fill_fault``, ``slot_free``, the spill write
-response, the refill read beats and the spill base and stride before they reach slot state or a queue. The
-lookups and the refill read address leave from skid buffers, so neither ``ready`` reaches further than a
-register. ``box_res`` goes straight to the stack read address and the first box lane register, and
-``closest_t`` and ``cfg.abort`` to the lane registers. The only path from an input to an output is the
-comparison of ``head_count`` with the registered offer in ``take``. ``doc/timing.rst`` gives the budgets.
+response, the refill read beats, the quotas and the spill base and stride before they reach slot state, a
+queue or an adder. The lookups and the refill read address leave from skid buffers, so neither ``ready``
+reaches further than a register. ``box_res`` goes straight to the stack read address and the first box lane
+register, and ``closest_t`` and ``cfg.abort`` to the lane registers. The only path from an input to an
+output is the comparison of ``head_count`` with the registered offer in ``take``. ``doc/timing.rst`` gives
+the budgets.
 
 Verification
 ------------
