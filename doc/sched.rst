@@ -305,8 +305,8 @@ filled, that every push reaches only a queue with a bank for it, the fault marks
        a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The
        rays in flight at the reset are dropped, and the rest must finish as the model expects. Three seeds.
 
-On the scene of the testbench, ``sched_rate`` measured 0.47 box steps and 0.87 leaf steps issued a cycle
-with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
+On the scene of the testbench, ``sched_rate`` measured 0.475 box steps and 0.867 leaf steps issued a
+cycle with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
 issue is the limit there.
 
 Known limitations
