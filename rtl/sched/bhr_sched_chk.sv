@@ -405,6 +405,24 @@ module bhr_sched_chk
     end
   end
 
+  longint worst_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_wait <= 0;
+    end else if (pop[QUEUE_EVENT] && filled[QUEUE_EVENT] &&
+                 cycle_count - event_since[head[QUEUE_EVENT]] > worst_wait) begin
+      worst_wait <= cycle_count - event_since[head[QUEUE_EVENT]];
+    end
+  end
+
+  final
+    $display(
+        "sched checker: longest stay in the event queue %0d cycles, bound %0d",
+        worst_wait,
+        EVENT_WAIT_MAX
+    );
+
   a_event_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop[QUEUE_EVENT] && filled[QUEUE_EVENT] |->
