@@ -245,7 +245,9 @@ and the 16 spill fault records with a few cycles of the leaf lane), and the leaf
 ray three cycles later. A ray of an aborted context that waits for a verdict therefore returns ``finish``
 with ``ST_ABORTED`` no later than 280 cycles after the hit unit's ``leaf_done`` for it, whatever the leaf
 traffic. The bound assumes that spill write errors do not arrive in every cycle, because each spill fault
-record that arrives while an event waits can hold it back by one more cycle.
+record that arrives while an event waits can hold it back by one more cycle. The bound checker asserts
+``EVENT_WAIT_MAX`` and prints the longest stay, which was 201 cycles in ``sched_rate``, where each of the
+0.867 leaf steps issued a cycle returns an event.
 
 Reset
 -----
