@@ -190,16 +190,16 @@ lists no path between registers among its latest paths, the table says none list
      - 0
      - 0
    * - sched
-     - 238,077
-     - 38,367
+     - 261,637
+     - 53,982
      - 48
-     - 46,414
-     - -1,266
-     - -736
-     - -1,503
-     - -670
-     - 24,839
-     - 18,030
+     - 50,831
+     - -117
+     - 54
+     - -656
+     - -251
+     - 130
+     - 126
    * - setup
      - 34,334
      - 7,608
@@ -332,19 +332,6 @@ Paths that miss the clock
 
 This path between registers fails by the layout estimate, so it is expected to fail in layout too:
 
-- sched, admission: the busy and spill bits of all 256 slots (``state``) feed the search for the lowest free
-  slot, whose result is decoded into the write of every slot's ``state`` in the same cycle (-736 ps
-  estimated, -664 ps on the netlist, 15,616 endpoints).
-
-The estimate lists only the latest few paths of each kind, so in sched it does not tell whether these
-further paths fail as well:
-
-- sched, slot lists: a pop reads ``next_slot[head]`` (a 256-way read), and the pushes of the same cycle
-  decode ``link_from`` into the write of ``next_slot`` (-670 ps on the netlist, 2,048 endpoints, and also
-  ``head`` to ``count``, ``head`` and the refill address).
-- sched, the ray setup inside the admission stage: the FP32 stages listed for setup below miss by 300 to
-  534 ps on the netlist here, against at most 287 ps in the setup unit. The unit misses the clock by far,
-  and synthesis then aims at what it can reach.
 
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
@@ -360,6 +347,9 @@ These paths between registers fail on the netlist as written but meet the layout
   ``clip_entry``, ``widen_near_in``, ``clip_exit`` and ``reduce_far`` -149 to -1 ps, 297 endpoints in all,
   estimate 22 ps). key meets with 127 ps between registers on the netlist. The rows of box and key above still
   give the earlier library.
+- sched: only the FP32 stages of the ray setup inside admission (``u_admit.u_setup``), 126 endpoints, the
+  worst the reciprocal's last stage (``u_rcp_y``, ``s11_est`` to ``y``, -251 ps). The scheduler's own
+  paths between registers all meet the netlist timing.
 - hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
   ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
   (-20 ps).
@@ -386,8 +376,8 @@ Most are paths from an input straight to an output, which the shared port budget
   ``perf_intake_stall`` (-683 to -572 ps).
 - bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
   (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
-- sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
-  (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
+- sched: only ``head_count`` to ``take`` (-656 ps on the netlist, -117 ps by the estimate), which is the
+  scheduler's one path from an input to an output (see Port budgets).
 - hit: only ``source_valid`` to ``source_ready`` (-612 ps), a feed-through of 62 ps, within the unit
   budget.
 - mem: the valid-to-ready feed-throughs of the fill, spill and refill ports (-592 ps, at most 42 ps inside
@@ -401,6 +391,20 @@ Most are paths from an input straight to an output, which the shared port budget
   gate, and the build has not been synthesized since.
 - fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
   ``widened`` through the combinational widening (-789 ps). The library is meant to sit behind registers, so these paths belong to the harness.
+
+Port budgets
+------------
+
+Inside the top a path between two units crosses an output of one and an input of the other, and the two
+share one cycle. Each unit states here what its ports take of it.
+
+The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
+and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
+1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
+one path from an input to an output is ``head_count`` to ``take``: a 5-bit comparison with the offer
+registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
+171 ps. The scheduler's budget for that path is 200 ps, so the bin manager must produce ``head_count`` from
+its registers and take ``take`` into its registers within the other 2,250 ps, less the uncertainty.
 
 Layout
 ------

@@ -12,12 +12,13 @@ module bhr_sched_chk
     input logic        [       GROUP_W-1:0]                    spill_stride,
     input logic                                                admit_valid,
     input logic        [        SLOT_W-1:0]                    admit_slot,
-    input logic        [     NUM_SLOTS-1:0]                    free_slots,
+    input logic                                                accepting,
     input push_t       [      NUM_PUSH-1:0]                    push,
     input logic        [    NUM_QUEUES-1:0]                    pop,
     input logic        [    NUM_QUEUES-1:0]                    filled,
     input logic        [    NUM_QUEUES-1:0][       SLOT_W-1:0] head,
     input logic        [    NUM_QUEUES-1:0][QUEUE_COUNT_W-1:0] queue_count,
+    input logic                                                event_fault,
     input logic                                                box_valid,
     input logic        [        SLOT_W-1:0]                    box_slot,
     input logic                                                done_valid,
@@ -95,6 +96,7 @@ module bhr_sched_chk
     PHASE_BOX_LANE,
     PHASE_LEAF_LANE,
     PHASE_REFILL,
+    PHASE_SPILL,
     PHASE_DONE
   } phase_e;
 
@@ -284,19 +286,23 @@ module bhr_sched_chk
           name     = "refill done";
         end
         18: begin
-          // The spill engine takes a parked slot and queues it on in the same cycle
           happens  = pop[QUEUE_SPILL] && filled[QUEUE_SPILL];
           slot     = head[QUEUE_SPILL];
           expect_a = PHASE_QUEUED;
           expect_b = PHASE_QUEUED;
           expect_c = PHASE_QUEUED;
+          to_phase = PHASE_SPILL;
+          name     = "spill";
+        end
+        19: begin
+          happens  = push[PUSH_SPILL].valid;
+          slot     = push[PUSH_SPILL].slot;
+          expect_a = PHASE_SPILL;
+          expect_b = PHASE_SPILL;
+          expect_c = PHASE_SPILL;
           to_queue = 1'b1;
           target   = push[PUSH_SPILL].target;
-          name     = "spill";
-          if (happens && (!push[PUSH_SPILL].valid || push[PUSH_SPILL].slot != slot)) begin
-            owner_error   = 1'b1;
-            owner_message = $sformatf("spilled slot %0d not queued on", slot);
-          end
+          name     = "queued on after its spill";
         end
         default: begin
         end
@@ -342,9 +348,19 @@ module bhr_sched_chk
       admit_valid |-> !state[admit_slot].busy && state[admit_slot].spills == '0)
   else $error("slot %0d admitted while busy or with spill writes outstanding", admit_slot);
 
-  a_free_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) admit_valid |-> free_slots[admit_slot])
-  else $error("slot %0d admitted but not marked free", admit_slot);
+  // Nothing is taken while the free-slot queue is being filled after reset
+  a_no_admission_at_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !accepting |-> !pkt_ready && !admit_valid)
+  else $error("packet beat taken while the scheduler initializes");
+
+  // Each push reaches only the queues whose banks count it
+  for (genvar p = 0; p < NUM_PUSH; p++) begin : g_push
+    a_push_port :
+    assert property (@(posedge clk) disable iff (!rst_n) push[p].valid |-> queue_ports(
+        push[p].target
+    ) [p])
+    else $error("push port %0d reaches queue %0d", p, push[p].target);
+  end
 
   a_free_when_done :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> state[free_slot].busy)
@@ -369,6 +385,54 @@ module bhr_sched_chk
       int'(queue_count[3]) + int'(queue_count[4]) + int'(queue_count[5]) +
       int'(queue_count[6]) <= NUM_SLOTS)
   else $error("queues hold more entries than there are slots");
+
+  // The mark kept in the event queue matches the slot's event
+  a_event_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filled[QUEUE_EVENT] |-> event_fault == fault_event(
+      state[head[QUEUE_EVENT]].event_kind, state[head[QUEUE_EVENT]].event_arg
+  ))
+  else $error("event of slot %0d queued with the wrong fault mark", head[QUEUE_EVENT]);
+
+  // Every event is taken within a fixed time of its arrival, which bounds the end of an aborted ray
+  longint cycle_count;
+  longint event_since [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    cycle_count <= rst_n ? cycle_count + 1 : '0;
+    for (int p = 0; p < NUM_PUSH; p++) begin
+      if (push[p].valid && push[p].target == QUEUE_EVENT) event_since[push[p].slot] <= cycle_count;
+    end
+  end
+
+  longint worst_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_wait <= 0;
+    end else if (pop[QUEUE_EVENT] && filled[QUEUE_EVENT] &&
+                 cycle_count - event_since[head[QUEUE_EVENT]] > worst_wait) begin
+      worst_wait <= cycle_count - event_since[head[QUEUE_EVENT]];
+    end
+  end
+
+  final
+    $display(
+        "sched checker: longest stay in the event queue %0d cycles, bound %0d",
+        worst_wait,
+        EVENT_WAIT_MAX
+    );
+
+  a_event_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop[QUEUE_EVENT] && filled[QUEUE_EVENT] |->
+      cycle_count - event_since[head[QUEUE_EVENT]] <= longint'(EVENT_WAIT_MAX))
+  else
+    $error(
+        "slot %0d waited %0d cycles in the event queue",
+        head[QUEUE_EVENT],
+        cycle_count - event_since[head[QUEUE_EVENT]]
+    );
 
   // Stack depth and spill area bounds
   a_box_depth :
@@ -468,14 +532,15 @@ module bhr_sched_chk
   else $error("refill completion queue full");
 
   // Responses come only for IDs in use
+  // Responses to requests made before a reset may still arrive while the scheduler initializes
   a_b_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid |-> b_id < axi_id_t'(NUM_SPILL_IDS) && spill_id_busy[b_id[SPILL_ID_W-1:0]])
+      b_valid && accepting |-> b_id < axi_id_t'(NUM_SPILL_IDS) && spill_id_busy[b_id[SPILL_ID_W-1:0]])
   else $error("write response for ID %0d, which has no spill outstanding", b_id);
 
   a_r_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid |-> r_id >= axi_id_t'(AXI_RID_REFILL_BASE) &&
+      r_valid && accepting |-> r_id >= axi_id_t'(AXI_RID_REFILL_BASE) &&
       r_id < axi_id_t'(AXI_RID_REFILL_BASE + NUM_REFILL_IDS) &&
       refill_id_busy[r_id[REFILL_ID_W-1:0]])
   else $error("read data for ID %0d, which has no refill outstanding", r_id);
@@ -495,22 +560,23 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .spill_stride      (spill_stride),
     .admit_valid       (admit_valid),
     .admit_slot        (admit_slot),
-    .free_slots        (free_slots),
+    .accepting         (accepting),
     .push              (push),
     .pop               (pop),
     .filled            (filled),
     .head              (head),
     .queue_count       (queue_count),
-    .box_valid         (box_res.valid),
+    .event_fault       (event_fault),
+    .box_valid         (u_box.take),
     .box_slot          (box_res.data.slot),
-    .done_valid        (leaf_done.valid),
-    .done_slot         (leaf_done.data.slot),
-    .inst_valid        (inst_res.valid),
-    .inst_slot         (inst_res.data.slot),
-    .fault_valid       (fill_fault.valid),
-    .fault_slot        (fill_fault.data.slot),
-    .free_valid        (slot_free.valid),
-    .free_slot         (slot_free.data),
+    .done_valid        (done_valid),
+    .done_slot         (done_data.slot),
+    .inst_valid        (inst_valid),
+    .inst_slot         (inst_slot),
+    .fault_valid       (fault_in_valid),
+    .fault_slot        (fault_in.slot),
+    .free_valid        (free_valid),
+    .free_slot         (free_slot),
     .finish_valid      (finish.valid),
     .finish_slot       (finish.data.slot),
     .proc_valid        (proc_req.valid),
@@ -552,7 +618,7 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .spill_out_ready   (u_spill.out_ready),
     .spill_fault_in    (u_spill.done_valid && u_spill.b_error),
     .spill_fault_ready (u_spill.fault_ready),
-    .refill_done_in    (u_refill.r_take && refill_rd.r_last),
+    .refill_done_in    (u_refill.r_take && u_refill.r_last),
     .refill_done_ready (u_refill.done_ready),
     .spill_issue_valid (spill_issue_valid),
     .b_valid           (spill_wr.b_valid),

@@ -64,7 +64,7 @@ package bhr_sched_pkg;
     FINISH_OVERFLOW = 2'd3
   } finish_e;
 
-  // Queues, all linked through one next-slot array
+  // Queues of slots
   typedef enum logic [2:0] {
     QUEUE_BOX0   = 3'd0,
     QUEUE_BOX1   = 3'd1,
@@ -76,6 +76,10 @@ package bhr_sched_pkg;
   } queue_e;
 
   localparam int NUM_QUEUES = 7;
+
+  // Longest stay of a slot in the event queue: every other slot ahead of it, and the spill fault
+  // records that the leaf lane lets pass before a fault record of its own
+  localparam int EVENT_WAIT_MAX = NUM_SLOTS + NUM_SPILL_IDS + 4;
   localparam int READY_QUEUES = 4;
 
   // Enqueue ports, in the order in which same-cycle arrivals join a queue
@@ -89,11 +93,32 @@ package bhr_sched_pkg;
   localparam int PUSH_FILL_FAULT = 7;
   localparam int NUM_PUSH = 8;
 
+  // A push into the event queue is marked when its event makes a fault record
   typedef struct packed {
     logic              valid;
     queue_e            target;
     logic [SLOT_W-1:0] slot;
+    logic              fault;
   } push_t;
+
+  // Enqueue ports that can reach a queue, which sets the pushes a queue takes in one cycle
+  function automatic logic [NUM_PUSH-1:0] queue_ports(queue_e queue);
+    case (queue)
+      QUEUE_BOX0, QUEUE_BOX1:   return NUM_PUSH'('b0000_1111);
+      QUEUE_LEAF0, QUEUE_LEAF1: return NUM_PUSH'('b0000_1110);
+      QUEUE_REFILL:             return NUM_PUSH'('b0000_0110);
+      QUEUE_SPILL:              return NUM_PUSH'('b0000_0010);
+      default:                  return NUM_PUSH'('b1111_1110);
+    endcase
+  endfunction
+
+  function automatic int queue_banks(queue_e queue);
+    case (queue)
+      QUEUE_BOX0, QUEUE_BOX1, QUEUE_LEAF0, QUEUE_LEAF1: return 4;
+      QUEUE_EVENT:                                      return 8;
+      default:                                          return 2;
+    endcase
+  endfunction
 
   // Per-slot state
   typedef struct packed {
@@ -187,12 +212,23 @@ package bhr_sched_pkg;
   endfunction
 
   // Byte address of a spill group of a slot, with the stride in 32-byte units
+  localparam int AREA_W = SLOT_W + GROUP_W + 1;
+
+  function automatic logic [AREA_W-1:0] area_of(logic [GROUP_W-1:0] stride,
+                                                logic [SLOT_W-1:0] slot);
+    return AREA_W'(slot) * AREA_W'(stride);
+  endfunction
+
+  function automatic addr_t area_address(addr_t base, logic [AREA_W-1:0] area,
+                                         logic [GROUP_W-1:0] group);
+    logic [AREA_W-1:0] offset;
+    offset = area + AREA_W'(group);
+    return base + ADDR_W'({offset, {GROUP_BYTES_W{1'b0}}});
+  endfunction
+
   function automatic addr_t group_address(addr_t base, logic [GROUP_W-1:0] stride,
                                           logic [SLOT_W-1:0] slot, logic [GROUP_W-1:0] group);
-    localparam int OFFSET_W = SLOT_W + GROUP_W + 1;
-    logic [OFFSET_W-1:0] offset;
-    offset = OFFSET_W'(slot) * OFFSET_W'(stride) + OFFSET_W'(group);
-    return base + ADDR_W'({offset, {GROUP_BYTES_W{1'b0}}});
+    return area_address(base, area_of(stride, slot), group);
   endfunction
 
   function automatic logic fault_event(event_e kind, logic [1:0] arg);

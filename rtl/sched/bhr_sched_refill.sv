@@ -54,42 +54,101 @@ module bhr_sched_refill
 
   // Issue the read once every earlier spill of the slot has its response
 
-  logic ar_valid;
-  logic ar_free;
+  typedef struct packed {
+    axi_id_t id;
+    addr_t   addr;
+  } read_t;
 
-  assign ar_free     = !ar_valid || axi.ar_ready;
-  assign refill_pop  = refill_filled && state[refill_head].spills == '0 && id_found && ar_free;
-  assign perf_refill = refill_pop;
+  logic                    ar_free;
+  logic                    issue_valid;
+  logic                    issue_free;
+  logic  [REFILL_ID_W-1:0] issue_id;
+  logic  [     SLOT_W-1:0] issue_slot;
+  logic  [    GROUP_W-1:0] issue_group;
+  read_t                   read_request;
+  read_t                   ar_out;
 
+  assign issue_free = !issue_valid || ar_free;
+  assign refill_pop = refill_filled && state[refill_head].spills == '0 && id_found && issue_free;
+
+  // Form the address a cycle after the pop, from registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_valid <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid <= refill_pop;
+      issue_valid <= 1'b0;
+    end else if (issue_free) begin
+      issue_valid <= refill_pop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (refill_pop) begin
-      axi.ar_id <= AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(free_id);
-      axi.ar_addr <= group_address(
-          spill_base, spill_stride, refill_head, state[refill_head].groups - 1'b1
-      );
+      issue_id    <= free_id;
+      issue_slot  <= refill_head;
+      issue_group <= state[refill_head].groups - 1'b1;
     end
   end
 
-  assign axi.ar_valid = ar_valid;
-  assign axi.ar_len   = AXI_LEN_W'(SPILL_BEATS - 1);
+  assign read_request = '{
+          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(issue_id),
+          addr: group_address(spill_base, spill_stride, issue_slot, issue_group)
+      };
+
+  // Skid buffer, so that the read address channel's ready reaches no further than a register
+  bhr_skid #(
+      .T(read_t)
+  ) u_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_valid),
+      .in_ready (ar_free),
+      .in_data  (read_request),
+      .out_valid(axi.ar_valid),
+      .out_ready(axi.ar_ready),
+      .out_data (ar_out)
+  );
+
+  assign axi.ar_id   = ar_out.id;
+  assign axi.ar_addr = ar_out.addr;
+  assign axi.ar_len  = AXI_LEN_W'(SPILL_BEATS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf_refill <= 1'b0;
+    end else begin
+      perf_refill <= refill_pop;
+    end
+  end
 
   // Land the beats, two entries each, in per-ID buffers
 
-  logic [REFILL_ID_W-1:0] r_index;
-  logic                   r_take;
-  logic                   r_error;
+  logic                        r_valid;
+  logic      [REFILL_ID_W-1:0] r_index;
+  axi_data_t                   r_data;
+  axi_resp_e                   r_resp;
+  logic                        r_last;
+  logic                        r_take;
+  logic                        r_error;
 
-  assign r_index = axi.r_id[REFILL_ID_W-1:0];
-  assign r_take  = axi.r_valid && rst_n;
-  assign r_error = axi.r_resp == AXI_SLVERR || axi.r_resp == AXI_DECERR;
+  // Register the beat, and take it only for an ID in use, so that data of a read issued before a
+  // reset is dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid <= 1'b0;
+    end else begin
+      r_valid <= axi.r_valid && axi.r_id >= AXI_ID_W'(AXI_RID_REFILL_BASE) &&
+          axi.r_id < AXI_ID_W'(AXI_RID_REFILL_BASE + NUM_REFILL_IDS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_index <= axi.r_id[REFILL_ID_W-1:0];
+    r_data  <= axi.r_data;
+    r_resp  <= axi.r_resp;
+    r_last  <= axi.r_last;
+  end
+
+  assign r_take  = r_valid && id_busy[r_index] && rst_n;
+  assign r_error = r_resp == AXI_SLVERR || r_resp == AXI_DECERR;
 
   logic [SPILL_BEATS-1:0]                 buffer_we;
   logic [SPILL_BEATS-1:0][AXI_DATA_W-1:0] buffer_rdata;
@@ -109,7 +168,7 @@ module bhr_sched_refill
         .rdata(buffer_rdata[b]),
         .we   (buffer_we[b]),
         .waddr(r_index),
-        .wdata(axi.r_data)
+        .wdata(r_data)
     );
   end
 
@@ -138,7 +197,7 @@ module bhr_sched_refill
         id_beat[i] <= id_beat[i] + 1'b1;
         if (r_error && !id_error[i]) begin
           id_error[i] <= 1'b1;
-          id_resp[i]  <= axi.r_resp;
+          id_resp[i]  <= r_resp;
         end
       end
     end
@@ -163,7 +222,7 @@ module bhr_sched_refill
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (r_take && axi.r_last),
+      .in_valid (r_take && r_last),
       .in_ready (done_ready),
       .in_data  (r_index),
       .out_valid(done_valid),
@@ -246,6 +305,6 @@ module bhr_sched_refill
     slot_write.event_arg  = hold_resp;
   end
 
-  assign push = '{valid: hold_go, target: QUEUE_EVENT, slot: hold_slot};
+  assign push = '{valid: hold_go, target: QUEUE_EVENT, slot: hold_slot, fault: hold_error};
 
 endmodule
