@@ -19,10 +19,9 @@ def pack_child(kind, count, ptr):
 
 
 class BoxCase:
-    def __init__(self, stream, stats, all_planes=False):
+    def __init__(self, stream, stats):
         self.stream = stream
         self.stats = stats
-        self.all_planes = all_planes
 
     def emit(self, level, slot, ray, node, tc, check64):
         num_hit, hits, _ = rm.box_test(node, ray, tc)
@@ -31,10 +30,8 @@ class BoxCase:
             ray_in = ray["ray_in"]
             mask = rm.box_float64(node, ray_in["org"], ray_in["direction"], ray_in["tmin"], tc)
             for child, hit in enumerate(mask):
-                if hit and (self.all_planes or planes_finite(node, child)):
+                if hit:
                     mask64 |= 1 << child
-                elif hit:
-                    self.stats["f64_skipped"] += 1
             hit_set = {child for child, _ in hits}
             for child in range(4):
                 if (mask64 >> child) & 1 and child not in hit_set:
@@ -58,19 +55,6 @@ class BoxCase:
         self.stream.lines.append(hex_line(fields))
         self.stats["nodes"] += 1
         self.stats["hits"] += num_hit
-
-
-def planes_finite(node, child):
-    for axis in range(3):
-        exp = min(max(node["exp"][axis], -126), 127)
-        base = rm.bits_to_fraction(node["org"][axis]) if not rm.is_inf(node["org"][axis]) else None
-        if base is None:
-            return False
-        for q in node["planes"][child][axis]:
-            value = base + q * rm.Fraction(2) ** exp
-            if abs(value) > rm.bits_to_fraction(rm.FP_MAX):
-                return False
-    return True
 
 
 def make_node(rng, org, exp, planes, kinds=None):
@@ -104,8 +88,10 @@ def random_direction(rng):
     comps = []
     for _ in range(3):
         pick = rng.random()
-        if mode < 0.6:
+        if mode < 0.55:
             comps.append(f32(rng.uniform(-1.0, 1.0)))
+        elif mode < 0.65:
+            comps.append(huge_component(rng))
         elif pick < 0.15:
             comps.append(rng.choice([rm.POS_ZERO, rm.NEG_ZERO]))
         elif pick < 0.3:
@@ -119,6 +105,16 @@ def random_direction(rng):
     return comps
 
 
+def huge_component(rng):
+    """A direction component of magnitude 2^126 and above, whose reciprocal is denormal."""
+    pick = rng.random()
+    if pick < 0.1:
+        return rng.choice([rm.FP_MAX, f32(2.0 ** 126)]) | (rng.getrandbits(1) << 31)
+    if pick < 0.8:
+        return rand_exp_float(rng, 126, 127)
+    return f32(rng.uniform(-1.0, 1.0))
+
+
 def finite_ray(ray_in):
     values = list(ray_in["org"]) + list(ray_in["direction"]) + [ray_in["tmin"]]
     return not any(rm.is_inf(v) or rm.is_nan(v) for v in values)
@@ -127,6 +123,9 @@ def finite_ray(ray_in):
 def aimed_node(rng, ray_in, spread):
     """A node whose children sit around a point of the ray."""
     t0 = rng.uniform(0.0, 20.0)
+    largest = max(abs(f32_value(d)) for d in ray_in["direction"])
+    if 1e30 < largest < float("inf"):
+        t0 /= largest
     org = []
     exps = []
     for axis in range(3):
@@ -181,8 +180,10 @@ def random_ray(rng):
     pick = rng.random()
     if pick < 0.7:
         org = [f32(rng.uniform(-10.0, 10.0)) for _ in range(3)]
-    elif pick < 0.95:
+    elif pick < 0.9:
         org = [rand_exp_float(rng, -140, 60) for _ in range(3)]
+    elif pick < 0.95:
+        org = [rand_exp_float(rng, 100, 127) for _ in range(3)]
     else:
         org = [rng.choice([rm.POS_INF, rm.NEG_INF, f32(1.0)]) for _ in range(3)]
     tmin = rng.choice([rm.POS_ZERO, rm.POS_ZERO, rm.NEG_ZERO, f32(rng.uniform(0.0, 2.0)),
@@ -273,6 +274,42 @@ def directed(rng):
     return cases
 
 
+def clamp_finite(value):
+    largest = f32_value(rm.FP_MAX)
+    return max(-largest, min(largest, value))
+
+
+def extreme_case(rng):
+    """A ray from near one end of the FP32 range aimed at a box near either end."""
+    org = []
+    direction = []
+    node_org = []
+    exps = []
+    scale = 2.0 ** rng.randint(-12, 12)
+    for _ in range(3):
+        origin = f32_value(rand_exp_float(rng, 124, 127))
+        target = f32_value(rand_exp_float(rng, 124, 127))
+        if rng.random() < 0.3:
+            target = rng.uniform(-4.0, 4.0)
+        exp = max(int(abs(target)).bit_length() - rng.randint(10, 24), -20)
+        corner = clamp_finite(target - rng.randint(20, 235) * 2.0 ** exp)
+        step = clamp_finite((target - origin) / scale)
+        org.append(f32(origin))
+        direction.append(f32(step))
+        node_org.append(f32(corner))
+        exps.append(exp)
+    ray = {"org": org, "direction": direction, "tmin": rm.POS_ZERO}
+    planes = []
+    for _ in range(4):
+        axes = []
+        for _ in range(3):
+            lo = rng.randint(0, 250)
+            axes.append((lo, rng.randint(lo, 255)))
+        planes.append(axes)
+    node = make_node(rng, node_org, exps, planes, random_kinds(rng))
+    return ray, node
+
+
 def limit_cases(rng):
     """Boxes and distances at the top of the FP32 range."""
     cases = []
@@ -292,6 +329,61 @@ def limit_cases(rng):
                          [[(0, 1), (0, 2), (0, 2)]] * 4)
         ray = {"org": [zero, zero, zero], "direction": [d, zero, zero], "tmin": zero}
         cases.append((ray, node, rm.FP_MAX))
+
+    # Direction components of 2^126 and above, whose reciprocals are denormal
+    huge = [f32(2.0 ** 126), f32(1.5 * 2.0 ** 126), f32(2.0 ** 127), f32(1.9 * 2.0 ** 127), rm.FP_MAX]
+    for d in huge:
+        for sign in (0, rm.SIGN_BIT):
+            for t0 in (2.0 ** -126, 2.0 ** -100, 0.5, 1.0):
+                step = f32_value(d | sign)
+                point = step * t0
+                if abs(point) > 2.0 ** 127:
+                    continue
+                exp = max(int(abs(point)).bit_length() - 12, -140)
+                near = [f32(point - 128 * 2.0 ** exp), f32(-2.0), f32(-2.0)]
+                for lo_q, hi_q in ((127, 129), (128, 128), (0, 127), (129, 255)):
+                    node = make_node(rng, near, [exp, 0, 0], [[(lo_q, hi_q), (0, 4), (0, 4)]] * 4)
+                    ray = {"org": [zero, f32(0.5), f32(-0.5)], "direction": [d | sign, zero, zero],
+                           "tmin": zero}
+                    tc = f32(t0 * (1.0 + 2.0 ** -20))
+                    cases.append((ray, node, tc))
+
+    # Reciprocals halfway between two denormals, and a closest distance just at the exact entry
+    for index in range(48):
+        steps = 2 ** 21 + 1 + index * 37
+        d = f32(float(rm.Fraction(2 ** 149) / (rm.Fraction(steps) + rm.Fraction(1, 2))))
+        t0 = 1.0 - 2.0 ** -rng.randint(8, 14)
+        point = f32_value(d) * t0
+        exp = int(point).bit_length() - 12
+        corner = f32(point - 128 * 2.0 ** exp)
+        entry = (f32_value(corner) + 128 * 2.0 ** exp) / f32_value(d)
+        tc = f32(entry)
+        if f32_value(tc) < entry:
+            tc += 1
+        node = make_node(rng, [corner, f32(-2.0), f32(-2.0)], [exp, 0, 0],
+                         [[(128, 128), (0, 4), (0, 4)]] * 4)
+        ray = {"org": [zero, f32(0.5), f32(-0.5)], "direction": [d, zero, zero], "tmin": zero}
+        cases.append((ray, node, tc))
+
+    # Differences of plane and origin that overflow although both are finite
+    for sign in (0, rm.SIGN_BIT):
+        flip = -1.0 if sign else 1.0
+        for d in (f32(2.0 ** 127), f32(2.0 ** 126), f32(1.0), rm.FP_MAX):
+            plane = f32(flip * 2.0 ** 127)
+            origin = f32(-flip * 1.75 * 2.0 ** 127)
+            node = make_node(rng, [plane, f32(-2.0), f32(-2.0)], [100, 0, 0],
+                             [[(0, 3), (0, 4), (0, 4)], [(1, 255), (0, 4), (0, 4)],
+                              [(0, 0), (0, 4), (0, 4)], [(200, 255), (0, 4), (0, 4)]])
+            ray = {"org": [origin, f32(0.5), f32(-0.5)], "direction": [d | sign, zero, zero],
+                   "tmin": zero}
+            distance = (f32_value(plane) - f32_value(origin)) / f32_value(d | sign)
+            for tc in (rm.POS_INF, rm.FP_MAX, f32(min(distance * 1.01, 3.0e38))):
+                cases.append((ray, node, tc))
+
+    # Random rays from one end of the range to boxes at either end
+    for _ in range(200):
+        ray, node = extreme_case(rng)
+        cases.append((ray, node, rng.choice([rm.POS_INF, rm.FP_MAX, f32(1.0e10)])))
     return cases
 
 
@@ -305,8 +397,8 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     stream = Stream()
-    stats = {"nodes": 0, "hits": 0, "f64_checked": 0, "f64_fail": 0, "f64_skipped": 0}
-    box = BoxCase(stream, stats, all_planes=args.limits)
+    stats = {"nodes": 0, "hits": 0, "f64_checked": 0, "f64_fail": 0}
+    box = BoxCase(stream, stats)
 
     if args.limits:
         for ray_in, node, tc in limit_cases(rng):
@@ -335,12 +427,17 @@ def main():
         shared_tc = random_tc(rng, ray_in["tmin"]) if rng.random() < 0.7 else None
         for _ in range(repeats):
             pick = rng.random()
-            if pick < 0.6:
+            if pick < 0.03:
+                ray_extreme, node = extreme_case(rng)
+                ray = stream.write(level, slot, ray_extreme)
+                ray_in = ray_extreme
+            elif pick < 0.6:
                 node = aimed_node(rng, ray_in, 0)
             elif pick < 0.8:
                 node = aimed_node(rng, ray_in, rng.randint(-20, 20))
             else:
-                org = [rand_exp_float(rng, -130, 40) for _ in range(3)]
+                top = 127 if rng.random() < 0.2 else 40
+                org = [rand_exp_float(rng, -130, top) for _ in range(3)]
                 exps = [rng.randint(-128, 127) if rng.random() < 0.3 else rng.randint(-10, 10)
                         for _ in range(3)]
                 node = make_node(rng, org, exps, random_planes(rng), random_kinds(rng))
@@ -353,8 +450,7 @@ def main():
     with open(args.out, "w") as out:
         out.write("\n".join(stream.lines) + "\n")
     progress(f"{stats['nodes']} nodes, {stats['hits']} child hits, {stream.writes} ray writes")
-    progress(f"float64 check on {stats['f64_checked']} nodes, {stats['f64_fail']} culled hits, "
-             f"{stats['f64_skipped']} hits past the largest finite plane not checked")
+    progress(f"float64 check on {stats['f64_checked']} nodes, {stats['f64_fail']} culled hits")
     if stats["f64_fail"]:
         progress("the reference culls children that float64 hits; the testbench reports them")
     return 0

@@ -15,6 +15,7 @@ MAG_MASK = 0x7FFFFFFF
 SIGN_BIT = 0x80000000
 
 WIDEN_ULPS = 4
+DENORMAL_WIDEN_ULPS = 16
 
 RAY_FLAG_CULL_BACK = 1
 RAY_FLAG_CULL_FRONT = 2
@@ -62,6 +63,14 @@ def is_zero(a):
     return (a & MAG_MASK) == 0
 
 
+def is_finite(a):
+    return (a & POS_INF) != POS_INF
+
+
+def is_denormal(a):
+    return (a & POS_INF) == 0 and (a & 0x007FFFFF) != 0
+
+
 def sign_of(a):
     return a >> 31
 
@@ -99,9 +108,11 @@ def sub(a, b):
     return add(a, neg(b))
 
 
-def mul(a, b):
+def mul(a, b, mode="rne"):
+    sf.set_rounding_mode(ROUNDING[mode])
+    result = from_sf(sf.f32_mul(to_sf(a), to_sf(b)))
     sf.set_rounding_mode(ROUNDING["rne"])
-    return canon(from_sf(sf.f32_mul(to_sf(a), to_sf(b))))
+    return canon(result)
 
 
 def ordered(a):
@@ -255,23 +266,49 @@ def dequantize(node):
         for axis in range(3):
             scale = plane_scale(node["exp"][axis])
             lo_q, hi_q = node["planes"][child][axis]
-            lo = add(node["org"][axis], mul(int_to_f32(lo_q), scale), "rd")
-            hi = add(node["org"][axis], mul(int_to_f32(hi_q), scale), "ru")
+            lo = add(node["org"][axis], mul(int_to_f32(lo_q), scale, "rd"), "rd")
+            hi = add(node["org"][axis], mul(int_to_f32(hi_q), scale, "ru"), "ru")
             axes.append((lo, hi))
         planes.append(axes)
     return planes
 
 
-def plane_interval(plane, ray, axis):
-    diff = add(plane, neg(ray["org"][axis]))
-    t1 = mul(diff, ray["rcp"][axis])
-    if ray["ovf"][axis]:
-        t2 = mul(diff, FP_MAX | (ray["dir"][axis] & SIGN_BIT))
-    else:
-        t2 = t1
-    if is_nan(t1) or is_nan(t2):
+def product_bounds(diff, factor, far):
+    """Bounds of one product: a NaN brackets everything, an overflow keeps its side."""
+    t = mul(diff, factor)
+    if is_nan(t):
         return NEG_INF, POS_INF
-    return fmin(t1, t2), fmax(t1, t2)
+    low, high = t, t
+    if is_inf(t) and is_finite(diff) and is_finite(factor):
+        if sign_of(t):
+            high = FP_MAX | SIGN_BIT
+        else:
+            low = FP_MAX
+    if far:
+        if sign_of(t):
+            low = NEG_INF
+        else:
+            high = POS_INF
+    return low, high
+
+
+def plane_interval(plane, ray, axis):
+    org = ray["org"][axis]
+    diff = add(plane, neg(org))
+    far = is_inf(diff) and is_finite(plane) and is_finite(org)
+    if far:
+        diff = FP_MAX | (diff & SIGN_BIT)
+    t1_low, t1_high = product_bounds(diff, ray["rcp"][axis], far)
+    if ray["ovf"][axis]:
+        limit = FP_MAX | (ray["dir"][axis] & SIGN_BIT)
+        t2_low, t2_high = product_bounds(diff, limit, far)
+    else:
+        t2_low, t2_high = t1_low, t1_high
+    return fmin(t1_low, t2_low), fmax(t1_high, t2_high)
+
+
+def widen_ulps(ray, axis):
+    return DENORMAL_WIDEN_ULPS if is_denormal(ray["rcp"][axis]) else WIDEN_ULPS
 
 
 def box_child(planes, ray, tc):
@@ -281,8 +318,9 @@ def box_child(planes, ray, tc):
         lo, hi = planes[axis]
         lo_near, lo_far = plane_interval(lo, ray, axis)
         hi_near, hi_far = plane_interval(hi, ray, axis)
-        near.append(widen(fmin(lo_near, hi_near), WIDEN_ULPS, True))
-        far.append(widen(fmax(lo_far, hi_far), WIDEN_ULPS, False))
+        ulps = widen_ulps(ray, axis)
+        near.append(widen(fmin(lo_near, hi_near), ulps, True))
+        far.append(widen(fmax(lo_far, hi_far), ulps, False))
     entry = fmax(fmax(fmax(near[0], near[1]), near[2]), ray["tmin"])
     exit_ = fmin(fmin(fmin(far[0], far[1]), far[2]), tc)
     return entry, exit_

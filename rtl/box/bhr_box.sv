@@ -15,8 +15,11 @@ module bhr_box
   localparam int TESTER_QUEUE_DEPTH = 16;
   localparam int SORT_LAYERS = 3;
 
-  // Cycles from the pop to the result: scale, place, subtract, multiply, widen, fold, clip, sort
+  // Cycles from the pop to the result: scale, place, subtract, multiply, bracket, widen, fold, sort
   localparam int LATENCY = 2 + 2 * FP_ADD_LAT + FP_MUL_LAT + 3 + SORT_LAYERS;
+
+  // Widening of an axis whose reciprocal is a denormal, whose error reaches 2^-21 relative
+  localparam int DENORMAL_WIDEN_ULPS = 16;
 
   localparam int BOX_RAY_W = $bits(box_ray_t);
   localparam int CHILD_IDX_W = $clog2(CHILDREN);
@@ -36,6 +39,7 @@ module bhr_box
   typedef struct packed {
     logic [2:0] overflow;
     logic [2:0] rcp_sign;
+    logic [2:0] rcp_denormal;
     fp32_t      tmin;
   } ray_slab_t;
 
@@ -62,8 +66,9 @@ module bhr_box
   // Helpers
 
   // Scale a plane by bit manipulation. An 8-bit integer times a normal power of two is never
-  // rounded, so the multiply reduces to an exponent add and only its overflow to infinity is left.
-  function automatic fp32_t scale_plane(logic [7:0] q, logic signed [7:0] exp);
+  // rounded, so the multiply reduces to an exponent add and only its overflow is left, which
+  // rounds down to the largest finite value for a lower plane and up to infinity for an upper one.
+  function automatic fp32_t scale_plane(logic [7:0] q, logic signed [7:0] exp, logic up);
     logic signed [9:0] scale;
     logic signed [9:0] biased;
     logic [2:0] lead;
@@ -85,13 +90,66 @@ module bhr_box
       return FP_POS_ZERO;
     end
     if (biased >= 10'sd255) begin
-      return FP_POS_INF;
+      return up ? FP_POS_INF : FP_MAX;
     end
     return {1'b0, biased[7:0], rest, 15'd0};
   endfunction
 
   function automatic fp32_t slab_factor(fp32_t rcp, logic overflow);
     return overflow ? {rcp[FP_W-1], FP_MAX[FP_W-2:0]} : rcp;
+  endfunction
+
+  function automatic logic fp_is_finite(fp32_t a);
+    return !fp_is_inf(a) && !fp_is_nan(a);
+  endfunction
+
+  // Move a value by a number of ulps in the order of FP32 values, down or up
+  function automatic fp32_t widen(fp32_t a, logic down, logic [4:0] step);
+    logic [FP_W-2:0] mag;
+    logic [FP_W-1:0] grown;
+    logic            away;
+    mag   = a[FP_W-2:0];
+    away  = a[FP_W-1] == down;
+    grown = {1'b0, mag} + FP_W'(step);
+    if (!fp_is_finite(a)) begin
+      return a;
+    end else if (away) begin
+      return (grown >= {1'b0, FP_POS_INF[FP_W-2:0]}) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} :
+          {a[FP_W-1], grown[FP_W-2:0]};
+    end else if (mag > (FP_W - 1)'(step)) begin
+      return {a[FP_W-1], mag - (FP_W - 1)'(step)};
+    end else if (mag == (FP_W - 1)'(step)) begin
+      return FP_POS_ZERO;
+    end
+    return {!a[FP_W-1], (FP_W - 1)'(step) - mag};
+  endfunction
+
+  // Largest of four in the order max(max(max(a, b), c), d), from six compares side by side
+  function automatic fp32_t max_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
+    logic take_b;
+    logic take_c;
+    logic take_d;
+    take_b = fp_lt(a, b);
+    take_c = take_b ? fp_lt(b, c) : fp_lt(a, c);
+    take_d = take_c ? fp_lt(c, d) : (take_b ? fp_lt(b, d) : fp_lt(a, d));
+    if (take_d) return d;
+    if (take_c) return c;
+    if (take_b) return b;
+    return a;
+  endfunction
+
+  // Smallest of four in the order min(min(min(a, b), c), d)
+  function automatic fp32_t min_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
+    logic take_b;
+    logic take_c;
+    logic take_d;
+    take_b = fp_lt(b, a);
+    take_c = take_b ? fp_lt(c, b) : fp_lt(c, a);
+    take_d = take_c ? fp_lt(d, c) : (take_b ? fp_lt(d, b) : fp_lt(d, a));
+    if (take_d) return d;
+    if (take_c) return c;
+    if (take_b) return b;
+    return a;
   endfunction
 
   function automatic fp32_t pick_axis(vec3_t value, int axis);
@@ -271,12 +329,12 @@ module bhr_box
   always_ff @(posedge clk) begin
     if (scale_valid) begin
       for (int c = 0; c < CHILDREN; c++) begin
-        plane_scaled[c][0][0] <= scale_plane(scale_node.planes[c].lo_x, scale_node.exp_x);
-        plane_scaled[c][0][1] <= scale_plane(scale_node.planes[c].hi_x, scale_node.exp_x);
-        plane_scaled[c][1][0] <= scale_plane(scale_node.planes[c].lo_y, scale_node.exp_y);
-        plane_scaled[c][1][1] <= scale_plane(scale_node.planes[c].hi_y, scale_node.exp_y);
-        plane_scaled[c][2][0] <= scale_plane(scale_node.planes[c].lo_z, scale_node.exp_z);
-        plane_scaled[c][2][1] <= scale_plane(scale_node.planes[c].hi_z, scale_node.exp_z);
+        plane_scaled[c][0][0] <= scale_plane(scale_node.planes[c].lo_x, scale_node.exp_x, 1'b0);
+        plane_scaled[c][0][1] <= scale_plane(scale_node.planes[c].hi_x, scale_node.exp_x, 1'b1);
+        plane_scaled[c][1][0] <= scale_plane(scale_node.planes[c].lo_y, scale_node.exp_y, 1'b0);
+        plane_scaled[c][1][1] <= scale_plane(scale_node.planes[c].hi_y, scale_node.exp_y, 1'b1);
+        plane_scaled[c][2][0] <= scale_plane(scale_node.planes[c].lo_z, scale_node.exp_z, 1'b0);
+        plane_scaled[c][2][1] <= scale_plane(scale_node.planes[c].hi_z, scale_node.exp_z, 1'b1);
         plane_fwd.meta.live[c] <= scale_node.child[c].kind inside {CHILD_BOX, CHILD_TRI,
                                                                   CHILD_INST, CHILD_PROC};
       end
@@ -288,6 +346,9 @@ module bhr_box
       plane_fwd.ray.overflow <= scale_ray.rcp_overflow;
       plane_fwd.ray.rcp_sign <= {
         scale_ray.rcp.z[FP_W-1], scale_ray.rcp.y[FP_W-1], scale_ray.rcp.x[FP_W-1]
+      };
+      plane_fwd.ray.rcp_denormal <= {
+        fp_is_denormal(scale_ray.rcp.z), fp_is_denormal(scale_ray.rcp.y), fp_is_denormal(scale_ray.rcp.x)
       };
       plane_fwd.ray.tmin <= scale_ray.tmin;
       plane_fwd.rcp_op.x <= slab_factor(scale_ray.rcp.x, scale_ray.rcp_overflow[0]);
@@ -344,9 +405,22 @@ module bhr_box
       .out_data (diff_fwd)
   );
 
-  // Stage 5: subtract the ray origin
+  // Stage 5: subtract the ray origin, noting which planes and origins are finite
 
-  plane_set_t diff;
+  plane_set_t                    diff;
+  logic [CHILDREN-1:0][2:0][1:0] diff_plane_finite;
+  logic [2:0]                    diff_org_finite;
+
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      diff_org_finite[a] = fp_is_finite(pick_axis(diff_fwd.ray_org, a));
+      for (int c = 0; c < CHILDREN; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          diff_plane_finite[c][a][s] = fp_is_finite(plane[c][a][s]);
+        end
+      end
+    end
+  end
 
   for (genvar c = 0; c < CHILDREN; c++) begin : g_diff_child
     for (genvar a = 0; a < 3; a++) begin : g_diff_axis
@@ -362,34 +436,59 @@ module bhr_box
     end
   end
 
-  logic     slab_valid;
-  to_slab_t slab_fwd;
+  typedef struct packed {
+    to_slab_t                      fwd;
+    logic [CHILDREN-1:0][2:0][1:0] plane_finite;
+    logic [2:0]                    org_finite;
+  } to_slab_full_t;
+
+  logic          slab_valid;
+  to_slab_full_t slab_in;
+  to_slab_full_t slab_full;
+  to_slab_t      slab_fwd;
+
+  assign slab_in.fwd          = diff_fwd.fwd;
+  assign slab_in.plane_finite = diff_plane_finite;
+  assign slab_in.org_finite   = diff_org_finite;
+  assign slab_fwd             = slab_full.fwd;
 
   bhr_pipe #(
-      .T     (to_slab_t),
+      .T     (to_slab_full_t),
       .STAGES(FP_ADD_LAT)
   ) u_slab_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (diff_valid),
-      .in_data  (diff_fwd.fwd),
+      .in_data  (slab_in),
       .out_valid(slab_valid),
-      .out_data (slab_fwd)
+      .out_data (slab_full)
   );
 
   // Stage 8: scale by the reciprocal, or by the largest finite value on an overflowed axis
 
-  plane_set_t slab_t;
+  plane_set_t                    slab_t;
+  fp32_t      [2:0]              slab_limit_t;
   logic [CHILDREN-1:0][2:0][1:0] slab_inf_nan;
   logic [CHILDREN-1:0][2:0][1:0] slab_inf_sign;
+  logic [CHILDREN-1:0][2:0][1:0] slab_far;
+  logic [CHILDREN-1:0][2:0][1:0] slab_diff_finite;
+  logic [CHILDREN-1:0][2:0][1:0] slab_diff_sign;
+  logic [2:0]                    slab_factor_finite;
 
-  // Keep what the product with the infinite reciprocal needs: a zero or NaN difference and the sign
+  // Keep what the product with the infinite reciprocal needs: a zero or NaN difference and the sign.
+  // A difference that overflowed from finite operands marks a far plane, and its product is taken
+  // from the largest finite difference of its sign, the per-axis product below.
   always_comb begin
-    for (int c = 0; c < CHILDREN; c++) begin
-      for (int a = 0; a < 3; a++) begin
+    for (int a = 0; a < 3; a++) begin
+      slab_factor_finite[a] = fp_is_finite(pick_axis(slab_fwd.rcp_op, a));
+      for (int c = 0; c < CHILDREN; c++) begin
         for (int s = 0; s < 2; s++) begin
           slab_inf_nan[c][a][s]  = fp_is_nan(diff[c][a][s]) || fp_is_zero(diff[c][a][s]);
           slab_inf_sign[c][a][s] = diff[c][a][s][FP_W-1] ^ slab_fwd.ray.rcp_sign[a];
+          slab_far[c][a][s] = fp_is_inf(diff[c][a][s]) && slab_full.plane_finite[c][a][s] &&
+              slab_full.org_finite[a];
+          slab_diff_finite[c][a][s] = fp_is_finite(diff[c][a][s]);
+          slab_diff_sign[c][a][s] = diff[c][a][s][FP_W-1];
         end
       end
     end
@@ -408,20 +507,37 @@ module bhr_box
     end
   end
 
+  for (genvar a = 0; a < 3; a++) begin : g_limit_axis
+    bhr_fp_mul u_limit (
+        .clk(clk),
+        .a  (FP_MAX),
+        .b  (pick_axis(slab_fwd.rcp_op, a)),
+        .y  (slab_limit_t[a])
+    );
+  end
+
   typedef struct packed {
     to_span_t                      fwd;
     logic [CHILDREN-1:0][2:0][1:0] inf_nan;
     logic [CHILDREN-1:0][2:0][1:0] inf_sign;
+    logic [CHILDREN-1:0][2:0][1:0] far_plane;
+    logic [CHILDREN-1:0][2:0][1:0] diff_finite;
+    logic [CHILDREN-1:0][2:0][1:0] diff_sign;
+    logic [2:0]                    factor_finite;
   } to_span_full_t;
 
   logic          span_valid;
   to_span_full_t span_in;
   to_span_full_t span_fwd;
 
-  assign span_in.fwd.meta = slab_fwd.meta;
-  assign span_in.fwd.ray  = slab_fwd.ray;
-  assign span_in.inf_nan  = slab_inf_nan;
-  assign span_in.inf_sign = slab_inf_sign;
+  assign span_in.fwd.meta     = slab_fwd.meta;
+  assign span_in.fwd.ray      = slab_fwd.ray;
+  assign span_in.inf_nan      = slab_inf_nan;
+  assign span_in.inf_sign     = slab_inf_sign;
+  assign span_in.far_plane    = slab_far;
+  assign span_in.diff_finite  = slab_diff_finite;
+  assign span_in.diff_sign    = slab_diff_sign;
+  assign span_in.factor_finite = slab_factor_finite;
 
   bhr_pipe #(
       .T     (to_span_full_t),
@@ -435,36 +551,68 @@ module bhr_box
       .out_data (span_fwd)
   );
 
-  // Stage 11: form each plane's interval and merge the two planes of an axis
+  // Stage 11: bracket each product, form each plane's interval and merge the two planes of an axis
 
   plane_set_t plane_near;
   plane_set_t plane_far;
   axis_set_t  axis_near;
   axis_set_t  axis_far;
 
-  // Take an overflowed reciprocal as the infinity it is, whose product follows from the signs
+  // Take an overflowed reciprocal as the infinity it is, whose product follows from the signs. A
+  // product that overflowed keeps the largest finite value on its side of zero, and a far plane
+  // opens its interval to the infinity of its sign, so that both still contain the exact distance.
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
       for (int a = 0; a < 3; a++) begin
         for (int s = 0; s < 2; s++) begin
           logic  overflow;
+          logic  far_plane;
           logic  undefined;
+          logic  operands_finite;
           fp32_t value;
-          overflow  = span_fwd.fwd.ray.overflow[a];
-          value     = slab_t[c][a][s];
+          fp32_t low;
+          fp32_t high;
+          overflow = span_fwd.fwd.ray.overflow[a];
+          far_plane = span_fwd.far_plane[c][a][s];
+          if (far_plane) begin
+            value = {span_fwd.diff_sign[c][a][s] ^ slab_limit_t[a][FP_W-1], slab_limit_t[a][FP_W-2:0]};
+          end else begin
+            value = slab_t[c][a][s];
+          end
+          operands_finite = (far_plane || span_fwd.diff_finite[c][a][s]) && span_fwd.factor_finite[a];
           undefined = fp_is_nan(value) || (overflow && span_fwd.inf_nan[c][a][s]);
+
+          // Bracket the product
+          low  = value;
+          high = value;
+          if (fp_is_inf(value) && operands_finite) begin
+            if (value[FP_W-1]) begin
+              high = {1'b1, FP_MAX[FP_W-2:0]};
+            end else begin
+              low = FP_MAX;
+            end
+          end
+          if (far_plane) begin
+            if (value[FP_W-1]) begin
+              low = FP_NEG_INF;
+            end else begin
+              high = FP_POS_INF;
+            end
+          end
+
+          // Join the bracket of the infinite reciprocal
           if (undefined) begin
             plane_near[c][a][s] = FP_NEG_INF;
             plane_far[c][a][s]  = FP_POS_INF;
           end else if (overflow && span_fwd.inf_sign[c][a][s]) begin
             plane_near[c][a][s] = FP_NEG_INF;
-            plane_far[c][a][s]  = value;
+            plane_far[c][a][s]  = high;
           end else if (overflow) begin
-            plane_near[c][a][s] = value;
+            plane_near[c][a][s] = low;
             plane_far[c][a][s]  = FP_POS_INF;
           end else begin
-            plane_near[c][a][s] = value;
-            plane_far[c][a][s]  = value;
+            plane_near[c][a][s] = low;
+            plane_far[c][a][s]  = high;
           end
         end
         axis_near[c][a] = fp_min(plane_near[c][a][0], plane_near[c][a][1]);
@@ -494,24 +642,20 @@ module bhr_box
     end
   end
 
-  // Stage 12: widen outward
+  // Stage 12: widen outward, further on an axis with a denormal reciprocal, and read the closest
+  // hit distance
 
   axis_set_t widen_near;
   axis_set_t widen_far;
 
-  for (genvar c = 0; c < CHILDREN; c++) begin : g_widen_child
-    for (genvar a = 0; a < 3; a++) begin : g_widen_axis
-      bhr_fp_widen u_near (
-          .a   (widen_near_in[c][a]),
-          .down(1'b1),
-          .y   (widen_near[c][a])
-      );
-
-      bhr_fp_widen u_far (
-          .a   (widen_far_in[c][a]),
-          .down(1'b0),
-          .y   (widen_far[c][a])
-      );
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      logic [4:0] step;
+      step = widen_fwd.ray.rcp_denormal[a] ? 5'(DENORMAL_WIDEN_ULPS) : 5'(SLAB_WIDEN_ULPS);
+      for (int c = 0; c < CHILDREN; c++) begin
+        widen_near[c][a] = widen(widen_near_in[c][a], 1'b1, step);
+        widen_far[c][a]  = widen(widen_far_in[c][a], 1'b0, step);
+      end
     end
   end
 
@@ -519,6 +663,7 @@ module bhr_box
   to_span_t  reduce_fwd;
   axis_set_t reduce_near;
   axis_set_t reduce_far;
+  fp32_t     reduce_closest;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -530,29 +675,31 @@ module bhr_box
 
   always_ff @(posedge clk) begin
     if (widen_valid) begin
-      reduce_fwd  <= widen_fwd;
-      reduce_near <= widen_near;
-      reduce_far  <= widen_far;
+      reduce_fwd     <= widen_fwd;
+      reduce_near    <= widen_near;
+      reduce_far     <= widen_far;
+      reduce_closest <= closest_t[widen_fwd.meta.slot];
     end
   end
 
-  // Stage 13: fold the three axes and fetch the closest hit distance
+  // Stage 13: fold the three axes with the ray interval
 
   fp32_t [CHILDREN-1:0] reduce_entry;
   fp32_t [CHILDREN-1:0] reduce_exit;
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      reduce_entry[c] = fp_max(fp_max(reduce_near[c][0], reduce_near[c][1]), reduce_near[c][2]);
-      reduce_exit[c]  = fp_min(fp_min(reduce_far[c][0], reduce_far[c][1]), reduce_far[c][2]);
+      reduce_entry[c] = max_of_four(reduce_near[c][0], reduce_near[c][1], reduce_near[c][2],
+                                    reduce_fwd.ray.tmin);
+      reduce_exit[c] = min_of_four(reduce_far[c][0], reduce_far[c][1], reduce_far[c][2],
+                                   reduce_closest);
     end
   end
 
   logic                    clip_valid;
-  to_span_t                clip_fwd;
+  node_meta_t              clip_fwd;
   fp32_t    [CHILDREN-1:0] clip_entry;
   fp32_t    [CHILDREN-1:0] clip_exit;
-  fp32_t                   clip_closest;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -564,27 +711,22 @@ module bhr_box
 
   always_ff @(posedge clk) begin
     if (reduce_valid) begin
-      clip_fwd     <= reduce_fwd;
-      clip_entry   <= reduce_entry;
-      clip_exit    <= reduce_exit;
-      clip_closest <= closest_t[reduce_fwd.meta.slot];
+      clip_fwd   <= reduce_fwd.meta;
+      clip_entry <= reduce_entry;
+      clip_exit  <= reduce_exit;
     end
   end
 
-  // Stage 14: clip by the ray interval
+  // Stage 14: decide which children are hit
 
   sort_set_t clip_items;
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      fp32_t entry;
-      fp32_t exit_t;
-      entry = fp_max(clip_entry[c], clip_fwd.ray.tmin);
-      exit_t = fp_min(clip_exit[c], clip_closest);
-      clip_items[c].hit = clip_fwd.meta.live[c] && fp_le(entry, exit_t);
+      clip_items[c].hit = clip_fwd.live[c] && fp_le(clip_entry[c], clip_exit[c]);
       clip_items[c].index = CHILD_IDX_W'(c);
-      clip_items[c].child = clip_fwd.meta.child[c];
-      clip_items[c].entry = entry;
+      clip_items[c].child = clip_fwd.child[c];
+      clip_items[c].entry = clip_entry[c];
     end
   end
 
@@ -616,8 +758,8 @@ module bhr_box
   always_ff @(posedge clk) begin
     if (clip_valid) begin
       sort_items[0] <= layer_one;
-      sort_slot[0]  <= clip_fwd.meta.slot;
-      sort_level[0] <= clip_fwd.meta.level;
+      sort_slot[0]  <= clip_fwd.slot;
+      sort_level[0] <= clip_fwd.level;
       sort_count[0] <= count_hits(clip_items);
     end
     if (sort_valid[0]) begin
