@@ -7,7 +7,7 @@ module bhr_fifo_tb;
     logic [43:0] payload;
   } item_t;
 
-  localparam int NUM_BENCHES = 4;
+  localparam int NUM_BENCHES = 8;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic clk;
@@ -68,6 +68,52 @@ module bhr_fifo_tb;
       .cycles(cycles),
       .done  (done[3]),
       .errors(errors[3])
+  );
+
+  // Sizes over 4,096 bits, which keep their entries in a RAM
+
+  bhr_fifo_bench #(
+      .T(logic [299:0]),
+      .DEPTH(16),
+      .NAME("ram fifo depth 16")
+  ) u_ram_depth16 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [1100:0]),
+      .DEPTH(4),
+      .NAME("ram fifo depth 4")
+  ) u_ram_depth4 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [400:0]),
+      .DEPTH(13),
+      .NAME("ram fifo depth 13")
+  ) u_ram_depth13 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [69:0]),
+      .DEPTH(130),
+      .NAME("ram fifo depth 130")
+  ) u_ram_depth130 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[7]),
+      .errors(errors[7])
   );
 
   // Wait for every bench, or stop at the watchdog

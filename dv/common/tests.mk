@@ -5,7 +5,14 @@ TESTS += bhr_fifo
 bhr_fifo_F := dv/common/bhr_fifo.f
 bhr_fifo_TOP := bhr_fifo_tb
 bhr_fifo_SEEDS := $(COMMON_SEEDS)
-bhr_fifo_RANDOM_INIT := bhr_fifo
+bhr_fifo_RANDOM_INIT := bhr_fifo bhr_fifo_ram
+
+# The same benches with the RAM-backed sizes on the macro models
+TESTS += bhr_fifo_macros
+bhr_fifo_macros_F := dv/common/bhr_fifo_macros.f
+bhr_fifo_macros_TOP := bhr_fifo_tb
+bhr_fifo_macros_SEEDS := $(COMMON_SEEDS)
+bhr_fifo_macros_RANDOM_INIT := bhr_fifo bhr_fifo_ram
 
 TESTS += bhr_skid
 bhr_skid_F := dv/common/bhr_skid.f

@@ -9,6 +9,7 @@ rtl/common/bhr_pkt_if.sv
 rtl/common/bhr_vr_if.sv
 rtl/common/bhr_ram_1p.sv
 rtl/common/bhr_ram_1r1w.sv
+rtl/common/bhr_fifo_ram.sv
 rtl/common/bhr_fifo.sv
 rtl/common/bhr_skid.sv
 rtl/common/bhr_rr_arb.sv
