@@ -43,6 +43,11 @@ the tester takes a node from the queue. The tester takes a node in every cycle i
 not empty, so back-to-back nodes run at one per cycle. The result port has no ready, so the receiver
 must take every result.
 
+The queue holds 8,336 bits, more than the 4,096 bits that may be built from flops, so it keeps its entries in
+a RAM behind the RAM wrapper (``bhr_fifo`` does this for every size over 4,096 bits). A two-entry output
+stage in front of the RAM hides its read cycle, and a node that arrives at an empty queue goes straight into
+that stage, so the queue's valid, ready and count follow the same cycles as a queue of flops.
+
 Ray RAMs
 --------
 
@@ -56,7 +61,7 @@ cycle after the write. A slot is never written in the cycle in which a node of t
 from the queue, because the RAM macros do not define that read. The scheduler meets both rules,
 because a slot has one operation in flight at a time.
 
-The closest hit distance of the node's slot is read in stage 13 and used in stage 14. It must stay
+The closest hit distance of the node's slot is read in stage 12 and used in stage 13. It must stay
 constant while the node is in the pipeline, which again holds because a slot has at most one
 operation in flight.
 
@@ -77,34 +82,44 @@ Stages are counted in cycles after the node leaves the queue.
    * - 2 to 4
      - Add the node origin, rounding lower planes down and upper planes up (24 adders)
    * - 5 to 7
-     - Subtract the ray origin (24 adders)
+     - Subtract the ray origin (24 adders), mark far planes
    * - 8 to 10
-     - Multiply by the reciprocal direction (24 multipliers)
+     - Multiply by the reciprocal direction (24 multipliers), and the largest finite value by the
+       reciprocal of each axis for far planes (3 multipliers)
    * - 11
-     - Form each plane's interval and take the near and far distance of each axis
+     - Bracket each product, form each plane's interval and take the near and far distance of each axis
    * - 12
-     - Widen the near distances down and the far distances up by four ulps
+     - Widen the near distances down and the far distances up by 4 ulps (16 on an axis whose reciprocal
+       is a denormal), read ``closest_t``
    * - 13
-     - Take the largest near and the smallest far distance of the three axes, read ``closest_t``
+     - Fold the near distances with ``tmin`` into the entry and the far distances with the closest hit
+       distance into the exit
    * - 14
-     - Clip with ``tmin`` and the closest hit distance, decide which children are hit, first layer of
-       the sorting network
+     - Decide which children are hit, first layer of the sorting network
    * - 15, 16
      - Second and third layer of the sorting network
    * - 17
      - Result, with the places behind the hit children cleared
 
 The scaled plane of stage 1 is computed by bit manipulation rather than by a multiplier. An 8-bit
-integer times a normal power of two is exact, so only an overflow to infinity remains, and the result
-equals the multiply of the specification.
+integer times a normal power of two is exact, so only an overflow remains, which gives the largest finite
+value for a lower plane and infinity for an upper plane, as the directed multiplies of the specification
+do.
 
 Only one multiplier is used per plane. On an axis whose reciprocal overflowed, the reciprocal is an
 infinity and its product with the difference is an infinity of known sign or a NaN, found from the
 signs alone. The multiplier then takes the largest finite value with the sign of the direction, which
 gives the second bound of the bracket.
 
-Each of stages 11, 13 and 14 holds at most two FP32 compares in series. In stage 14 the compare of the
-first sorting layer runs beside the hit decision. The sorting network has one layer of
+A plane is far when its difference from the ray origin overflowed although both were finite. Its
+product is then the product of the largest finite value with the reciprocal, with the sign of the
+difference applied, so the three extra multipliers serve all 24 planes.
+
+Every stage from 11 to 16 holds one FP32 compare in series. Stage 13 forms each entry as
+``max(max(max(near_x, near_y), near_z), tmin)`` from the six compares of its four operands side by side,
+selecting the operand that the chain in the specification would keep, so the result is the same to the sign
+of a zero, and each exit the same way. In stage 14 the compares of the first sorting layer run beside the
+hit decision. The sorting network has one layer of
 compare-and-swap per stage. A swap is made when the later item is a hit and the earlier one a
 miss, or both are hits and the later entry is smaller, or the entries are equal and the later child has
 the lower index. Equal entries therefore keep the order of the child indices, and a +0 entry and a -0
@@ -155,11 +170,16 @@ Tests
 testbench ``bhr_box_tb``, which feeds the rays through two ray setups into the tester. The script holds
 its own model of the Reciprocal, Ray setup and Box test sections of the specification, built on the
 Berkeley SoftFloat library (softfloatpy), and compares every ray setup and every result bit for bit.
-It also runs a float64 slab test and the testbench fails if a child hit by it is culled. The vectors
-hold directed cases (signed zeros, denormal and infinite direction components, zero times infinity,
-origins on planes, equal entries, clamped exponents, ``tc`` below ``tmin``) and random nodes with random
-exponents. The seeds vary the pace of the nodes, the credit return and the noise written into idle
-slots' closest distances.
+It also runs a float64 slab test on every node of a finite ray, and the testbench fails if a child hit
+by it is culled. The vectors hold directed cases (signed zeros, denormal and infinite direction
+components, zero times infinity, origins on planes, equal entries, clamped exponents, ``tc`` below
+``tmin``) and random nodes with random exponents. About a tenth of the random rays have direction
+components of magnitude 2^126 and above, and some rays start near the largest finite value and aim at
+boxes near either end of the range. The seeds vary the pace of the nodes, the credit return and the noise
+written into idle slots' closest distances.
 
-``make test TESTS=box_limits`` runs the cases at the top of the FP32 range where a float64 hit is
-culled by the algorithm of the specification. It is a known issue.
+``make test TESTS=box_limits`` runs directed cases at the top of the FP32 range against the same checks:
+lower planes whose scaled offset overflows, near distances that round to infinity, direction components
+from 2^126 to the largest finite value (with reciprocals halfway between two denormals and ``tc`` at the
+exact entry), differences of plane and origin that overflow, and 200 random rays between the ends of the
+range.

@@ -889,15 +889,26 @@ distance so far (``tmax`` before any hit). For each child *c* whose kind is BOX,
 PROCEDURAL, and each axis *a*:
 
 1. ``e`` is ``exp_a`` limited to -126 to 127 and ``P = 2^e`` (a normal FP32 value). ``lo = add_rd(org_a,
-   mul(float(lo_a), P))`` and ``hi = add_ru(org_a, mul(float(hi_a), P))``, where ``float(q)`` is the exact
-   FP32 value of the 8-bit plane.
-2. For each plane value ``p`` of ``lo`` and ``hi``: ``t1 = mul(add(p, -o_a), r_a)``. If ``ovf_a`` is set,
-   also ``t2 = mul(add(p, -o_a), R)`` with ``R`` the largest finite FP32 value with the sign of ``d_a``,
-   otherwise ``t2 = t1``. The plane's interval is [``min(t1, t2)``, ``max(t1, t2)``], or [-infinity,
-   +infinity] if ``t1`` or ``t2`` is a NaN (zero times infinity).
-3. ``near_a = min(lo_near, hi_near)`` and ``far_a = max(lo_far, hi_far)``, then ``near_a`` is moved four ulps
-   toward minus infinity and ``far_a`` four ulps toward plus infinity (``widen`` below).
-4. ``entry = max(max(max(near_x, near_y), near_z), tmin)`` and ``exit = min(min(min(far_x, far_y), far_z),
+   mul_rd(float(lo_a), P))`` and ``hi = add_ru(org_a, mul_ru(float(hi_a), P))``, where ``float(q)`` is the
+   exact FP32 value of the 8-bit plane and ``mul_rd`` and ``mul_ru`` round toward minus and plus infinity.
+   The product is exact unless it overflows, which gives the largest finite value for ``lo`` and +infinity
+   for ``hi``.
+2. For each plane value ``p`` of ``lo`` and ``hi``, ``D = add(p, -o_a)``. The plane is far if ``D`` is an
+   infinity while ``p`` and ``o_a`` are finite, and ``D`` is then replaced by the largest finite value with
+   the sign of ``D``. ``t1 = mul(D, r_a)``. If ``ovf_a`` is set, also ``t2 = mul(D, R)`` with ``R`` the
+   largest finite FP32 value with the sign of ``d_a``, otherwise ``t2 = t1``.
+3. Each product ``t`` of ``t1`` and ``t2`` gives bounds [``t_lo``, ``t_hi``]:
+
+   - [-infinity, +infinity] if ``t`` is a NaN (zero times infinity);
+   - otherwise [``t``, ``t``], with two exceptions. If ``t`` is an infinity although both of its operands
+     are finite, its bound toward zero is the largest finite value with the sign of ``t``. On a far plane,
+     the bound away from zero is the infinity with the sign of ``t``.
+
+   The plane's interval is [``min(t1_lo, t2_lo)``, ``max(t1_hi, t2_hi)``].
+4. ``near_a = min(lo_near, hi_near)`` and ``far_a = max(lo_far, hi_far)``. Then ``near_a`` is moved ``k``
+   ulps toward minus infinity and ``far_a`` ``k`` ulps toward plus infinity (``widen`` below), with ``k`` 16
+   if ``r_a`` is a denormal and 4 otherwise.
+5. ``entry = max(max(max(near_x, near_y), near_z), tmin)`` and ``exit = min(min(min(far_x, far_y), far_z),
    tc)``.
 
 The child is hit when ``entry <= exit``. The hit children are returned sorted by ``entry``, the lower child
@@ -908,17 +919,18 @@ index first among equal entries.
 integer is mapped back (0 is +0, a magnitude of 0x7F800000 or more is an infinity). Infinities and NaNs pass
 unchanged.
 
-The widening covers the rounding of the subtraction (half an ulp), the multiplication (half an ulp) and the
-reciprocal (one ulp), a relative error below 2^-22, which is at most four ulps of the result at any
-magnitude. Where ``|d_a|`` is at least 2^126 the reciprocal is denormal and its error can reach 2^-21
-relative. That range is covered only by the slack of rounding ``tc`` and the planes, not by this bound, and is
-listed as a known weakness. The guarantee also needs every scaled plane offset and every slab distance to stay
-within the finite FP32 range. A lower plane whose offset rounds to infinity, or a near distance that rounds to
-infinity, can cull a child that float64 hits, and this too is a known weakness. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
-the box containing the float64 box otherwise. A zero direction component gives an infinite reciprocal, so the
-slab is either everything or nothing, and a zero times infinity on a plane counts as inside. A denormal
-component whose reciprocal overflows is bracketed by the largest finite value and infinity. So a child that a
-float64 slab test hits is never culled.
+A child that a float64 slab test hits is never culled, over the whole range of finite origins, directions,
+nodes and ``tmin`` and any ``tc``. The widening covers the rounding of the subtraction (half an ulp), the
+multiplication (half an ulp) and the reciprocal (one ulp), a relative error below 2^-22, which is at most four
+ulps of the result at any magnitude. Where ``|d_a|`` is 2^126 or more, the reciprocal is a denormal whose ulp
+can reach 2^-21 of its value, and the 16 ulps cover the resulting error below 14 x 2^-24. The planes are exact
+for a correctly built node, and otherwise the directed rounding of the offsets and of ``lo`` and ``hi`` keeps
+the box containing the float64 box, also where an offset or a plane overflows. A product that overflows lies
+beyond the largest finite value, so that value bounds it from the side of zero. A far plane lies at least the
+largest finite value from the origin, so its distance is at least the product taken with that value and
+unbounded the other way. A zero direction component gives an infinite reciprocal, so the slab is either
+everything or nothing, and a zero times infinity on a plane counts as inside. A denormal component whose
+reciprocal overflows is bracketed by the largest finite value and infinity.
 
 Triangle test
 ~~~~~~~~~~~~~

@@ -41,7 +41,8 @@ accepted ray takes one credit of each queue. One cycle later its check decides w
 the other credit returns. A credit of the intake queue returns when the bin manager takes the ray, and one
 of the invalid queue when the return arbiter takes the result.
 
-The intake queue is the queue in front of the ray store and holds 16 rays. A ray holds its credit from
+The intake queue is the queue in front of the ray store and holds 16 rays. At 6,272 bits it is held in a RAM
+behind the RAM wrapper with a two-entry output stage, which keeps the timing of a queue of flops. A ray holds its credit from
 acceptance until the bin manager pops it, 12 cycles when nothing waits, so 12 entries are needed for one ray
 per cycle and the other four absorb short stalls of the store. The invalid queue holds 4 results, enough
 for one per cycle with a ready return arbiter.
