@@ -103,35 +103,58 @@ module bhr_box
     return !fp_is_inf(a) && !fp_is_nan(a);
   endfunction
 
-  // Move a value by a number of ulps in the order of FP32 values, down or up
-  function automatic fp32_t widen(fp32_t a, logic down, logic [4:0] step);
+  // Move a value by a number of ulps in the order of FP32 values, down or up. The saturation and
+  // zero crossing are compared with constants beside the add, so that only the add is in series.
+  function automatic fp32_t widen_by(fp32_t a, logic down, logic [FP_W-2:0] step);
     logic [FP_W-2:0] mag;
-    logic [FP_W-1:0] grown;
+    logic [FP_W-2:0] limit;
     logic            away;
     mag   = a[FP_W-2:0];
+    limit = FP_POS_INF[FP_W-2:0] - step;
     away  = a[FP_W-1] == down;
-    grown = {1'b0, mag} + FP_W'(step);
     if (!fp_is_finite(a)) begin
       return a;
     end else if (away) begin
-      return (grown >= {1'b0, FP_POS_INF[FP_W-2:0]}) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} :
-          {a[FP_W-1], grown[FP_W-2:0]};
-    end else if (mag > (FP_W - 1)'(step)) begin
-      return {a[FP_W-1], mag - (FP_W - 1)'(step)};
-    end else if (mag == (FP_W - 1)'(step)) begin
+      return (mag >= limit) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} : {a[FP_W-1], mag + step};
+    end else if (mag > step) begin
+      return {a[FP_W-1], mag - step};
+    end else if (mag == step) begin
       return FP_POS_ZERO;
     end
-    return {!a[FP_W-1], (FP_W - 1)'(step) - mag};
+    return {!a[FP_W-1], step - mag};
+  endfunction
+
+  // Widen both ways and pick, so that the denormal flag selects late instead of feeding the add
+  function automatic fp32_t widen(fp32_t a, logic down, logic denormal);
+    fp32_t narrow;
+    fp32_t wide;
+    narrow = widen_by(a, down, (FP_W - 1)'(SLAB_WIDEN_ULPS));
+    wide   = widen_by(a, down, (FP_W - 1)'(DENORMAL_WIDEN_ULPS));
+    return denormal ? wide : narrow;
+  endfunction
+
+  // Integer whose unsigned order is the order of FP32 values with both zeros equal, for operands
+  // that are never NaN
+  function automatic logic [FP_W-1:0] order_key(fp32_t a);
+    return (a[FP_W-1] && a[FP_W-2:0] != '0) ? ~a : {1'b1, a[FP_W-2:0]};
   endfunction
 
   // Largest of four in the order max(max(max(a, b), c), d), from six compares side by side
   function automatic fp32_t max_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
-    logic take_b;
-    logic take_c;
-    logic take_d;
-    take_b = fp_lt(a, b);
-    take_c = take_b ? fp_lt(b, c) : fp_lt(a, c);
-    take_d = take_c ? fp_lt(c, d) : (take_b ? fp_lt(b, d) : fp_lt(a, d));
+    logic [FP_W-1:0] key_a;
+    logic [FP_W-1:0] key_b;
+    logic [FP_W-1:0] key_c;
+    logic [FP_W-1:0] key_d;
+    logic            take_b;
+    logic            take_c;
+    logic            take_d;
+    key_a  = order_key(a);
+    key_b  = order_key(b);
+    key_c  = order_key(c);
+    key_d  = order_key(d);
+    take_b = key_a < key_b;
+    take_c = take_b ? (key_b < key_c) : (key_a < key_c);
+    take_d = take_c ? (key_c < key_d) : (take_b ? (key_b < key_d) : (key_a < key_d));
     if (take_d) return d;
     if (take_c) return c;
     if (take_b) return b;
@@ -140,12 +163,20 @@ module bhr_box
 
   // Smallest of four in the order min(min(min(a, b), c), d)
   function automatic fp32_t min_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
-    logic take_b;
-    logic take_c;
-    logic take_d;
-    take_b = fp_lt(b, a);
-    take_c = take_b ? fp_lt(c, b) : fp_lt(c, a);
-    take_d = take_c ? fp_lt(d, c) : (take_b ? fp_lt(d, b) : fp_lt(d, a));
+    logic [FP_W-1:0] key_a;
+    logic [FP_W-1:0] key_b;
+    logic [FP_W-1:0] key_c;
+    logic [FP_W-1:0] key_d;
+    logic            take_b;
+    logic            take_c;
+    logic            take_d;
+    key_a  = order_key(a);
+    key_b  = order_key(b);
+    key_c  = order_key(c);
+    key_d  = order_key(d);
+    take_b = key_b < key_a;
+    take_c = take_b ? (key_c < key_b) : (key_c < key_a);
+    take_d = take_c ? (key_d < key_c) : (take_b ? (key_d < key_b) : (key_d < key_a));
     if (take_d) return d;
     if (take_c) return c;
     if (take_b) return b;
@@ -348,7 +379,9 @@ module bhr_box
         scale_ray.rcp.z[FP_W-1], scale_ray.rcp.y[FP_W-1], scale_ray.rcp.x[FP_W-1]
       };
       plane_fwd.ray.rcp_denormal <= {
-        fp_is_denormal(scale_ray.rcp.z), fp_is_denormal(scale_ray.rcp.y), fp_is_denormal(scale_ray.rcp.x)
+        fp_is_denormal(scale_ray.rcp.z),
+        fp_is_denormal(scale_ray.rcp.y),
+        fp_is_denormal(scale_ray.rcp.x)
       };
       plane_fwd.ray.tmin <= scale_ray.tmin;
       plane_fwd.rcp_op.x <= slab_factor(scale_ray.rcp.x, scale_ray.rcp_overflow[0]);
@@ -407,9 +440,9 @@ module bhr_box
 
   // Stage 5: subtract the ray origin, noting which planes and origins are finite
 
-  plane_set_t                    diff;
-  logic [CHILDREN-1:0][2:0][1:0] diff_plane_finite;
-  logic [2:0]                    diff_org_finite;
+  plane_set_t                          diff;
+  logic       [CHILDREN-1:0][2:0][1:0] diff_plane_finite;
+  logic       [         2:0]           diff_org_finite;
 
   always_comb begin
     for (int a = 0; a < 3; a++) begin
@@ -466,14 +499,14 @@ module bhr_box
 
   // Stage 8: scale by the reciprocal, or by the largest finite value on an overflowed axis
 
-  plane_set_t                    slab_t;
-  fp32_t      [2:0]              slab_limit_t;
-  logic [CHILDREN-1:0][2:0][1:0] slab_inf_nan;
-  logic [CHILDREN-1:0][2:0][1:0] slab_inf_sign;
-  logic [CHILDREN-1:0][2:0][1:0] slab_far;
-  logic [CHILDREN-1:0][2:0][1:0] slab_diff_finite;
-  logic [CHILDREN-1:0][2:0][1:0] slab_diff_sign;
-  logic [2:0]                    slab_factor_finite;
+  plane_set_t                          slab_t;
+  fp32_t      [         2:0]           slab_limit_t;
+  logic       [CHILDREN-1:0][2:0][1:0] slab_inf_nan;
+  logic       [CHILDREN-1:0][2:0][1:0] slab_inf_sign;
+  logic       [CHILDREN-1:0][2:0][1:0] slab_far;
+  logic       [CHILDREN-1:0][2:0][1:0] slab_diff_finite;
+  logic       [CHILDREN-1:0][2:0][1:0] slab_diff_sign;
+  logic       [         2:0]           slab_factor_finite;
 
   // Keep what the product with the infinite reciprocal needs: a zero or NaN difference and the sign.
   // A difference that overflowed from finite operands marks a far plane, and its product is taken
@@ -483,7 +516,7 @@ module bhr_box
       slab_factor_finite[a] = fp_is_finite(pick_axis(slab_fwd.rcp_op, a));
       for (int c = 0; c < CHILDREN; c++) begin
         for (int s = 0; s < 2; s++) begin
-          slab_inf_nan[c][a][s]  = fp_is_nan(diff[c][a][s]) || fp_is_zero(diff[c][a][s]);
+          slab_inf_nan[c][a][s] = fp_is_nan(diff[c][a][s]) || fp_is_zero(diff[c][a][s]);
           slab_inf_sign[c][a][s] = diff[c][a][s][FP_W-1] ^ slab_fwd.ray.rcp_sign[a];
           slab_far[c][a][s] = fp_is_inf(diff[c][a][s]) && slab_full.plane_finite[c][a][s] &&
               slab_full.org_finite[a];
@@ -530,13 +563,13 @@ module bhr_box
   to_span_full_t span_in;
   to_span_full_t span_fwd;
 
-  assign span_in.fwd.meta     = slab_fwd.meta;
-  assign span_in.fwd.ray      = slab_fwd.ray;
-  assign span_in.inf_nan      = slab_inf_nan;
-  assign span_in.inf_sign     = slab_inf_sign;
-  assign span_in.far_plane    = slab_far;
-  assign span_in.diff_finite  = slab_diff_finite;
-  assign span_in.diff_sign    = slab_diff_sign;
+  assign span_in.fwd.meta      = slab_fwd.meta;
+  assign span_in.fwd.ray       = slab_fwd.ray;
+  assign span_in.inf_nan       = slab_inf_nan;
+  assign span_in.inf_sign      = slab_inf_sign;
+  assign span_in.far_plane     = slab_far;
+  assign span_in.diff_finite   = slab_diff_finite;
+  assign span_in.diff_sign     = slab_diff_sign;
   assign span_in.factor_finite = slab_factor_finite;
 
   bhr_pipe #(
@@ -572,10 +605,12 @@ module bhr_box
           fp32_t value;
           fp32_t low;
           fp32_t high;
-          overflow = span_fwd.fwd.ray.overflow[a];
+          overflow  = span_fwd.fwd.ray.overflow[a];
           far_plane = span_fwd.far_plane[c][a][s];
           if (far_plane) begin
-            value = {span_fwd.diff_sign[c][a][s] ^ slab_limit_t[a][FP_W-1], slab_limit_t[a][FP_W-2:0]};
+            value = {
+              span_fwd.diff_sign[c][a][s] ^ slab_limit_t[a][FP_W-1], slab_limit_t[a][FP_W-2:0]
+            };
           end else begin
             value = slab_t[c][a][s];
           end
@@ -583,7 +618,7 @@ module bhr_box
           undefined = fp_is_nan(value) || (overflow && span_fwd.inf_nan[c][a][s]);
 
           // Bracket the product
-          low  = value;
+          low = value;
           high = value;
           if (fp_is_inf(value) && operands_finite) begin
             if (value[FP_W-1]) begin
@@ -615,8 +650,10 @@ module bhr_box
             plane_far[c][a][s]  = high;
           end
         end
-        axis_near[c][a] = fp_min(plane_near[c][a][0], plane_near[c][a][1]);
-        axis_far[c][a]  = fp_max(plane_far[c][a][0], plane_far[c][a][1]);
+        axis_near[c][a] = (order_key(plane_near[c][a][1]) < order_key(plane_near[c][a][0])) ?
+            plane_near[c][a][1] : plane_near[c][a][0];
+        axis_far[c][a] = (order_key(plane_far[c][a][0]) < order_key(plane_far[c][a][1])) ?
+            plane_far[c][a][1] : plane_far[c][a][0];
       end
     end
   end
@@ -650,11 +687,9 @@ module bhr_box
 
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      logic [4:0] step;
-      step = widen_fwd.ray.rcp_denormal[a] ? 5'(DENORMAL_WIDEN_ULPS) : 5'(SLAB_WIDEN_ULPS);
       for (int c = 0; c < CHILDREN; c++) begin
-        widen_near[c][a] = widen(widen_near_in[c][a], 1'b1, step);
-        widen_far[c][a]  = widen(widen_far_in[c][a], 1'b0, step);
+        widen_near[c][a] = widen(widen_near_in[c][a], 1'b1, widen_fwd.ray.rcp_denormal[a]);
+        widen_far[c][a]  = widen(widen_far_in[c][a], 1'b0, widen_fwd.ray.rcp_denormal[a]);
       end
     end
   end
@@ -689,17 +724,17 @@ module bhr_box
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      reduce_entry[c] = max_of_four(reduce_near[c][0], reduce_near[c][1], reduce_near[c][2],
-                                    reduce_fwd.ray.tmin);
-      reduce_exit[c] = min_of_four(reduce_far[c][0], reduce_far[c][1], reduce_far[c][2],
-                                   reduce_closest);
+      reduce_entry[c] =
+          max_of_four(reduce_near[c][0], reduce_near[c][1], reduce_near[c][2], reduce_fwd.ray.tmin);
+      reduce_exit[c] =
+          min_of_four(reduce_far[c][0], reduce_far[c][1], reduce_far[c][2], reduce_closest);
     end
   end
 
-  logic                    clip_valid;
-  node_meta_t              clip_fwd;
-  fp32_t    [CHILDREN-1:0] clip_entry;
-  fp32_t    [CHILDREN-1:0] clip_exit;
+  logic                      clip_valid;
+  node_meta_t                clip_fwd;
+  fp32_t      [CHILDREN-1:0] clip_entry;
+  fp32_t      [CHILDREN-1:0] clip_exit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -723,7 +758,7 @@ module bhr_box
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      clip_items[c].hit = clip_fwd.live[c] && fp_le(clip_entry[c], clip_exit[c]);
+      clip_items[c].hit   = clip_fwd.live[c] && fp_le(clip_entry[c], clip_exit[c]);
       clip_items[c].index = CHILD_IDX_W'(c);
       clip_items[c].child = clip_fwd.child[c];
       clip_items[c].entry = clip_entry[c];

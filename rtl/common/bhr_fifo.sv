@@ -40,7 +40,7 @@ module bhr_fifo #(
         .free     (free)
     );
   end else begin : g_flops
-    T                 entries  [DEPTH];
+    T                 entries   [DEPTH];
     logic [PTR_W-1:0] write_ptr;
     logic [PTR_W-1:0] read_ptr;
     logic             push;

@@ -26,21 +26,21 @@ module bhr_fifo_ram #(
   // RAM. A read is started only while the output stage will have room for its data, and the input
   // bypasses the RAM while the RAM holds nothing, so the head is in the output stage whenever the
   // FIFO holds an entry.
-  logic                     push;
-  logic                     pop;
-  logic                     bypass;
-  logic                     ram_write;
-  logic                     ram_read;
-  logic                     read_pending;
-  logic [      COUNT_W-1:0] ram_count;
-  logic [        PTR_W-1:0] write_ptr;
-  logic [        PTR_W-1:0] read_ptr;
-  logic [        WIDTH-1:0] ram_rdata;
-  logic [              1:0] out_count;
-  logic [              1:0] out_kept;
-  logic [              1:0] out_room_used;
-  T                         out_entries    [OUT_DEPTH];
-  T                         first_arrival;
+  logic               push;
+  logic               pop;
+  logic               bypass;
+  logic               ram_write;
+  logic               ram_read;
+  logic               read_pending;
+  logic [COUNT_W-1:0] ram_count;
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [  WIDTH-1:0] ram_rdata;
+  logic [        1:0] out_count;
+  logic [        1:0] out_kept;
+  logic [        1:0] out_room_used;
+  T                   out_entries   [OUT_DEPTH];
+  T                   first_arrival;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
