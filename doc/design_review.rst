@@ -116,7 +116,8 @@ not exist yet says so.
      - high
      - Where a nonzero component's reciprocal overflows, each slab distance is formed with both infinity and
        the largest finite value, the smaller used for entry and the larger for exit.
-     - ``box`` (directed denormal cases and the float64 slab check).
+     - ``box`` (directed denormal cases and the float64 slab check), and ``box_limits`` for the same check
+       at the top of the FP32 range.
    * - 15
      - Sort-only: contexts with different epoch bits use disjoint bins, so all 256 lists are open, and four
        lists expire in every cycle for 64 cycles. At two releases per cycle the last leaves 65 cycles late.

@@ -150,6 +150,28 @@ lists no path between registers among its latest paths, the table says none list
      - -135
      - 1,233
      - 232
+   * - key (both builds)
+     - 53,840
+     - 12,488
+     - 18
+     - 9,329
+     - -662
+     - 97
+     - -676
+     - -150
+     - 250
+     - 238
+   * - box
+     - 146,099
+     - 21,196
+     - 28
+     - 25,579
+     - 6
+     - 6
+     - -300
+     - -300
+     - 2,482
+     - 2,482
    * - ncache
      - 109,550
      - 26,319
@@ -221,17 +243,6 @@ refuses such arrays.
      - Netlist, register to register
      - Failing endpoints
      - Failing, register to register
-   * - key (both builds)
-     - 91,263
-     - 23,448
-     - 0
-     - 13,471
-     - -678
-     - 7
-     - -683
-     - -245
-     - 339
-     - 327
    * - bin, full build
      - 191,649
      - 33,830
@@ -254,17 +265,6 @@ refuses such arrays.
      - -247
      - 16,746
      - 15,949
-   * - box
-     - 162,477
-     - 27,119
-     - 16
-     - 27,073
-     - 2
-     - 2
-     - -280
-     - -280
-     - 2,263
-     - 2,263
    * - tri
      - 122,477
      - 22,313
@@ -323,10 +323,10 @@ further paths fail as well:
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
 - The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
-  rounding), -191 ps in fp, -245 in key, -266 in tri, -280 in box, -287 in setup (``u_shear_x``) and -352
+  rounding), -191 ps in fp, -143 in key, -266 in tri, -300 in box, -287 in setup (``u_shear_x``) and -352
   in inst.
-- The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -193
-  in key, -271 in box, -231 in tri and -290 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
+- The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -150
+  in key, -251 in box, -231 in tri and -290 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
   up to -173 ps in tri.
 - The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
   ``s11_est`` to the next stage), up to -273 ps.
@@ -341,8 +341,14 @@ These paths between registers fail on the netlist as written but meet the layout
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
   generator's adder and multiplier stages fail here too (-230 and -147 ps).
-- box: the slab clip and sort stages (``reduce_far`` to ``clip_exit``, ``clip_fwd`` to ``sort_items``,
-  ``reduce_near`` to ``clip_entry``), -137 to -36 ps.
+- box: the bracket stage (``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``, -172 and -154 ps) and
+  the widening stage (``widen_near_in`` and ``widen_fwd`` to ``reduce_near`` and ``reduce_far``, -126 to
+  -94 ps). The fold, clip and sort stages, which failed by up to 137 ps before the axes were folded with
+  side-by-side compares, do not fail. By the layout estimate every stage of the box tester's own logic meets
+  the clock, and its latest path is the multiplier's last stage. Note that these netlist figures move from
+  run to run, because synthesis trades the time that its estimate leaves for area. The widening stage met
+  the clock on the netlist in the previous run, with the same logic, where the fold stage, then built on the
+  shared compare function, gave -43 ps.
 
 Port paths fail in ctx, key, bin, sched, hit, mem and fp, and in none of ncache, setup, box, tri and inst.
 Most are paths from an input straight to an output, which the shared port budget cannot meet:
@@ -350,7 +356,8 @@ Most are paths from an input straight to an output, which the shared port budget
 - ctx: ``ring_wptr``/``ring_iptr`` to ``commit`` (-785 ps), and APB and retire inputs to the context
   registers and counters (-269 to -172 ps).
 - key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
-  ``perf_intake_stall`` (-683 to -572 ps).
+  ``perf_intake_stall`` (-676 to -572 ps). The key generator's own stages do not fail, and its paths between
+  registers that fail are the adder's and multiplier's last stages.
 - bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
   (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
 - sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
