@@ -25,22 +25,27 @@ module bhr_common_lint
     output logic [LINE_W-1:0] fill_regfile_rdata,
 
     // Queues
-    input  logic       in_valid,
-    input  hit_t       in_hit,
-    input  logic       out_ready,
-    output logic       fifo_in_ready,
-    output logic       fifo_out_valid,
-    output hit_t       fifo_out_hit,
-    output logic [2:0] fifo_count,
-    output logic [2:0] fifo_free,
-    output logic       odd_fifo_in_ready,
-    output logic       odd_fifo_out_valid,
-    output logic [7:0] odd_fifo_out_data,
-    output logic [1:0] odd_fifo_count,
-    output logic [1:0] odd_fifo_free,
-    output logic       skid_in_ready,
-    output logic       skid_out_valid,
-    output hit_t       skid_out_hit,
+    input  logic             in_valid,
+    input  hit_t             in_hit,
+    input  logic             out_ready,
+    output logic             fifo_in_ready,
+    output logic             fifo_out_valid,
+    output hit_t             fifo_out_hit,
+    output logic [      2:0] fifo_count,
+    output logic [      2:0] fifo_free,
+    output logic             odd_fifo_in_ready,
+    output logic             odd_fifo_out_valid,
+    output logic [      7:0] odd_fifo_out_data,
+    output logic [      1:0] odd_fifo_count,
+    output logic [      1:0] odd_fifo_free,
+    output logic             ray_fifo_in_ready,
+    output logic             ray_fifo_out_valid,
+    output logic [RAY_W-1:0] ray_fifo_out_data,
+    output logic [      4:0] ray_fifo_count,
+    output logic [      4:0] ray_fifo_free,
+    output logic             skid_in_ready,
+    output logic             skid_out_valid,
+    output hit_t             skid_out_hit,
 
     // Arbiters and age
     input  logic [ 4:0] request,
@@ -170,6 +175,23 @@ module bhr_common_lint
       .out_data (odd_fifo_out_data),
       .count    (odd_fifo_count),
       .free     (odd_fifo_free)
+  );
+
+  // Over 4,096 bits, so held in a RAM
+  bhr_fifo #(
+      .T(logic [RAY_W-1:0]),
+      .DEPTH(16)
+  ) u_ray_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (ray_fifo_in_ready),
+      .in_data  (ram_wdata),
+      .out_valid(ray_fifo_out_valid),
+      .out_ready(out_ready),
+      .out_data (ray_fifo_out_data),
+      .count    (ray_fifo_count),
+      .free     (ray_fifo_free)
   );
 
   bhr_skid #(

@@ -18,6 +18,7 @@ rtl/common/bhr_pipe.sv
 rtl/common/bhr_ram_1p_chk.sv
 rtl/common/bhr_ram_1r1w_chk.sv
 rtl/common/bhr_fifo_chk.sv
+rtl/common/bhr_fifo_ram_chk.sv
 rtl/common/bhr_skid_chk.sv
 rtl/common/bhr_rr_arb_chk.sv
 rtl/common/bhr_age_matrix_chk.sv
