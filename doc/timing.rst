@@ -172,6 +172,28 @@ lists no path between registers among its latest paths, the table says none list
      - -300
      - 2,482
      - 2,482
+   * - tri
+     - 106,835
+     - 17,696
+     - 28
+     - 21,384
+     - 8
+     - 8
+     - -285
+     - -285
+     - 858
+     - 858
+   * - inst
+     - 75,729
+     - 15,980
+     - 20
+     - 14,462
+     - 7
+     - 7
+     - -285
+     - -285
+     - 430
+     - 430
    * - ncache
      - 109,550
      - 26,319
@@ -206,24 +228,20 @@ lists no path between registers among its latest paths, the table says none list
      - 176
      - 176
 
-Six units and both builds do not pass ``make synth``:
+The bin manager and both builds do not pass ``make synth``:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - key, box, tri, inst
-     - The queue ``u_queue`` (``u_intake_queue`` in key) is a ``bhr_fifo`` of 6,272 to 8,336 bits in flops,
-       over the 4,096-bit limit
    * - bin, both builds
      - ``next_ptr`` of ``bhr_bin_chain`` holds 10,240 bits (22,528 in the sort-only build) in flops, over
        the limit, although the architecture keeps the next pointers in flops
    * - full build
      - ``rtl/top/bhr_top.sv`` does not elaborate: ``bhr_inst`` has no ports ``cfg`` and ``evt``
    * - sort-only build
-     - The key generator's intake queue and the bin manager's next pointers are over the limit, as in those
-       units
+     - The bin manager's next pointers are over the limit, as in that unit
 
 With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for bin and
 the sort-only build), these units give the figures below. They are measurements only, because layout
@@ -265,28 +283,6 @@ refuses such arrays.
      - -247
      - 16,746
      - 15,949
-   * - tri
-     - 122,477
-     - 22,313
-     - 20
-     - 23,076
-     - 5
-     - 5
-     - -266
-     - -266
-     - 1,051
-     - 1,051
-   * - inst
-     - 98,221
-     - 22,608
-     - 8
-     - 16,852
-     - 12
-     - 1
-     - -352
-     - -352
-     - 525
-     - 525
    * - sort-only build
      - 609,084
      - 102,949
@@ -323,10 +319,10 @@ further paths fail as well:
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
 - The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
-  rounding), -191 ps in fp, -143 in key, -266 in tri, -300 in box, -287 in setup (``u_shear_x``) and -352
+  rounding), -191 ps in fp, -143 in key, -285 in tri, -300 in box, -287 in setup (``u_shear_x``) and -285
   in inst.
 - The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -150
-  in key, -251 in box, -231 in tri and -290 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
+  in key, -251 in box, -224 in tri and -218 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
   up to -173 ps in tri.
 - The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
   ``s11_est`` to the next stage), up to -273 ps.
