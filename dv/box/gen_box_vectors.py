@@ -331,7 +331,8 @@ def limit_cases(rng):
         cases.append((ray, node, rm.FP_MAX))
 
     # Direction components of 2^126 and above, whose reciprocals are denormal
-    huge = [f32(2.0 ** 126), f32(1.5 * 2.0 ** 126), f32(2.0 ** 127), f32(1.9 * 2.0 ** 127), rm.FP_MAX]
+    huge = [f32(2.0 ** 126), f32(1.5 * 2.0 ** 126), f32(2.0 ** 127), f32(1.9 * 2.0 ** 127),
+            rm.FP_MAX]
     for d in huge:
         for sign in (0, rm.SIGN_BIT):
             for t0 in (2.0 ** -126, 2.0 ** -100, 0.5, 1.0):
