@@ -162,16 +162,16 @@ lists no path between registers among its latest paths, the table says none list
      - 250
      - 238
    * - box
-     - 146,099
-     - 21,196
+     - 145,823
+     - 21,186
      - 28
-     - 25,579
-     - 6
-     - 6
-     - -300
-     - -300
-     - 2,482
-     - 2,482
+     - 25,508
+     - 3
+     - 3
+     - -320
+     - -320
+     - 2,394
+     - 2,394
    * - tri
      - 106,835
      - 17,696
@@ -319,10 +319,10 @@ further paths fail as well:
 These paths between registers fail on the netlist as written but meet the layout estimate:
 
 - The last stage of the FP32 multiplier (``s2_shift``/``s2_right`` to ``y``: shift, normalization and
-  rounding), -191 ps in fp, -143 in key, -285 in tri, -300 in box, -287 in setup (``u_shear_x``) and -285
+  rounding), -191 ps in fp, -143 in key, -285 in tri, -320 in box, -287 in setup (``u_shear_x``) and -285
   in inst.
 - The last stage of the FP32 adder (``s2_sum`` to ``y``: normalization and rounding), -135 ps in fp, -150
-  in key, -251 in box, -224 in tri and -218 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
+  in key, -273 in box, -224 in tri and -218 in inst, and its alignment stage (``s1_align`` to ``s2_sum``),
   up to -173 ps in tri.
 - The reciprocal's stages in setup and inst (``s3_seed``, ``s5_sig``, ``s8_est``, ``s8_err`` and
   ``s11_est`` to the next stage), up to -273 ps.
@@ -337,14 +337,13 @@ These paths between registers fail on the netlist as written but meet the layout
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
   generator's adder and multiplier stages fail here too (-230 and -147 ps).
-- box: the bracket stage (``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``, -172 and -154 ps) and
-  the widening stage (``widen_near_in`` and ``widen_fwd`` to ``reduce_near`` and ``reduce_far``, -126 to
-  -94 ps). The fold, clip and sort stages, which failed by up to 137 ps before the axes were folded with
+- box: the bracket stage (``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``, -171 and -166 ps) and
+  the widening stage (``widen_near_in`` and ``widen_fwd`` to ``reduce_near`` and ``reduce_far``, -70 and
+  -28 ps). The fold, clip and sort stages, which failed by up to 137 ps before the axes were folded with
   side-by-side compares, do not fail. By the layout estimate every stage of the box tester's own logic meets
-  the clock, and its latest path is the multiplier's last stage. Note that these netlist figures move from
-  run to run, because synthesis trades the time that its estimate leaves for area. The widening stage met
-  the clock on the netlist in the previous run, with the same logic, where the fold stage, then built on the
-  shared compare function, gave -43 ps.
+  the clock, and its latest path is an adder's last stage. These netlist figures move from run to run,
+  because synthesis trades the time that its estimate leaves for area and builds the compares as slow
+  chains where the estimate allows. The widening stage gave -126 ps in the run before, with the same logic.
 
 Port paths fail in ctx, key, bin, sched, hit, mem and fp, and in none of ncache, setup, box, tri and inst.
 Most are paths from an input straight to an output, which the shared port budget cannot meet:

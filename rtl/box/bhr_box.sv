@@ -586,25 +586,31 @@ module bhr_box
 
   // Stage 11: bracket each product, form each plane's interval and merge the two planes of an axis
 
-  plane_set_t plane_near;
-  plane_set_t plane_far;
-  axis_set_t  axis_near;
-  axis_set_t  axis_far;
+  plane_set_t                                    plane_near;
+  plane_set_t                                    plane_far;
+  logic       [CHILDREN-1:0][2:0][1:0][FP_W-1:0] plane_near_key;
+  logic       [CHILDREN-1:0][2:0][1:0][FP_W-1:0] plane_far_key;
+  axis_set_t                                     axis_near;
+  axis_set_t                                     axis_far;
 
   // Take an overflowed reciprocal as the infinity it is, whose product follows from the signs. A
   // product that overflowed keeps the largest finite value on its side of zero, and a far plane
   // opens its interval to the infinity of its sign, so that both still contain the exact distance.
+  // The order key of each bound is selected beside it, so that the compare does not wait for it.
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
       for (int a = 0; a < 3; a++) begin
         for (int s = 0; s < 2; s++) begin
-          logic  overflow;
-          logic  far_plane;
-          logic  undefined;
-          logic  operands_finite;
+          logic overflow;
+          logic far_plane;
+          logic undefined;
+          logic operands_finite;
           fp32_t value;
+          logic [FP_W-1:0] value_key;
           fp32_t low;
+          logic [FP_W-1:0] low_key;
           fp32_t high;
+          logic [FP_W-1:0] high_key;
           overflow  = span_fwd.fwd.ray.overflow[a];
           far_plane = span_fwd.far_plane[c][a][s];
           if (far_plane) begin
@@ -614,45 +620,60 @@ module bhr_box
           end else begin
             value = slab_t[c][a][s];
           end
+          value_key = order_key(value);
           operands_finite = (far_plane || span_fwd.diff_finite[c][a][s]) && span_fwd.factor_finite[a];
           undefined = fp_is_nan(value) || (overflow && span_fwd.inf_nan[c][a][s]);
 
           // Bracket the product
           low = value;
+          low_key = value_key;
           high = value;
+          high_key = value_key;
           if (fp_is_inf(value) && operands_finite) begin
             if (value[FP_W-1]) begin
               high = {1'b1, FP_MAX[FP_W-2:0]};
+              high_key = order_key({1'b1, FP_MAX[FP_W-2:0]});
             end else begin
               low = FP_MAX;
+              low_key = order_key(FP_MAX);
             end
           end
           if (far_plane) begin
             if (value[FP_W-1]) begin
               low = FP_NEG_INF;
+              low_key = order_key(FP_NEG_INF);
             end else begin
               high = FP_POS_INF;
+              high_key = order_key(FP_POS_INF);
             end
           end
 
           // Join the bracket of the infinite reciprocal
           if (undefined) begin
-            plane_near[c][a][s] = FP_NEG_INF;
-            plane_far[c][a][s]  = FP_POS_INF;
+            plane_near[c][a][s]     = FP_NEG_INF;
+            plane_near_key[c][a][s] = order_key(FP_NEG_INF);
+            plane_far[c][a][s]      = FP_POS_INF;
+            plane_far_key[c][a][s]  = order_key(FP_POS_INF);
           end else if (overflow && span_fwd.inf_sign[c][a][s]) begin
-            plane_near[c][a][s] = FP_NEG_INF;
-            plane_far[c][a][s]  = high;
+            plane_near[c][a][s]     = FP_NEG_INF;
+            plane_near_key[c][a][s] = order_key(FP_NEG_INF);
+            plane_far[c][a][s]      = high;
+            plane_far_key[c][a][s]  = high_key;
           end else if (overflow) begin
-            plane_near[c][a][s] = low;
-            plane_far[c][a][s]  = FP_POS_INF;
+            plane_near[c][a][s]     = low;
+            plane_near_key[c][a][s] = low_key;
+            plane_far[c][a][s]      = FP_POS_INF;
+            plane_far_key[c][a][s]  = order_key(FP_POS_INF);
           end else begin
-            plane_near[c][a][s] = low;
-            plane_far[c][a][s]  = high;
+            plane_near[c][a][s]     = low;
+            plane_near_key[c][a][s] = low_key;
+            plane_far[c][a][s]      = high;
+            plane_far_key[c][a][s]  = high_key;
           end
         end
-        axis_near[c][a] = (order_key(plane_near[c][a][1]) < order_key(plane_near[c][a][0])) ?
+        axis_near[c][a] = (plane_near_key[c][a][1] < plane_near_key[c][a][0]) ?
             plane_near[c][a][1] : plane_near[c][a][0];
-        axis_far[c][a] = (order_key(plane_far[c][a][0]) < order_key(plane_far[c][a][1])) ?
+        axis_far[c][a] = (plane_far_key[c][a][0] < plane_far_key[c][a][1]) ?
             plane_far[c][a][1] : plane_far[c][a][0];
       end
     end
