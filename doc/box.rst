@@ -115,15 +115,18 @@ A plane is far when its difference from the ray origin overflowed although both 
 product is then the product of the largest finite value with the reciprocal, with the sign of the
 difference applied, so the three extra multipliers serve all 24 planes.
 
-Every stage from 11 to 16 holds one FP32 compare in series. Stage 13 forms each entry as
+Every stage from 11 to 16 holds at most one FP32 compare in series. Stage 13 forms each entry as
 ``max(max(max(near_x, near_y), near_z), tmin)`` from the six compares of its four operands side by side,
-selecting the operand that the chain in the specification would keep, so the result is the same to the sign
-of a zero, and each exit the same way. In stage 14 the compares of the first sorting layer run beside the
-hit decision. The sorting network has one layer of
-compare-and-swap per stage. A swap is made when the later item is a hit and the earlier one a
-miss, or both are hits and the later entry is smaller, or the entries are equal and the later child has
-the lower index. Equal entries therefore keep the order of the child indices, and a +0 entry and a -0
-entry count as equal.
+selecting the operand that the chain in the specification would keep, so the result is the same to the
+sign of a zero, and each exit the same way. In stage 14 the compares of the first sorting layer run beside
+the hit decision. The compares of stages 11 and 13 use an integer order key, the value with every bit
+inverted when it is negative and nonzero and with the sign bit set otherwise, whose unsigned order is that
+of FP32 values with both zeros equal. No NaN reaches these stages, because the bounds are never NaN, a ray
+with a NaN field is invalid, and a hit distance is accepted only between ``tmin`` and the closest
+distance. The sorting network has one layer of compare-and-swap per stage. A swap is made when the later
+item is a hit and the earlier one a miss, or both are hits and the later entry is smaller, or the entries
+are equal and the later child has the lower index. Equal entries therefore keep the order of the child
+indices, and a +0 entry and a -0 entry count as equal.
 
 Results
 -------
