@@ -178,6 +178,50 @@ lists no path between registers among its latest paths, the table says none list
      - 177
      - 60
      - 0
+   * - key (both builds)
+     - 53,840
+     - 12,488
+     - 18
+     - 9,329
+     - -662
+     - 97
+     - -676
+     - -150
+     - 250
+     - 238
+   * - box
+     - 145,823
+     - 21,186
+     - 28
+     - 25,508
+     - 3
+     - 3
+     - -320
+     - -320
+     - 2,394
+     - 2,394
+   * - tri
+     - 106,835
+     - 17,696
+     - 28
+     - 21,384
+     - 8
+     - 8
+     - -285
+     - -285
+     - 858
+     - 858
+   * - inst
+     - 75,729
+     - 15,980
+     - 20
+     - 14,462
+     - 7
+     - 7
+     - -285
+     - -285
+     - 430
+     - 430
    * - ncache
      - 109,550
      - 26,319
@@ -212,24 +256,20 @@ lists no path between registers among its latest paths, the table says none list
      - 0
      - 0
 
-Six units and both builds do not pass ``make synth``:
+The bin manager and both builds do not pass ``make synth``:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - key, box, tri, inst
-     - The queue ``u_queue`` (``u_intake_queue`` in key) is a ``bhr_fifo`` of 6,272 to 8,336 bits in flops,
-       over the 4,096-bit limit
    * - bin, both builds
      - ``next_ptr`` of ``bhr_bin_chain`` holds 10,240 bits (22,528 in the sort-only build) in flops, over
        the limit, although the architecture keeps the next pointers in flops
    * - full build
      - ``rtl/top/bhr_top.sv`` does not elaborate: ``bhr_inst`` has no ports ``cfg`` and ``evt``
    * - sort-only build
-     - The key generator's intake queue and the bin manager's next pointers are over the limit, as in those
-       units
+     - The bin manager's next pointers are over the limit, as in that unit
 
 With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for bin and
 the sort-only build), these units give the figures below. They are measurements only, because layout
@@ -249,17 +289,6 @@ refuses such arrays.
      - Netlist, register to register
      - Failing endpoints
      - Failing, register to register
-   * - key (both builds)
-     - 91,263
-     - 23,448
-     - 0
-     - 13,471
-     - -678
-     - 7
-     - -683
-     - -245
-     - 339
-     - 327
    * - bin, full build
      - 191,649
      - 33,830
@@ -282,39 +311,6 @@ refuses such arrays.
      - -247
      - 16,746
      - 15,949
-   * - box
-     - 162,477
-     - 27,119
-     - 16
-     - 27,073
-     - 2
-     - 2
-     - -280
-     - -280
-     - 2,263
-     - 2,263
-   * - tri
-     - 130,800
-     - 24,178
-     - 20
-     - 24,055
-     - 7
-     - 7
-     - -91
-     - -91
-     - 5
-     - 5
-   * - inst
-     - 94,605
-     - 22,637
-     - 8
-     - 16,346
-     - 2
-     - 23
-     - 59
-     - 59
-     - 0
-     - 0
    * - sort-only build
      - 609,084
      - 102,949
@@ -360,11 +356,14 @@ These paths between registers fail on the netlist as written but meet the layout
 - sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
-  generator's adder and multiplier stages fail here too (-230 and -147 ps). These figures predate the
-  packet writer's registered room and entry address, which remove the writer's part of both paths, and the
-  build has not been synthesized since.
-- box: the slab clip and sort stages (``reduce_far`` to ``clip_exit``, ``clip_fwd`` to ``sort_items``,
-  ``reduce_near`` to ``clip_entry``), -137 to -36 ps.
+  generator's adder and multiplier stages fail here too (-230 and -147 ps).
+- box: the bracket stage (``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``, -171 and -166 ps) and
+  the widening stage (``widen_near_in`` and ``widen_fwd`` to ``reduce_near`` and ``reduce_far``, -70 and
+  -28 ps). The fold, clip and sort stages, which failed by up to 137 ps before the axes were folded with
+  side-by-side compares, do not fail. By the layout estimate every stage of the box tester's own logic meets
+  the clock, and its latest path is an adder's last stage. These netlist figures move from run to run,
+  because synthesis trades the time that its estimate leaves for area and builds the compares as slow
+  chains where the estimate allows. The widening stage gave -126 ps in the run before, with the same logic.
 
 Port paths fail in ctx, key, bin, sched, hit, mem and fp, and in none of ncache, setup, box, tri and inst.
 Most are paths from an input straight to an output, which the shared port budget cannot meet:
@@ -373,7 +372,8 @@ Most are paths from an input straight to an output, which the shared port budget
   the fault records (-137 ps, 137 endpoints). Both come from registers of the memory port, and the longest
   takes 1,057 ps inside the unit, within the unit budget. No top port path of the unit fails.
 - key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
-  ``perf_intake_stall`` (-683 to -572 ps).
+  ``perf_intake_stall`` (-676 to -572 ps). The key generator's own stages do not fail, and its paths between
+  registers that fail are the adder's and multiplier's last stages.
 - bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
   (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
 - sched: only ``head_count`` to ``take`` (-656 ps on the netlist, -117 ps by the estimate), which is the
