@@ -97,6 +97,10 @@ module bhr_axi_mem_bfm
   int unsigned error_id_high = NUM_IDS - 1;
   logic error_all_beats = 1'b0;
   logic quiet = 1'b0;
+  logic ready_in_reset = 1'b0;
+  logic stray_in_reset = 1'b0;
+  addr_t watch_low[2] = '{'1, '1};
+  addr_t watch_high[2] = '{'0, '0};
 
   // State
   longint cycle;
@@ -115,6 +119,7 @@ module bhr_axi_mem_bfm
   longint node_reads;
   longint read_beats;
   longint write_beats;
+  longint watch_reads[2];
   int unsigned violations;
   int unsigned violations_expected;
   int unsigned outstanding_per_id[2][NUM_IDS];
@@ -126,9 +131,11 @@ module bhr_axi_mem_bfm
   logic [AXI_ID_W+ADDR_W+AXI_LEN_W+3+2+4+3-1:0] ar_last;
   logic [AXI_ID_W+ADDR_W+AXI_LEN_W+3+2+4+3-1:0] aw_last;
   logic [AXI_DATA_W+AXI_STRB_W:0] w_last;
+  logic stray_up;
 
   initial begin
     cycle = 0;
+    stray_up = 1'b0;
   end
 
   function automatic void violation(string text);
@@ -321,19 +328,21 @@ module bhr_axi_mem_bfm
 
     cycle <= cycle + 1;
     if (!rst_n) begin
-      // the memory system is reset with the block and drops every transaction
+      // the memory system is reset with the block and drops every transaction; readies and a
+      // stray read beat and write response may be held through reset, to show that none is taken
       drop_all();
-      arready <= 1'b0;
-      awready <= 1'b0;
-      wready <= 1'b0;
-      rvalid <= 1'b0;
-      bvalid <= 1'b0;
-      rlast <= 1'b0;
+      arready <= ready_in_reset;
+      awready <= ready_in_reset;
+      wready <= ready_in_reset;
+      rvalid <= stray_in_reset;
+      bvalid <= stray_in_reset;
+      rlast <= stray_in_reset;
       rid <= '0;
-      rdata <= '0;
+      rdata <= stray_in_reset ? '1 : '0;
       rresp <= '0;
       bid <= '0;
       bresp <= '0;
+      stray_up <= stray_in_reset;
       ar_held <= 1'b0;
       aw_held <= 1'b0;
       w_held <= 1'b0;
@@ -376,11 +385,22 @@ module bhr_axi_mem_bfm
         reads.push_back(burst);
         outstanding_per_id[0][arid]++;
         ar_count++;
-        if (int'(arid) < NUM_MSHR) node_reads++;
+        if (int'(arid) < NUM_MSHR) begin
+          node_reads++;
+          foreach (watch_reads[w]) begin
+            if ((araddr >= watch_low[w]) && (araddr <= watch_high[w])) watch_reads[w]++;
+          end
+        end
       end
 
-      // read data
-      if (!rvalid || rready) begin
+      // a stray beat or response from reset is gone in the first cycle after it, with the
+      // memory's own reset
+      if (stray_up) begin
+        rvalid <= 1'b0;
+        bvalid <= 1'b0;
+        rlast <= 1'b0;
+        stray_up <= 1'b0;
+      end else if (!rvalid || rready) begin
         rvalid <= 1'b0;
         index = chance(r_valid_percent) ? pick_read() : -1;
         if (index >= 0) begin
@@ -466,7 +486,7 @@ module bhr_axi_mem_bfm
       end
 
       // write response
-      if (!bvalid || bready) begin
+      if (!stray_up && (!bvalid || bready)) begin
         bvalid <= 1'b0;
         index = chance(b_valid_percent) ? pick_write_resp() : -1;
         if (index >= 0) begin

@@ -11,6 +11,12 @@
   localparam addr_t DEEP_ROOT = 40'h50_0000_0000;
   localparam int DEEP_LEVELS = 4;
   localparam int VERDICT_AFTER_INIT = 4;
+  localparam addr_t BAD_ROOT_SLVERR = 40'h7e_0000_0000;
+  localparam addr_t SMALL_ROOT[2] = '{40'h51_0000_0000, 40'h52_0000_0000};
+  localparam int SMALL_LEVELS = 2;
+  localparam int SMALL_LINES = 21;
+  localparam int LOAD_HWM = 256;
+  localparam int ABORT_VERDICT_BOUND = 64;
 
   // Float64 brute force of the scene generator, one line per ray
   typedef struct {
@@ -286,45 +292,70 @@
     if (status_count[ST_ABORTED] == 0) fail("no ray returned ABORTED");
   endtask
 
-  // A root that always fails, then random line, refill and spill errors
-  task automatic full_errors();
+  // Fault record of a context whose root always fails with the given response
+  task automatic check_root_fault(int ctx, addr_t root, axi_resp_e resp);
     logic [31:0] info;
     logic [31:0] addr_lo;
     logic [31:0] addr_hi;
+    read_reg(creg(ctx, CREG_FAULT_INFO), info);
+    read_reg(creg(ctx, CREG_FAULT_ADDR_LO), addr_lo);
+    read_reg(creg(ctx, CREG_FAULT_ADDR_HI), addr_hi);
+    note($sformatf(
+         "context %0d with a root that answers %s: FAULT_INFO %h, FAULT_ADDR %h",
+         ctx,
+         resp.name(),
+         info,
+         {
+           addr_hi[7:0], addr_lo
+         }
+         ));
+    if (info[2:0] != FAULT_FILL) fail($sformatf("context %0d root fault kind %0d", ctx, info[2:0]));
+    if (info[4:3] != resp) begin
+      fail($sformatf(
+           "context %0d root fault response %0d, the memory answered %0d", ctx, info[4:3], resp));
+    end
+    if (info[31:16] == 0) fail($sformatf("context %0d root fault count zero", ctx));
+    if ({addr_hi[7:0], addr_lo} != root) fail($sformatf("context %0d root fault address differs", ctx));
+  endtask
+
+  // Roots that always fail, one with DECERR and one with SLVERR, then random line, refill and
+  // spill errors
+  task automatic full_errors();
+    logic [31:0] info;
+    longint faults_before;
     full_start("scene");
     random_backpressure();
     fault_allowed = 1'b1;
 
-    // context 1 reads its root from an address that answers DECERR
+    // context 1 reads its root from an address that answers DECERR, context 2 from one that
+    // answers SLVERR
     u_mem.add_error_rule(BAD_ROOT, BAD_ROOT + 63, 1'b0, AXI_DECERR, -1);
+    u_mem.add_error_rule(BAD_ROOT_SLVERR, BAD_ROOT_SLVERR + 63, 1'b0, AXI_SLVERR, -1);
     set_root(1, BAD_ROOT);
+    set_root(2, BAD_ROOT_SLVERR);
     begin
       longint done;
       commit_now(1, done);
+      commit_now(2, done);
     end
-    queue_scene(0, 300, 0, 4'b0010);
+    queue_scene(0, 300, 0, 4'b0110);
     wait_sent();
     drain("full_errors root");
-    read_reg(creg(1, CREG_FAULT_INFO), info);
-    read_reg(creg(1, CREG_FAULT_ADDR_LO), addr_lo);
-    read_reg(creg(1, CREG_FAULT_ADDR_HI), addr_hi);
-    note($sformatf(
-         "context 1 with a failing root: FAULT_INFO %h, FAULT_ADDR %h", info, {addr_hi[7:0], addr_lo}
-         ));
-    if (info[2:0] != FAULT_FILL) fail($sformatf("root fault kind %0d", info[2:0]));
-    if (info[4:3] != AXI_DECERR) fail($sformatf("root fault response %0d", info[4:3]));
-    if ({addr_hi[7:0], addr_lo} != BAD_ROOT) fail("root fault address differs");
-    if (status_count[ST_FAULT] < 300 - status_count[ST_INVALID]) begin
-      fail($sformatf("only %0d rays faulted on a failing root", status_count[ST_FAULT]));
+    check_root_fault(1, BAD_ROOT, AXI_DECERR);
+    check_root_fault(2, BAD_ROOT_SLVERR, AXI_SLVERR);
+    if (status_count[ST_FAULT] < 301 - status_count[ST_INVALID]) begin
+      fail($sformatf("only %0d rays faulted on failing roots", status_count[ST_FAULT]));
     end
-    u_apb.write(creg(1, CREG_FAULT_INFO), 32'h0);
-    set_root(1, scene.tlas_root);
-    begin
+    for (int c = 1; c <= 2; c++) begin
       longint done;
-      commit_now(1, done);
+      u_apb.write(creg(c, CREG_FAULT_INFO), 32'h0);
+      u_apb.expect_read(creg(c, CREG_FAULT_INFO), 32'h0);
+      set_root(c, scene.tlas_root);
+      commit_now(c, done);
     end
 
     // random errors on line reads, refills and spills
+    faults_before = status_count[ST_FAULT];
     u_mem.read_error_permille  = 8;
     u_mem.write_error_permille = 40;
     queue_scene();
@@ -338,7 +369,7 @@
       note($sformatf("context %0d FAULT_INFO %h", c, info));
     end
     full_finish("full_errors");
-    if (status_count[ST_FAULT] == 0) fail("no ray returned FAULT");
+    if (status_count[ST_FAULT] == faults_before) fail("no ray returned FAULT on random errors");
   endtask
 
   // Lines of every triangle record under a root, TLAS and BLASes alike
@@ -419,23 +450,64 @@
     full_finish("full_rewrite");
   endtask
 
-  // Resets in mid-traffic; every port, the verdict port included, is tried after initialization
-  task automatic full_reset(int rounds = 2);
+  // Every input port driven through a reset and in the first cycle after it: a ray, an APB read, a
+  // stray verdict, hit_ready and cand_ready, AXI readies, and a stray read beat and write response
+  function automatic void drive_ports_in_reset(logic on);
+    u_sink.ready_in_reset = on;
+    u_sink.verdict_in_reset = on;
+    u_mem.ready_in_reset = on;
+    u_mem.stray_in_reset = on;
+  endfunction
+
+  // Memory that answers at once, so that the first AXI responses come right after initialization
+  function automatic void fast_memory();
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 4;
+    u_mem.ar_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.r_valid_percent = 100;
+    u_mem.b_valid_percent = 100;
+  endfunction
+
+  // Resets in mid-traffic, some with an abort busy; outstanding tags are cancelled, and no result
+  // may come for a cancelled tag or twice for one ray
+  task automatic full_reset(int rounds = 3);
     logic [31:0] data;
     logic slverr;
     longint verdict_taken;
+    longint done;
+    longint first_read;
+    int victim;
     full_start("scene");
+    random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
+      queue_scene(0, 250 + 100 * round, 1);
+      repeat (300) @(posedge clk);
       random_backpressure();
-      queue_scene(0, 400 + 300 * round, 1);
       if (round == rounds) break;
-      repeat ($urandom_range(4000, 1000)) @(posedge clk);
-      note($sformatf("reset %0d with %0d rays open", round + 1, live.size()));
-      u_sink.ready_in_reset = 1'b1;
-      u_sink.verdict_in_reset = 1'b1;
+      repeat ($urandom_range(2000, 300)) @(posedge clk);
+
+      // an abort that the reset cuts short on every other round
+      if (round % 2 == 0) begin
+        victim = $urandom_range(NUM_CTX - 1, 0);
+        u_apb.write_timed(creg(victim, CREG_CMD), 32'h1 << CMD_ABORT, done);
+        abort_from[victim].push_back(done);
+        abort_to[victim].push_back(NEVER);
+        repeat ($urandom_range(40, 0)) @(posedge clk);
+      end
+      note($sformatf(
+           "reset %0d with %0d rays open, %0d candidates answered late, %0d AXI transactions outstanding",
+           round + 1,
+           live.size(),
+           u_sink.verdicts.size(),
+           u_mem.outstanding()
+           ));
+      drive_ports_in_reset(1'b1);
+      fast_memory();
       verdict_taken = 0;
       fork
-        reset_block(20);
+        reset_block($urandom_range(24, 4));
         begin
           repeat (3) @(posedge clk);
           u_ray.queue_coherent_warp(0, 1);
@@ -447,12 +519,24 @@
         end
       join
       while (!init_done) @(posedge clk);
+      first_read = u_mem.read_beats;
       while (u_apb.busy) @(posedge clk);
-      u_sink.ready_in_reset   = 1'b0;
-      u_sink.verdict_in_reset = 1'b0;
-      if (u_apb.done_cycle != init_cycle) fail("APB read held through reset completed late");
+      drive_ports_in_reset(1'b0);
+      if (u_apb.done_cycle != init_cycle) begin
+        fail($sformatf(
+             "APB read held through reset completed at cycle %0d, initialization ended at %0d",
+             u_apb.done_cycle,
+             init_cycle
+             ));
+      end
       if (data != BHR_ID_VALUE) fail("ID read across reset");
-      if (first_after_reset != init_cycle) fail("ray held through reset accepted late");
+      if (first_after_reset != init_cycle) begin
+        fail($sformatf(
+             "ray held through reset accepted at cycle %0d, initialization ended at %0d",
+             first_after_reset,
+             init_cycle
+             ));
+      end
       note($sformatf(
            "verdict held through reset taken %0d cycles after initialization ended",
            verdict_taken - init_cycle
@@ -464,30 +548,35 @@
              init_cycle
              ));
       end
+
+      // the held ray reads its root from a memory that answers at once
       check_reset_regs();
       full_setup();
+      drain("full_reset held ray");
+      if (u_mem.read_beats == first_read) fail("no AXI read after the reset");
     end
     wait_sent();
     full_finish("full_reset");
+    note($sformatf("%0d resets, %0d tags cancelled", resets - 1, cancelled));
   endtask
 
   // A tree of identical boxes, four levels of four children over triangle leaves. Every ray visits
   // every node, so its stack spills and refills.
-  function automatic int deep_tree();
+  function automatic int deep_tree(addr_t root = DEEP_ROOT, int levels = DEEP_LEVELS);
     box_node_t node;
     tri_rec_t record;
     line_ptr_t next;
     line_ptr_t level_first[DEEP_LEVELS+1];
     int count;
     count = 1;
-    next  = line_ptr_t'(DEEP_ROOT >> LINE_OFFSET_W);
-    for (int level = 0; level <= DEEP_LEVELS; level++) begin
+    next  = line_ptr_t'(root >> LINE_OFFSET_W);
+    for (int level = 0; level <= levels; level++) begin
       level_first[level] = next;
       next += line_ptr_t'(count);
       count *= CHILDREN;
     end
     count = 1;
-    for (int level = 0; level < DEEP_LEVELS; level++) begin
+    for (int level = 0; level < levels; level++) begin
       for (int i = 0; i < count; i++) begin
         node = '0;
         for (int c = 0; c < CHILDREN; c++) begin
@@ -498,7 +587,7 @@
           node.planes[c].lo_z = 8'd0;
           node.planes[c].hi_z = 8'd8;
           node.child[c].ptr = level_first[level+1] + line_ptr_t'(CHILDREN * i + c);
-          node.child[c].kind = (level == DEEP_LEVELS - 1) ? CHILD_TRI : CHILD_BOX;
+          node.child[c].kind = (level == levels - 1) ? CHILD_TRI : CHILD_BOX;
           node.child[c].count_m1 = '0;
         end
         scene.mem.write_line({level_first[level] + line_ptr_t'(i), 6'b0}, line_t'(node));
@@ -514,7 +603,7 @@
       record.v2 = vec_make(fp_bits(-1.0), fp_bits(17.0), fp_bits(1.5 + 0.025 * i));
       record.prim_id = 32'(count - 1 - i);
       record.flags = 8'h01;
-      scene.mem.write_line({level_first[DEEP_LEVELS] + line_ptr_t'(i), 6'b0}, line_t'(record));
+      scene.mem.write_line({level_first[levels] + line_ptr_t'(i), 6'b0}, line_t'(record));
     end
     return count;
   endfunction
@@ -639,6 +728,433 @@
     full_finish("full_spill");
   endtask
 
+  // A scene ray on a chosen context; with no instance mask it stays in the TLAS and ends quickly
+  function automatic ray_t scene_ray(int index, int ctx, logic tlas_only = 1'b0);
+    ray_t ray;
+    ray = scene.rays[index%scene.rays.size()];
+    ray.ctx = CTX_W'(ctx);
+    if (tlas_only) ray.mask = 8'h00;
+    return ray;
+  endfunction
+
+  // Age bound under load: every slot busy, the store past its high watermark, the intake stalled
+  // and short age limits on every context. The bin manager's checker holds the bound inside the
+  // design; the ports show only the age releases as a count.
+  task automatic full_age_load();
+    int age_limit[NUM_CTX];
+    logic [31:0] ages_start;
+    logic [31:0] ages_end;
+    logic [31:0] stalls_start;
+    logic [31:0] stalls_end;
+    longint when;
+    longint window_start;
+    longint window_end;
+    longint min_open;
+    int index;
+    full_start("scene");
+    age_limit = '{48, 64, 96, 128};
+    for (int c = 0; c < NUM_CTX; c++) begin
+      longint done;
+      set_shadow(c, CREG_AGE_LIMIT, 32'(age_limit[c]));
+      commit_now(c, done);
+    end
+    u_apb.write(REG_STORE_HWM, 32'(LOAD_HWM));
+    u_mem.latency_min = 100;
+    u_mem.latency_max = 100;
+    u_mem.ar_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.r_valid_percent = 100;
+    u_mem.b_valid_percent = 100;
+    u_sink.hit_ready_percent = 100;
+    u_sink.verdict_delay_min = 1;
+    u_sink.verdict_delay_max = 4;
+    min_open = NEVER;
+    window_start = 0;
+    window_end = 0;
+    fork
+      begin
+        // three passes of the scene rays in warps of 32 on random contexts, TLAS only
+        index = 0;
+        for (int warp = 0; warp < 3 * scene.rays.size() / 32; warp++) begin
+          int ctx;
+          while (u_ray.queued() > 256) @(posedge clk);
+          ctx = $urandom_range(NUM_CTX - 1, 0);
+          for (int i = 0; i < 32; i++) begin
+            u_ray.queue_ray(scene_ray(index, ctx, 1'b1), 0, i == 31);
+            index++;
+          end
+        end
+      end
+      begin
+        // the window opens once every slot and more than the watermark of the store are taken
+        while ((live.size() < NUM_SLOTS + LOAD_HWM + 64) && (cycle < 40000)) @(posedge clk);
+        read_perf(PERF_AGE_RELEASES, ages_start, window_start);
+        read_perf(PERF_INTAKE_STALL, stalls_start, when);
+        min_open = live.size();
+        repeat (3000) begin
+          @(posedge clk);
+          if (live.size() < min_open) min_open = live.size();
+        end
+        read_perf(PERF_AGE_RELEASES, ages_end, window_end);
+        read_perf(PERF_INTAKE_STALL, stalls_end, when);
+      end
+    join
+    note($sformatf(
+         "load window of %0d cycles: at least %0d rays open (%0d slots, watermark %0d), %0d age releases, %0d intake stall cycles",
+         window_end - window_start,
+         min_open,
+         NUM_SLOTS,
+         LOAD_HWM,
+         ages_end - ages_start,
+         stalls_end - stalls_start
+         ));
+    if (min_open < NUM_SLOTS + LOAD_HWM)
+      fail("fewer rays open than the slots and the store watermark during the window");
+    if (stalls_end == stalls_start) fail("the intake never stalled during the window");
+    wait_sent();
+    full_finish("full_age_load");
+  endtask
+
+  // Abort of a context with many open lists while another context's list reaches its age limit;
+  // the abort is swept over the cycles around the deadline. The list's release is read from PERF_11
+  // (age releases), polled over APB, and its first ray's intake starts the count, so the measured
+  // overshoot is an upper bound of the real one.
+  task automatic full_abort_age();
+    ray_t list_rays[$];
+    ray_t probe;
+    logic bin_used[int];
+    logic [31:0] base;
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [TAG_W-1:0] tag;
+    longint when;
+    longint done;
+    longint accept;
+    longint deadline;
+    longint overshoot;
+    longint worst;
+    int probe_age;
+    int bin;
+    if (!$value$plusargs("probe_age=%d", probe_age)) probe_age = 100;
+    full_start("scene");
+    u_mem.latency_min = 20;
+    u_mem.latency_max = 40;
+    u_sink.hit_ready_percent = 100;
+
+    // context 1 owns bins 0 to 31 with no age release, context 0 bins 32 to 47 with a short limit
+    set_shadow(1, CREG_BIN_RANGE, 32'h500);
+    set_shadow(1, CREG_AGE_LIMIT, 32'hffff);
+    set_shadow(0, CREG_BIN_RANGE, 32'h420);
+    set_shadow(0, CREG_AGE_LIMIT, 32'(probe_age));
+    set_shadow(2, CREG_BIN_RANGE, 32'h330);
+    set_shadow(3, CREG_BIN_RANGE, 32'h338);
+    for (int c = 0; c < NUM_CTX; c++) commit_now(c, done);
+
+    // one ray in each bin of context 1 that the scene reaches
+    for (int i = 0; i < scene.rays.size(); i++) begin
+      ray_t ray;
+      ray = scene_ray(i, 1, 1'b1);
+      if (!ray_is_valid(ray)) continue;
+      bin = int'(ray_bin(ray, cfg_hist[1][cur_seq[1]], BUILD));
+      if (bin_used.exists(bin)) continue;
+      bin_used[bin] = 1'b1;
+      list_rays.push_back(ray);
+    end
+    probe = scene_ray(0, 0, 1'b1);
+    note($sformatf("context 1 opens %0d lists, context 0 has an age limit of %0d cycles",
+                   list_rays.size(), probe_age));
+    if (list_rays.size() < 8) fail("too few lists for context 1");
+
+    worst = -NEVER;
+    for (int offset = -6; offset <= 6; offset++) begin
+      foreach (list_rays[i]) u_ray.queue_ordered(list_rays[i]);
+      wait_sent();
+      read_perf(PERF_AGE_RELEASES, base, when);
+      u_ray.queue_ordered(probe);
+      tag = u_ray.ordered[$].ray.tag;
+      while (!live.exists(tag)) @(posedge clk);
+      accept = live[tag].accept_cycle;
+      deadline = accept + longint'(probe_age);
+
+      // the APB write completes three cycles after it starts, and the abort acts one cycle later
+      while (cycle < deadline + offset - 4) @(posedge clk);
+      u_apb.write_timed(creg(1, CREG_CMD), 32'h1 << CMD_ABORT, done);
+      abort_from[1].push_back(done);
+      abort_to[1].push_back(NEVER);
+      do read_perf(PERF_AGE_RELEASES, value, when); while ((value == base) && (when < deadline + 400));
+      overshoot = when - deadline;
+      note($sformatf(
+           "abort of context 1 acts %0d cycles from the deadline: age release seen %0d cycles after it",
+           done + 1 - deadline,
+           overshoot
+           ));
+      if (value == base) fail("no age release of the list of context 0");
+      else if (overshoot > AGE_SLACK) begin
+        fail($sformatf(
+             "list of context 0 released %0d cycles after its age limit with context 1 aborted",
+             overshoot
+             ));
+      end
+      if (overshoot > worst) worst = overshoot;
+      do read_reg(creg(1, CREG_STATUS), status); while (status[STATUS_ABORT_BUSY]);
+      abort_to[1][abort_to[1].size()-1] = u_apb.done_cycle;
+      drain("full_abort_age round");
+    end
+    note($sformatf(
+         "abort against age: worst release %0d cycles after the age limit (limit %0d + %0d)",
+         worst,
+         probe_age,
+         AGE_SLACK
+         ));
+    full_finish("full_abort_age");
+    if (status_count[ST_ABORTED] == 0) fail("no ray returned ABORTED");
+  endtask
+
+  // Commits in the full build: one context commits while every context sends rays back to back,
+  // and a commit lands while a packet of the context issues into the slots
+  task automatic full_commit();
+    longint done;
+    longint stalls;
+    longint worst_stalls;
+    longint worst_first;
+    longint first_new;
+    longint accept16;
+    int ctx;
+    int index;
+    ray_t ray;
+    logic [TAG_W-1:0] tag;
+    int offsets[$];
+    full_start("scene");
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+    worst_first = 0;
+    worst_stalls = 0;
+    index = 0;
+
+    // one commit per context, twice, with rays of every context back to back
+    for (int round = 0; round < 2 * NUM_CTX; round++) begin
+      ctx = round % NUM_CTX;
+      wait_bank_idle(ctx);
+      set_shadow(ctx, CREG_GRID, 32'h111 * (2 + round % 3));
+      set_shadow(ctx, CREG_BIN_RANGE, {21'b0, 3'd3, 8'(16 * ctx + 8 * (round % 2))});
+      set_shadow(ctx, CREG_AGE_LIMIT, 32'h200 + 32'h40 * round);
+      for (int i = 0; i < 64; i++) begin
+        u_ray.queue_ordered(scene_ray(index, (i % 2 == 0) ? ctx : (i / 2) % NUM_CTX, 1'b1));
+        index++;
+      end
+      repeat (12) @(posedge clk);
+      stalls = 0;
+      fork
+        commit_now(ctx, done);
+        begin
+          repeat (40) begin
+            @(posedge clk);
+            if (ray_valid && !ray_ready) stalls++;
+          end
+        end
+      join
+      wait_sent();
+      first_new = first_of_seq.exists(ctx * 65536 + cur_seq[ctx]) ?
+          first_of_seq[ctx*65536+cur_seq[ctx]] : NEVER;
+      note($sformatf(
+           "commit of context %0d at cycle %0d: %0d intake stall cycles around it, first new-epoch ray %0d cycles after the write",
+           ctx,
+           done,
+           stalls,
+           first_new - done
+           ));
+      if (stalls != 0)
+        fail($sformatf("commit of context %0d cost %0d intake stall cycles", ctx, stalls));
+      if (first_new - done > COMMIT_FIRST_RAY_LIMIT) begin
+        fail($sformatf(
+             "context %0d took its first new-epoch ray %0d cycles after the commit",
+             ctx,
+             first_new - done
+             ));
+      end
+      if (first_new - done > worst_first) worst_first = first_new - done;
+      if (stalls > worst_stalls) worst_stalls = stalls;
+      check_epoch_regs(ctx);
+    end
+    note($sformatf(
+         "commit targets: at most %0d intake stall cycles (target 0), first new-epoch ray at most %0d cycles after the write (limit %0d)",
+         worst_stalls,
+         worst_first,
+         COMMIT_FIRST_RAY_LIMIT
+         ));
+    drain("full_commit back to back");
+
+    // a commit while a packet of context 2 issues: sixteen rays in one bypassed bin make a
+    // threshold packet, and the commit moves the root to one that always fails, so a ray of the
+    // packet that read the new bank would end with FAULT
+    u_mem.add_error_rule(BAD_ROOT, BAD_ROOT + 63, 1'b0, AXI_DECERR, -1);
+    set_shadow(2, CREG_RELEASE, 32'h3);
+    set_shadow(2, CREG_AGE_LIMIT, 32'h100);
+    offsets = '{0, 2, 4, 7, 11};
+    foreach (offsets[k]) begin
+      wait_bank_idle(2);
+      set_root(2, scene.tlas_root);
+      commit_now(2, done);
+      wait_bank_idle(2);
+      set_root(2, BAD_ROOT);
+      for (int i = 0; i < 16; i++) begin
+        u_ray.queue_ordered(scene_ray(index, 2));
+        index++;
+      end
+      tag = u_ray.ordered[$].ray.tag;
+      while (!live.exists(tag)) @(posedge clk);
+      accept16 = live[tag].accept_cycle;
+      repeat (offsets[k]) @(posedge clk);
+      u_apb.write_timed(creg(2, CREG_CMD), 32'h1 << CMD_COMMIT, done);
+      commit_fired(2, done + 1);
+      bank_faults[2*65536+cur_seq[2]] = 1'b1;
+      note($sformatf("commit of context %0d %0d cycles after the last ray of its packet",
+                     2, done - accept16));
+      for (int i = 0; i < 4; i++) begin
+        u_ray.queue_ordered(scene_ray(index, 2, 1'b1));
+        index++;
+      end
+      wait_sent();
+      drain("full_commit mid-issue");
+    end
+    wait_bank_idle(2);
+    set_root(2, scene.tlas_root);
+    commit_now(2, done);
+    u_mem.clear_error_rules();
+    full_finish("full_commit");
+  endtask
+
+  // Per-context cache lines: context 1 traverses a tree that fits in the cache while context 0,
+  // on a tree of its own, commits. Context 1 fetches none of its lines again and its rays never
+  // wait at the intake; context 0 fetches its tree again after each commit.
+  task automatic full_cache_ctx();
+    longint fetched_before[2];
+    longint warm[2];
+    longint stalls_before;
+    longint done;
+    reset_block();
+    wait_init();
+    check_reset_regs();
+    load_scene("scene");
+    foreach (SMALL_ROOT[t]) begin
+      void'(deep_tree(SMALL_ROOT[t], SMALL_LEVELS));
+      u_mem.watch_low[t]  = SMALL_ROOT[t];
+      u_mem.watch_high[t] = SMALL_ROOT[t] + addr_t'(SMALL_LINES * LINE_BYTES - 1);
+    end
+    full_setup();
+    set_root(1, SMALL_ROOT[0]);
+    set_root(0, SMALL_ROOT[1]);
+    commit_now(0, done);
+    commit_now(1, done);
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+
+    // warm the cache with both trees
+    queue_deep(64, 4'b0011);
+    wait_sent();
+    drain("full_cache_ctx warm");
+    warm = u_mem.watch_reads;
+    note($sformatf("warm-up fetched %0d lines of the tree of context 1 and %0d of context 0 (%0d lines each)",
+                   warm[0], warm[1], SMALL_LINES));
+    fetched_before = u_mem.watch_reads;
+    stalls_before = stall_by_ctx[1];
+
+    // context 1 sends rays back to back while context 0 commits twice
+    queue_deep(200, 4'b0010);
+    for (int commit = 0; commit < 2; commit++) begin
+      repeat (200) @(posedge clk);
+      wait_bank_idle(0);
+      commit_now(0, done);
+      note($sformatf("commit of context 0 at cycle %0d", done));
+      queue_deep(24, 4'b0001);
+    end
+    wait_sent();
+    drain("full_cache_ctx commits");
+    note($sformatf(
+         "while context 0 committed twice: %0d line fetches for the tree of context 1, %0d for context 0, %0d intake stall cycles on rays of context 1",
+         u_mem.watch_reads[0] - fetched_before[0],
+         u_mem.watch_reads[1] - fetched_before[1],
+         stall_by_ctx[1] - stalls_before
+         ));
+    if (u_mem.watch_reads[0] != fetched_before[0])
+      fail("context 1 fetched its lines again after a commit of context 0");
+    if (u_mem.watch_reads[1] == fetched_before[1])
+      fail("context 0 fetched none of its lines after its own commits");
+    if (stall_by_ctx[1] != stalls_before) fail("rays of context 1 stalled at the intake");
+    full_finish("full_cache_ctx");
+  endtask
+
+  // Abort of a context whose rays wait for verdicts while the other contexts keep the leaf tester
+  // busy: each waiting ray returns ABORTED within the bound, and the late verdicts are discarded
+  task automatic full_abort_verdict();
+    longint done;
+    logic [31:0] status;
+    int bound;
+    int waiting;
+    int late;
+    if (!$value$plusargs("abort_bound=%d", bound)) bound = ABORT_VERDICT_BOUND;
+    full_start("scene");
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+    u_sink.cand_ready_percent = 100;
+    u_sink.verdict_delay_min = 1;
+    u_sink.verdict_delay_max = 4;
+    u_sink.hold_verdicts = 4'b0010;
+    abort_latency_max = 0;
+    abort_watched = 0;
+
+    // rays of every context; those of context 1 stop at their first candidate
+    queue_scene(0, scene.rays.size() / 2 - 1);
+    wait_sent();
+    fork
+      queue_scene(scene.rays.size() / 2, -1, 0, 4'b1101);
+    join_none
+    waiting = 0;
+    for (int wait_cycles = 0; (wait_cycles < 20000) && (waiting < 12); wait_cycles += 50) begin
+      repeat (50) @(posedge clk);
+      waiting = 0;
+      foreach (cand_cycle[tag]) if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) waiting++;
+    end
+    if (waiting == 0) fail("no ray of context 1 waits for a verdict");
+
+    // abort; every ray of context 1 that waits for its verdict is timed to its result
+    u_apb.write_timed(creg(1, CREG_CMD), 32'h1 << CMD_ABORT, done);
+    abort_from[1].push_back(done);
+    abort_to[1].push_back(NEVER);
+    foreach (cand_cycle[tag]) if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) abort_watch[tag] = done;
+    note($sformatf("abort of context 1 at cycle %0d with %0d rays waiting for verdicts", done,
+                   abort_watch.size()));
+    do read_reg(creg(1, CREG_STATUS), status); while (status[STATUS_ABORT_BUSY]);
+    abort_to[1][abort_to[1].size()-1] = u_apb.done_cycle;
+    wait fork;
+    wait_sent();
+    drain("full_abort_verdict traffic");
+    note($sformatf(
+         "%0d rays waiting for verdicts returned ABORTED at most %0d cycles after the abort (bound %0d, %s)",
+         abort_watched,
+         abort_latency_max,
+         bound,
+         $test$plusargs("abort_bound") ? "from +abort_bound" : "testbench default"
+         ));
+    if (abort_watch.size() != 0) fail($sformatf("%0d waiting rays without a result", abort_watch.size()));
+    if (abort_latency_max > bound) begin
+      fail($sformatf("a ray waiting for a verdict returned %0d cycles after the abort", abort_latency_max));
+    end
+
+    // the late verdicts come back with no ray in the block, then new rays of every context
+    late = 0;
+    foreach (u_sink.verdicts[i]) if (u_sink.verdicts[i].ctx == 2'd1) late++;
+    u_sink.hold_verdicts = '0;
+    while (u_sink.verdicts.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    note($sformatf("%0d late verdicts of context 1 sent after the abort", late));
+    if (late == 0) fail("no late verdict to discard");
+    queue_scene(0, scene.rays.size() / 2 - 1);
+    wait_sent();
+    full_finish("full_abort_verdict");
+  endtask
+
   task automatic run_full_test(string name);
     case (name)
       "full_scene": full_scene();
@@ -650,6 +1166,11 @@
       "full_spill": full_spill();
       "full_rewrite": full_rewrite();
       "full_reset": full_reset();
+      "full_age_load": full_age_load();
+      "full_abort_age": full_abort_age();
+      "full_commit": full_commit();
+      "full_cache_ctx": full_cache_ctx();
+      "full_abort_verdict": full_abort_verdict();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();
       default: $fatal(1, "no full-build test %s", name);

@@ -485,12 +485,24 @@
       if (round == rounds) break;
       repeat ($urandom_range(3000, 500)) @(posedge clk);
 
-      // reset with traffic open: a ray, an APB read and hit_ready all wait through it
+      // reset with traffic open: a ray, an APB read, hit_ready, a stray verdict, the AXI readies
+      // and a stray write response all wait through it
       stop_consumers();
-      note($sformatf("reset %0d with %0d rays open", round + 1, live.size()));
+      note($sformatf(
+           "reset %0d with %0d rays open, %0d AXI transactions outstanding",
+           round + 1,
+           live.size(),
+           u_mem.outstanding()
+           ));
       u_sink.ready_in_reset  = 1'b1;
+      u_sink.verdict_in_reset = 1'b1;
+      u_mem.ready_in_reset = 1'b1;
+      u_mem.stray_in_reset = 1'b1;
       u_mem.aw_ready_percent = 100;
       u_mem.w_ready_percent  = 100;
+      u_mem.b_valid_percent  = 100;
+      u_mem.latency_min = 1;
+      u_mem.latency_max = 4;
       fork
         reset_block(20);
         begin
@@ -518,10 +530,16 @@
              ));
       end
       u_sink.ready_in_reset  = 1'b0;
-      u_mem.aw_ready_percent = 70;
-      u_mem.w_ready_percent  = 70;
+      u_sink.verdict_in_reset = 1'b0;
+      u_mem.ready_in_reset = 1'b0;
+      u_mem.stray_in_reset = 1'b0;
       check_reset_regs();
       drain("sort_reset held ray");
+      u_mem.aw_ready_percent = 70;
+      u_mem.w_ready_percent  = 70;
+      u_mem.b_valid_percent  = 80;
+      u_mem.latency_min = 60;
+      u_mem.latency_max = 200;
     end
     wait_sent();
     sort_finish("sort_reset");

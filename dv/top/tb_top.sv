@@ -551,6 +551,14 @@ module tb_top;
   logic fault_allowed = 1'b0;
   logic overflow_allowed = 1'b0;
   logic must_hit[logic [TAG_W-1:0]];
+  logic tag_cancelled[logic [TAG_W-1:0]];
+  logic tag_returned[logic [TAG_W-1:0]];
+  logic bank_faults[int];
+  longint stall_by_ctx[NUM_CTX];
+  longint cand_cycle[logic [TAG_W-1:0]];
+  longint abort_watch[logic [TAG_W-1:0]];
+  longint abort_latency_max;
+  int abort_watched;
 
   // Model of the full build
   bhr_scene scene;
@@ -570,6 +578,8 @@ module tb_top;
   function automatic void accept_ray(ray_t ray);
     track_t entry;
     if (live.exists(ray.tag)) fail($sformatf("tag %h accepted while outstanding", ray.tag));
+    tag_cancelled.delete(ray.tag);
+    tag_returned.delete(ray.tag);
     entry.ray = ray;
     entry.serial = serial_next++;
     entry.accept_cycle = cycle;
@@ -619,6 +629,8 @@ module tb_top;
   function automatic void finish_ray(logic [TAG_W-1:0] tag);
     live.delete(tag);
     traced.delete(tag);
+    cand_cycle.delete(tag);
+    tag_returned[tag] = 1'b1;
     u_ray.release_tag(tag);
   endfunction
 
@@ -628,6 +640,8 @@ module tb_top;
     if (!SORT) aborted_model[tag] = model_of(tag);
     live.delete(tag);
     traced.delete(tag);
+    cand_cycle.delete(tag);
+    tag_returned[tag] = 1'b1;
     aborted_tags[tag] = 1'b1;
   endfunction
 
@@ -657,7 +671,16 @@ module tb_top;
     results_total++;
     status_count[hit.status]++;
     if (!live.exists(hit.tag)) begin
-      fail($sformatf("result %h for tag %h, which is not outstanding", hit, hit.tag));
+      fail($sformatf(
+           "result %h for tag %h, which is not outstanding%s",
+           hit,
+           hit.tag,
+           tag_cancelled.exists(
+               hit.tag
+           ) ? " (cancelled by a reset)" : tag_returned.exists(
+               hit.tag
+           ) ? " (its result came already)" : ""
+           ));
       return;
     end
     entry = live[hit.tag];
@@ -692,7 +715,8 @@ module tb_top;
         end else begin
           allowed = entry.valid_ray &&
               ((fault_allowed && error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
-               overflow_allowed);
+               overflow_allowed ||
+               bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq));
         end
       end
       ST_HIT, ST_MISS: begin
@@ -722,6 +746,25 @@ module tb_top;
     if (entry.must_abort && (hit.status != ST_ABORTED)) begin
       fail($sformatf("tag %h accepted during an abort returned status %0d", hit.tag, hit.status));
     end
+    if (!SORT && entry.valid_ray && bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq) &&
+        (hit.status != ST_FAULT) && (hit.status != ST_ABORTED)) begin
+      fail($sformatf(
+           "tag %h of a bank whose root always fails returned status %0d", hit.tag, hit.status));
+    end
+
+    // a ray that waited for a verdict when its context was aborted returns ABORTED in bounded time
+    if (abort_watch.exists(hit.tag)) begin
+      if (hit.status != ST_ABORTED) begin
+        fail($sformatf(
+             "tag %h waited for a verdict at the abort but returned status %0d", hit.tag, hit.status
+             ));
+      end
+      if (when - abort_watch[hit.tag] > abort_latency_max) begin
+        abort_latency_max = when - abort_watch[hit.tag];
+      end
+      abort_watched++;
+      abort_watch.delete(hit.tag);
+    end
 
     if (must_hit.exists(hit.tag)) begin
       if (hit.status != ST_HIT)
@@ -749,6 +792,7 @@ module tb_top;
       return;
     end else begin
       model = model_of(cand.tag);
+      cand_cycle[cand.tag] = cycle;
     end
     if (!model.allows_candidate(cand)) begin
       fail($sformatf("candidate %h is not one that tag %h can present", cand, cand.tag));
@@ -909,11 +953,14 @@ module tb_top;
   always @(posedge clk) begin
     hit_t  hit;
     cand_t cand;
+    ray_t  presented;
     if (rst_n && m_axi_wvalid && m_axi_wready) w_beat_cycles.push_back(cycle);
     while ((w_beat_cycles.size() != 0) && (w_beat_cycles[0] < cycle - 70000)) begin
       void'(w_beat_cycles.pop_front());
     end
     if (rst_n && ray_valid && ray_ready) accept_ray(ray_t'(ray_data));
+    presented = ray_t'(ray_data);
+    if (rst_n && init_done && ray_valid && !ray_ready) stall_by_ctx[presented.ctx]++;
     while (u_sink.hits.size() != 0) begin
       hit = u_sink.hits[0].hit;
       check_result(hit, u_sink.hits[0].cycle);
@@ -1094,7 +1141,11 @@ module tb_top;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     cancelled += live.size();
+    foreach (live[tag]) tag_cancelled[tag] = 1'b1;
     live.delete();
+    cand_cycle.delete();
+    abort_watch.delete();
+    bank_faults.delete();
     traced.delete();
     aborted_tags.delete();
     aborted_model.delete();
