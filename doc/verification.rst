@@ -359,6 +359,7 @@ Bus-functional models
      - Takes results and candidates with random ready, checks that a presented result or candidate does not
        change until it is taken, and answers every candidate with the verdict of the shared
        ``bhr_verdict_policy`` after a random delay, in any order. Verdicts of a context can be held back.
+       It can hold ``hit_ready`` and ``cand_ready`` high and present a stray verdict through a reset.
    * - ``bhr_axi_mem_bfm``
      - AXI4 master
      - Slave over a ``bhr_mem_image`` that the model shares. Each burst gets a latency of 60 to 200 cycles.
@@ -368,7 +369,9 @@ Bus-functional models
        It checks the master's side: INCR bursts of 16-byte beats, cache 0b0011 and prot 0, no 4 KB crossing,
        the burst length and alignment of each ID range, IDs inside the map, one line read per fill ID, at
        most 16 refills and 16 spills outstanding, WLAST on the last beat, and request channels held stable
-       until ready. It drops every transaction when the block is reset.
+       until ready. It drops every transaction when the block is reset. It can hold its readies high through
+       a reset, and present a stray read beat and write response that stay until the first cycle after the
+       reset ends. It counts the line reads (IDs below 32) that fall into two address windows.
    * - ``bhr_apb_bfm``
      - APB4
      - ``write``, ``read``, ``expect_read``, ``write_expect_error`` and ``read_expect_error``. Each access
@@ -413,8 +416,16 @@ its bin under the bank of its (context, epoch). The testbench then checks:
 - sort-only: a software process reads RING_WPTR at random times, checks every entry it has passed in memory
   and hands the slots back through RING_RPTR. A ray is done when its entry is published.
 
-A reset cancels every open tag. At the end of a test every ray has its outcome, INFLIGHT0 and INFLIGHT1 read
-zero, EPOCH_SEQ and RETIRED_SEQ match the commits, and every ring is empty.
+A reset cancels every open tag. A result for a tag that is not open fails the test, and the message says
+whether the tag was cancelled by a reset or has had its result already. Tags are handed out in turn over all
+65,536 values, so a cancelled or finished tag is not reused within a test. At the end of a test every ray has
+its outcome, INFLIGHT0 and INFLIGHT1 read zero, EPOCH_SEQ and RETIRED_SEQ match the commits, and every ring is
+empty.
+
+The bound checkers of the design (``*_chk.sv``) run in every top-level test. The simulator ends a run whose
+assertion has fired with a nonzero exit code, and the test runner counts such a run as failed even when the
+testbench prints PASS. This holds the bin manager's age bound (AGE_LIMIT plus 40 cycles) in every top-level
+test.
 
 The port rules are checked every cycle: while ``rst_n`` is low (from the second edge of reset, which is the
 first that a synchronous reset acts on) and until ``ray_ready`` first rises, ``ray_ready``,
@@ -424,6 +435,18 @@ sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low.
 
 The cycle watchdog ends a run when no transfer happens on any port for 30,000 cycles while rays are open,
 when initialization does not end, or at 3,000,000 cycles (``+max_cycles``).
+
+Releases at the ports
+~~~~~~~~~~~~~~~~~~~~~
+
+In the full build no port shows when a list leaves its bin, because a released packet may still wait for
+quota and slots before it reads memory. ``full_abort_age`` therefore reads PERF_11 (lists released by age)
+over APB, one read every three cycles, in a run where exactly one list can leave by age. The age is counted
+from the cycle in which the list's ray was taken on the intake, and the release from the cycle in which a
+read first shows the new count. Both ends make the measured age longer than the real one, by the intake
+pipeline and by up to three cycles of polling, so the figure is an upper bound. Under load
+(``full_age_load``) many lists leave for several reasons at once, so the ports give no age of a single list,
+and the bound is held by the bin manager's checker alone.
 
 Queue occupancy
 ~~~~~~~~~~~~~~~
@@ -486,8 +509,9 @@ Tests
      - Ring full and drain
    * - ``sort_reset``
      - Three resets in mid-traffic; a ray, an APB read and ``hit_ready`` held through reset are taken in the
-       first cycle of ``ray_ready``; register reset values
-     - Reset alone, in mid-traffic, and an access in the first cycle after it
+       first cycle of ``ray_ready``; a stray verdict, the AXI readies and a stray write response are held
+       through reset and are never taken; register reset values
+     - Reset alone, in mid-traffic, and an access on every input port in the first cycle after it
    * - ``sort_invalid``
      - A NaN of four kinds in each field, every signed zero direction, ``tmin`` above ``tmax``; valid edge
        cases (``tmin`` equal to ``tmax``, signed zero ``t``, infinities, denormal directions, origins outside
@@ -522,9 +546,10 @@ Tests
      - An abort while verdicts of the context are held back; the late verdicts are discarded
      - An abort while rays await verdicts
    * - ``full_errors``
-     - A root that always answers DECERR (every ray FAULT, FILL record with the root's address and
-       DECERR), then random errors on line reads, refills and spills
-     - Every ray one outcome across bus errors; fault records
+     - A root that always answers DECERR on context 1 and one that always answers SLVERR on context 2 (every
+       ray FAULT, a FILL record with the root's address and the response as the memory gave it, a nonzero
+       count), then random errors on line reads, refills and spills
+     - Every ray one outcome across bus errors; fault records show the response received
    * - ``full_spill``
      - A tree of identical boxes built by the testbench, four levels deep, so that every ray spills and
        refills (PERF_9 and PERF_10 must move); then every refill answers an error (every ray FAULT, REFILL
@@ -536,9 +561,46 @@ Tests
        the new memory, RETIRED_SEQ shows the old epoch
      - Rewriting a freed structure in place between commits
    * - ``full_reset``
-     - Resets in mid-traffic; a ray and an APB read held through reset are taken in the first cycle of
-       ``ray_ready``, a held verdict within four cycles
-     - Reset alone, in mid-traffic, and an access in the first cycle after it
+     - Three resets in mid-traffic of 4 to 24 cycles, two of them while an abort is busy. Through each reset
+       and in the first cycle after it, a ray, an APB read, a stray verdict, ``hit_ready`` and ``cand_ready``,
+       the AXI readies and a stray read beat and write response are all presented. The ray and the read are
+       taken in the first cycle of ``ray_ready``, the verdict within four cycles, and the stray AXI beats
+       never. The memory answers within four cycles after the reset, so the first fills return at once. No
+       result comes for a cancelled tag and none twice; register reset values
+     - Reset alone, in mid-traffic, and an access on every input port in the first cycle after it
+   * - ``full_age_load``
+     - Three passes of the small team scene's rays (TLAS only) on four contexts with age limits of 48, 64,
+       96 and 128 cycles, STORE_HWM 256 and a fixed 100-cycle memory. A window of 3,000 cycles opens once
+       more rays are open than the 256 slots and the watermark together, and the intake must stall in it.
+       The test prints the rays open, the age releases and the stall cycles of the window
+     - Age bound with every slot busy, the store past its watermark and the intake stalled (held by the
+       bin manager's checker)
+   * - ``full_abort_age``
+     - Context 1 opens one list in each of its 32 bins, context 0 one list with an age limit of 100 cycles
+       (``+probe_age``), and context 1 is aborted so that the abort acts from 6 cycles before to 6 cycles
+       after the list's deadline; the list's release is read from PERF_11
+     - Abort against age: the other context's list leaves within its age limit plus 40 cycles
+   * - ``full_commit``
+     - Eight commits, one per context twice, changing grid, bin range and age limit while every context
+       sends rays back to back. Then, five times, a commit of context 2 from 4 to 15 cycles after the last
+       ray of a 16-ray threshold packet in a bypassed bin, with the new bank's root at an address that always
+       fails: the packet's rays must return their old-epoch results and the new-epoch rays FAULT
+     - Commit target in the full build (zero intake stall cycles, first new-epoch ray within 8 cycles); a
+       commit while a packet of the context issues into the slots
+   * - ``full_cache_ctx``
+     - Contexts 0 and 1 traverse small trees of their own (21 lines each) built by the testbench. After a
+       warm-up, context 1 sends 200 rays back to back while context 0 commits twice. The line reads of each
+       tree are counted at the AXI port
+     - A commit clears only its own context's cache lines: context 1 fetches none of its lines again and its
+       rays never stall at the intake, while context 0 fetches its tree again
+   * - ``full_abort_verdict``
+     - The non-opaque scene on four contexts with verdicts of context 1 held back and prompt verdicts for the
+       others. Context 1 is aborted with 12 or more rays waiting for verdicts while the others keep sending
+       leaf work. Each waiting ray must return ABORTED within the bound, 64 cycles from the APB write or the
+       value of ``+abort_bound``, because the interface specification (Abort) gives no figure yet. The held
+       verdicts are then sent with
+       no ray in the block, and new rays of every context must match the model
+     - An abort while rays await verdicts; late verdicts are discarded
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below

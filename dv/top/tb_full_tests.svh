@@ -482,7 +482,7 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      queue_scene(0, 250 + 100 * round, 1);
+      queue_scene(0, 200 + 80 * round, 1);
       repeat (300) @(posedge clk);
       random_backpressure();
       if (round == rounds) break;
