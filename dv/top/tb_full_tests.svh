@@ -479,6 +479,7 @@
     longint done;
     longint first_read;
     int victim;
+    int reset_cycles;
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
@@ -489,6 +490,7 @@
       repeat ($urandom_range(2000, 300)) @(posedge clk);
 
       // an abort that the reset cuts short on every other round
+      victim = -1;
       if (round % 2 == 0) begin
         victim = $urandom_range(NUM_CTX - 1, 0);
         u_apb.write_timed(creg(victim, CREG_CMD), 32'h1 << CMD_ABORT, done);
@@ -496,18 +498,21 @@
         abort_to[victim].push_back(NEVER);
         repeat ($urandom_range(40, 0)) @(posedge clk);
       end
+      reset_cycles = $urandom_range(24, 4);
       note($sformatf(
-           "reset %0d with %0d rays open, %0d candidates answered late, %0d AXI transactions outstanding",
+           "reset %0d of %0d cycles with %0d rays open, %0d verdicts pending, %0d AXI transactions outstanding, %s",
            round + 1,
+           reset_cycles,
            live.size(),
            u_sink.verdicts.size(),
-           u_mem.outstanding()
+           u_mem.outstanding(),
+           (victim < 0) ? "no abort" : $sformatf("an abort of context %0d busy", victim)
            ));
       drive_ports_in_reset(1'b1);
       fast_memory();
       verdict_taken = 0;
       fork
-        reset_block($urandom_range(24, 4));
+        reset_block(reset_cycles);
         begin
           repeat (3) @(posedge clk);
           u_ray.queue_coherent_warp(0, 1);
