@@ -584,7 +584,8 @@ Tests
      - Eight commits, one per context twice, changing grid, bin range and age limit while every context
        sends rays back to back. Then, five times, a commit of context 2 from 4 to 15 cycles after the last
        ray of a 16-ray threshold packet in a bypassed bin, with the new bank's root at an address that always
-       fails: the packet's rays must return their old-epoch results and the new-epoch rays FAULT
+       fails: the packet's rays must return their old-epoch results and the new-epoch rays FAULT. The ports
+       do not show when the packet issues, so the commit is swept over the cycles after its last ray
      - Commit target in the full build (zero intake stall cycles, first new-epoch ray within 8 cycles); a
        commit while a packet of the context issues into the slots
    * - ``full_cache_ctx``
@@ -617,7 +618,10 @@ Tests
 Results
 ~~~~~~~
 
-These figures come from ``make test`` runs of the tests named, on the seeds in ``dv/top/tests.mk``.
+These figures come from ``make test`` runs of the tests named, on the seeds in ``dv/top/tests.mk``. The rows
+from ``full_reset`` down to ``full_abort_verdict`` come from runs after the testbench learned to drive every
+port through a reset, to time aborted rays and to count line reads by address. The other rows come from
+earlier runs and were not repeated with the changed testbench.
 
 .. list-table::
    :header-rows: 1
@@ -645,24 +649,57 @@ These figures come from ``make test`` runs of the tests named, on the seeds in `
      - 4,508 against 4,220, 6.8% more with sorting
    * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
      - 71.0% (target 75%)
+   * - Resets on every port, sort-only build (``sort_reset``)
+     - 3 of 3 runs passed
+   * - Resets on every port, full build (``full_reset``)
+     - 0 of 3 runs passed, as listed below
+   * - Fill errors with both responses (``full_errors``)
+     - SLVERR recorded as SLVERR, DECERR recorded as SLVERR, as listed below
+   * - Age bound with every slot busy and the store past its watermark (``full_age_load``)
+     - 0 of 2 runs passed. In the window, at least 582 rays open, no age release and about 2,180 intake
+       stall cycles; the bin checker reports lists up to 1,075 and 1,386 cycles old with age limits of 64
+       and 96, overshoots of 1,011 and 1,290 cycles (target 40)
+   * - Release of a list at its age limit while another context is aborted (``full_abort_age``)
+     - 2 of 2 runs passed; at most 19 cycles after the limit over 13 alignments (target 40)
+   * - Intake stall cycles in the 40 cycles around each of eight commits, full build (``full_commit``)
+     - 0 on both seeds (target 0)
+   * - First new-epoch ray of the committing context after the COMMIT write, full build (``full_commit``)
+     - 2 cycles on both seeds (target 8)
+   * - Commit from 4 to 15 cycles after the last ray of a threshold packet (``full_commit``)
+     - 2 of 2 runs passed; every packet ray returned its old-epoch result
+   * - Line reads of context 1's tree while context 0 commits twice (``full_cache_ctx``)
+     - 42, every line of the 21-line tree once per commit (target 0); no intake stall on context 1
+   * - Aborted rays that waited for verdicts, from the ABORT write to the result (``full_abort_verdict``)
+     - 2 of 2 runs passed; 13 and 12 rays, at most 33 cycles (testbench bound 64), every late verdict
+       discarded
    * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
      - 0.1 beside 12.8 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
      - 0.00 rays with no stall cycle, 0.000 rays held at the port
 
-The four full-build tests fail for these reasons:
+These full-build tests fail:
 
-- ``full_errors``: every line read of the failing root is answered DECERR, but FAULT_INFO of the context
-  records response 2 (SLVERR) with kind FILL and the right address.
-- ``full_reset``: after a reset in mid-traffic with 395 rays open, the bound checkers of the key generator
-  (intake and invalid credits unknown), its invalid-ray queue and the context manager (in-flight count of
-  context 3 falling below zero) fire, and the hit port then returns results for tags that are not open,
-  the same result several times. The sort-only build passes the same reset sequence.
+- ``full_errors``: context 2's root is answered SLVERR and its FAULT_INFO records response 2 (SLVERR), kind
+  FILL and the right address. Context 1's root is answered DECERR on every read, but its FAULT_INFO also
+  records response 2.
+- ``full_reset``: on every seed the first two resets pass, and after the third, with about 440 rays open,
+  the bound checkers of the context manager (in-flight count of epoch 1 falling below zero), the key
+  generator (accept and stall events, intake and invalid credits unknown) and its invalid-ray queue fire
+  600 to 800 cycles after initialization. The hit port then returns results for rays that have had theirs,
+  some twice in a few cycles. The sort-only build passes the same sequence.
+- ``full_age_load``: with every slot busy, the store past its watermark and the intake stalled, no list is
+  released by age for 3,000 cycles, and the bin checker fires on lists more than 1,000 cycles past their
+  limit.
+- ``full_cache_ctx``: each commit of context 0 makes context 1 read all 21 lines of its tree again, so a
+  commit still drops every context's cache lines. Context 1's intake did not stall.
 - ``full_perf_sort``: the sort cut is 0.1%, and 0.0% and -0.2% with 3 and 2 grid bits. Both orders fetch
   about as many lines as the image has (6,913), so this workload is dominated by lines that are read the
   first time.
 - ``full_perf_box``: 71.0% busy, and the bin manager's own checker reports a list 2,874 cycles old with an
   age limit of 1,024. ``full_perf_sort`` shows the same checker failures.
+
+The bin checker prints a list's age only when the list has broken its bound, so a run that holds the bound
+shows no worst overshoot under load. The ``full_age_load`` figures above are read from its messages.
 
 A verdict held through reset is taken one cycle after ``ray_ready`` rises. The specification does not ask for
 the same cycle, and ``full_reset`` allows four.
