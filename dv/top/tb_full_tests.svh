@@ -483,7 +483,8 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      queue_scene(0, 200 + 80 * round, 1);
+      // about 450 rays open at each reset, which is more than the slots hold
+      queue_scene(0, (round == rounds) ? 255 : 449, 1);
       repeat (300) @(posedge clk);
       random_backpressure();
       if (round == rounds) break;
