@@ -483,8 +483,8 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      // about 450 rays open at each reset, which is more than the slots hold
-      queue_scene(0, (round == rounds) ? 255 : 449, 1);
+      // 550 rays in each round, more than the slots and half the store hold together
+      queue_scene(0, 549, 1);
       repeat (300) @(posedge clk);
       random_backpressure();
       if (round == rounds) break;
