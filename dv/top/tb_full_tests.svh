@@ -483,8 +483,11 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      // 550 rays in each round, more than the slots and half the store hold together
-      queue_scene(0, 549, 1);
+      // the scene's rays with 2% invalid, then a burst of invalid rays for the invalid-ray queue
+      queue_scene(0, -1, 2);
+      for (int i = 0; i < 40; i++) begin
+        u_ray.queue_ray(u_ray.random_invalid_ray(scene_ray(i, $urandom_range(NUM_CTX - 1, 0))));
+      end
       repeat (300) @(posedge clk);
       random_backpressure();
       if (round == rounds) break;
