@@ -483,10 +483,16 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      // the scene's rays with 2% invalid, then a burst of invalid rays for the invalid-ray queue
-      queue_scene(0, -1, 2);
-      for (int i = 0; i < 40; i++) begin
-        u_ray.queue_ray(u_ray.random_invalid_ray(scene_ray(i, $urandom_range(NUM_CTX - 1, 0))));
+      // the scene's rays with 1% invalid, then two warps of 32 rays that are all zero, which are
+      // invalid for their zero direction
+      queue_scene(0, -1, 1);
+      for (int w = 0; w < 2; w++) begin
+        int ctx;
+        ray_t ray;
+        ctx = $urandom_range(NUM_CTX - 1, 0);
+        ray = '0;
+        ray.ctx = CTX_W'(ctx);
+        for (int i = 0; i < 32; i++) u_ray.queue_ray(ray, 0, i == 31);
       end
       repeat (300) @(posedge clk);
       random_backpressure();
