@@ -480,19 +480,23 @@
     longint first_read;
     int victim;
     int reset_cycles;
+    int ray_count;
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      // the scene's rays with 1% invalid, then two warps of 32 rays that are all zero, which are
-      // invalid for their zero direction
-      queue_scene(0, -1, 1);
-      for (int w = 0; w < 2; w++) begin
+      // 251 rays in the first round and 100 more in each later one, with 1% invalid; past the
+      // scene's 512 rays come rays whose every bit is zero, invalid for their zero direction
+      ray_count = 251 + 100 * round;
+      queue_scene(0, (ray_count < scene.rays.size()) ? ray_count - 1 : -1, 1);
+      for (int first = scene.rays.size(); first < ray_count; first += 32) begin
         int ctx;
         ray_t ray;
         ctx = $urandom_range(NUM_CTX - 1, 0);
         ray = '0;
         ray.ctx = CTX_W'(ctx);
-        for (int i = 0; i < 32; i++) u_ray.queue_ray(ray, 0, i == 31);
+        for (int i = first; (i < first + 32) && (i < ray_count); i++) begin
+          u_ray.queue_ray(ray, 0, (i == first + 31) || (i == ray_count - 1));
+        end
       end
       repeat (300) @(posedge clk);
       random_backpressure();
