@@ -561,9 +561,9 @@ Tests
        the new memory, RETIRED_SEQ shows the old epoch
      - Rewriting a freed structure in place between commits
    * - ``full_reset``
-     - Three resets in mid-traffic of 4 to 24 cycles, two of them while an abort is busy. The rounds send
-       251, 351, 451 and 551 rays with 1% invalid, the scene's 512 rays followed by rays whose every bit is
-       zero (invalid for their zero direction). Through each reset
+     - Six resets of 2 to 24 cycles, 100 to 2,300 cycles into the traffic of a round, three of them while
+       an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1% invalid, the scene's 512 rays
+       followed by rays whose every bit is zero (invalid for their zero direction). Through each reset
        and in the first cycle after it, a ray, an APB read, a stray verdict, ``hit_ready`` and ``cand_ready``,
        the AXI readies and a stray read beat and write response are all presented. The ray and the read are
        taken in the first cycle of ``ray_ready``, the verdict within four cycles, and the stray AXI beats

@@ -472,7 +472,7 @@
 
   // Resets in mid-traffic, some with an abort busy; outstanding tags are cancelled, and no result
   // may come for a cancelled tag or twice for one ray
-  task automatic full_reset(int rounds = 3);
+  task automatic full_reset(int rounds = 6);
     logic [31:0] data;
     logic slverr;
     longint verdict_taken;
@@ -484,9 +484,9 @@
     full_start("scene");
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
-      // 251 rays in the first round and 100 more in each later one, with 1% invalid; past the
-      // scene's 512 rays come rays whose every bit is zero, invalid for their zero direction
-      ray_count = 251 + 100 * round;
+      // 251 to 551 rays a round with 1% invalid; past the scene's 512 rays come rays whose every
+      // bit is zero, invalid for their zero direction
+      ray_count = 251 + 100 * (round % 4);
       queue_scene(0, (ray_count < scene.rays.size()) ? ray_count - 1 : -1, 1);
       for (int first = scene.rays.size(); first < ray_count; first += 32) begin
         int ctx;
@@ -501,7 +501,7 @@
       repeat (300) @(posedge clk);
       random_backpressure();
       if (round == rounds) break;
-      repeat ($urandom_range(2000, 300)) @(posedge clk);
+      repeat ($urandom_range(2000, 100)) @(posedge clk);
 
       // an abort that the reset cuts short on every other round
       victim = -1;
@@ -512,7 +512,7 @@
         abort_to[victim].push_back(NEVER);
         repeat ($urandom_range(40, 0)) @(posedge clk);
       end
-      reset_cycles = $urandom_range(24, 4);
+      reset_cycles = $urandom_range(24, 2);
       note($sformatf(
            "reset %0d of %0d cycles with %0d rays open, %0d verdicts pending, %0d AXI transactions outstanding, %s",
            round + 1,
