@@ -561,7 +561,7 @@ Tests
        the new memory, RETIRED_SEQ shows the old epoch
      - Rewriting a freed structure in place between commits
    * - ``full_reset``
-     - Six resets of 2 to 24 cycles, 100 to 2,300 cycles into the traffic of a round, three of them while
+     - Six resets of 2 to 24 cycles, 400 to 2,300 cycles after the traffic of a round is queued, three while
        an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1% invalid, the scene's 512 rays
        followed by rays whose every bit is zero (invalid for their zero direction). Through each reset
        and in the first cycle after it, a ray, an APB read, a stray verdict, ``hit_ready`` and ``cand_ready``,

@@ -110,6 +110,11 @@
     ray_t ray;
     int   ctx;
     if (last < 0) last = scene.rays.size() - 1;
+    if (last >= scene.rays.size()) begin
+      fail($sformatf("scene rays %0d to %0d asked for, the scene has %0d", first, last,
+                     scene.rays.size()));
+      last = scene.rays.size() - 1;
+    end
     for (int i = first; i <= last; i++) begin
       if ((only_kind >= 0) && (i < brute.size()) && (brute[i].kind != only_kind)) continue;
       ray = scene.rays[i];

@@ -958,6 +958,8 @@ module tb_top;
     while ((w_beat_cycles.size() != 0) && (w_beat_cycles[0] < cycle - 70000)) begin
       void'(w_beat_cycles.pop_front());
     end
+    if (rst_n && ray_valid && $isunknown(ray_data)) fail($sformatf("ray_data unknown: %h", ray_data));
+    if (rst_n && verdict_valid && $isunknown(verdict_data)) fail("verdict_data unknown");
     if (rst_n && ray_valid && ray_ready) accept_ray(ray_t'(ray_data));
     presented = ray_t'(ray_data);
     if (rst_n && init_done && ray_valid && !ray_ready) stall_by_ctx[presented.ctx]++;
