@@ -431,7 +431,8 @@ The port rules are checked every cycle: while ``rst_n`` is low (from the second 
 first that a synchronous reset acts on) and until ``ray_ready`` first rises, ``ray_ready``,
 ``verdict_ready``, ``pready``, ``hit_valid``, ``cand_valid``, ``irq``, every AXI valid and ``rready`` and
 ``bready`` are low, and initialization ends within 1,100 (full) or 2,100 (sort-only) cycles. In the
-sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low.
+sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low. The testbench also checks its
+own side: ``ray_data`` and ``verdict_data`` hold no unknown bit while their valid is high.
 
 The cycle watchdog ends a run when no transfer happens on any port for 30,000 cycles while rays are open,
 when initialization does not end, or at 3,000,000 cycles (``+max_cycles``).
@@ -654,7 +655,7 @@ earlier runs and were not repeated with the changed testbench.
    * - Resets on every port, sort-only build (``sort_reset``)
      - 3 of 3 runs passed
    * - Resets on every port, full build (``full_reset``)
-     - 0 of 3 runs passed, as listed below
+     - 3 of 3 runs passed, 18 resets with 238 to 510 rays open
    * - Fill errors with both responses (``full_errors``)
      - SLVERR recorded as SLVERR, DECERR recorded as SLVERR, as listed below
    * - Age bound with every slot busy and the store past its watermark (``full_age_load``)
@@ -684,11 +685,6 @@ These full-build tests fail:
 - ``full_errors``: context 2's root is answered SLVERR and its FAULT_INFO records response 2 (SLVERR), kind
   FILL and the right address. Context 1's root is answered DECERR on every read, but its FAULT_INFO also
   records response 2.
-- ``full_reset``: on every seed the first two resets pass, and after the third, with about 440 rays open,
-  the bound checkers of the context manager (in-flight count of epoch 1 falling below zero), the key
-  generator (accept and stall events, intake and invalid credits unknown) and its invalid-ray queue fire
-  600 to 800 cycles after initialization. The hit port then returns results for rays that have had theirs,
-  some twice in a few cycles. The sort-only build passes the same sequence.
 - ``full_age_load``: with every slot busy, the store past its watermark and the intake stalled, no list is
   released by age for 3,000 cycles, and the bin checker fires on lists more than 1,000 cycles past their
   limit.
@@ -699,6 +695,12 @@ These full-build tests fail:
   first time.
 - ``full_perf_box``: 71.0% busy, and the bin manager's own checker reports a list 2,874 cycles old with an
   age limit of 1,024. ``full_perf_sort`` shows the same checker failures.
+
+An earlier ``full_reset`` failed with the bound checkers of the key generator and the context manager
+firing and results coming twice. The cause was in the testbench: ``queue_scene`` read rays past the end of
+the scene's queue, which gives rays whose bits are unknown, and sent them. The testbench now refuses such a
+request and fails a run in which ``ray_data`` or ``verdict_data`` holds an unknown bit while its valid is
+high. With the same traffic sent as defined all-zero rays, every reset passes.
 
 The bin checker prints a list's age only when the list has broken its bound, so a run that holds the bound
 shows no worst overshoot under load. The ``full_age_load`` figures above are read from its messages.
