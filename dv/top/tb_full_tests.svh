@@ -11,6 +11,7 @@
   localparam addr_t DEEP_ROOT = 40'h50_0000_0000;
   localparam int DEEP_LEVELS = 4;
   localparam int VERDICT_AFTER_INIT = 4;
+  localparam logic [7:0] FLAG_FORCE_NON_OPAQUE = 8'h10;
   localparam addr_t BAD_ROOT_SLVERR = 40'h7e_0000_0000;
   localparam addr_t SMALL_ROOT[2] = '{40'h51_0000_0000, 40'h52_0000_0000};
   localparam int SMALL_LEVELS = 2;
@@ -105,7 +106,8 @@
 
   // Queue scene rays first .. last in warps of 32 on random contexts; a few turn invalid
   task automatic queue_scene(int first = 0, int last = -1, int invalid_percent = 0,
-                             logic [NUM_CTX-1:0] mask = '1, int only_kind = -1);
+                             logic [NUM_CTX-1:0] mask = '1, int only_kind = -1,
+                             logic [7:0] add_flags = '0);
     ray_t warp[$];
     ray_t ray;
     int   ctx;
@@ -118,6 +120,7 @@
     for (int i = first; i <= last; i++) begin
       if ((only_kind >= 0) && (i < brute.size()) && (brute[i].kind != only_kind)) continue;
       ray = scene.rays[i];
+      ray.flags |= add_flags;
       if ((invalid_percent != 0) && ($urandom_range(99, 0) < invalid_percent)) begin
         ray = u_ray.random_invalid_ray(ray);
       end
@@ -475,6 +478,13 @@
     u_mem.b_valid_percent = 100;
   endfunction
 
+  // Context 3 traverses the deep tree, so that its rays spill and refill
+  task automatic deep_root(int ctx);
+    longint done;
+    set_root(ctx, DEEP_ROOT);
+    commit_now(ctx, done);
+  endtask
+
   // Resets in mid-traffic, some with an abort busy; outstanding tags are cancelled, and no result
   // may come for a cancelled tag or twice for one ray
   task automatic full_reset(int rounds = 6);
@@ -487,12 +497,18 @@
     int reset_cycles;
     int ray_count;
     full_start("scene");
+    void'(deep_tree());
+    deep_root(3);
     random_backpressure();
     for (int round = 0; round <= rounds; round++) begin
       // 251 to 551 rays a round with 1% invalid; past the scene's 512 rays come rays whose every
       // bit is zero, invalid for their zero direction
       ray_count = 251 + 100 * (round % 4);
-      queue_scene(0, (ray_count < scene.rays.size()) ? ray_count - 1 : -1, 1);
+      u_sink.verdict_delay_min = 1;
+      u_sink.verdict_delay_max = round[0] ? 200 : 40;
+      queue_scene(0, (ray_count < scene.rays.size()) ? ray_count - 1 : -1, 1, 4'b0111, -1,
+                  round[0] ? FLAG_FORCE_NON_OPAQUE : 8'h00);
+      queue_deep(48, 4'b1000);
       for (int first = scene.rays.size(); first < ray_count; first += 32) begin
         int ctx;
         ray_t ray;
@@ -576,6 +592,7 @@
       // the held ray reads its root from a memory that answers at once
       check_reset_regs();
       full_setup();
+      deep_root(3);
       drain("full_reset held ray");
       if (u_mem.read_beats == first_read) fail("no AXI read after the reset");
     end
