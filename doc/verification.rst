@@ -563,8 +563,12 @@ Tests
      - Rewriting a freed structure in place between commits
    * - ``full_reset``
      - Six resets of 2 to 24 cycles, 400 to 2,300 cycles after the traffic of a round is queued, three while
-       an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1% invalid, the scene's 512 rays
-       followed by rays whose every bit is zero (invalid for their zero direction). Through each reset
+       an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1% invalid on contexts 0 to 2, the
+       scene's 512 rays followed by rays whose every bit is zero (invalid for their zero direction). Every
+       other round forces them non-opaque, with a memory that answers within four cycles and verdicts after
+       up to 200 cycles, so that verdicts are pending at the reset. Context 3 traverses the deep tree of
+       ``full_spill`` with 48 rays in every round that a reset ends, so that spills and refills are in
+       flight. Through each reset
        and in the first cycle after it, a ray, an APB read, a stray verdict, ``hit_ready`` and ``cand_ready``,
        the AXI readies and a stray read beat and write response are all presented. The ray and the read are
        taken in the first cycle of ``ray_ready``, the verdict within four cycles, and the stray AXI beats

@@ -508,7 +508,10 @@
       u_sink.verdict_delay_max = round[0] ? 200 : 40;
       queue_scene(0, (ray_count < scene.rays.size()) ? ray_count - 1 : -1, 1, 4'b0111, -1,
                   round[0] ? FLAG_FORCE_NON_OPAQUE : 8'h00);
-      queue_deep(48, 4'b1000);
+
+      // deep-tree rays take tens of thousands of cycles, so they go only into rounds that a reset
+      // cuts short
+      if (round != rounds) queue_deep(48, 4'b1000);
       for (int first = scene.rays.size(); first < ray_count; first += 32) begin
         int ctx;
         ray_t ray;
@@ -520,7 +523,9 @@
         end
       end
       repeat (300) @(posedge clk);
-      random_backpressure();
+
+      // a non-opaque round keeps the memory that answers at once, so that candidates are out early
+      if (!round[0] || (round == rounds)) random_backpressure();
       if (round == rounds) break;
       repeat ($urandom_range(2000, 100)) @(posedge clk);
 
