@@ -659,7 +659,8 @@ earlier runs and were not repeated with the changed testbench.
    * - Resets on every port, sort-only build (``sort_reset``)
      - 3 of 3 runs passed
    * - Resets on every port, full build (``full_reset``)
-     - 3 of 3 runs passed, 18 resets with 238 to 510 rays open
+     - 3 of 3 runs passed; 18 resets with 287 to 555 rays open, four of them with 4 to 10 verdicts
+       pending
    * - Fill errors with both responses (``full_errors``)
      - SLVERR recorded as SLVERR, DECERR recorded as SLVERR, as listed below
    * - Age bound with every slot busy and the store past its watermark (``full_age_load``)
@@ -705,6 +706,10 @@ firing and results coming twice. The cause was in the testbench: ``queue_scene``
 the scene's queue, which gives rays whose bits are unknown, and sent them. The testbench now refuses such a
 request and fails a run in which ``ray_data`` or ``verdict_data`` holds an unknown bit while its valid is
 high. With the same traffic sent as defined all-zero rays, every reset passes.
+
+Deep-tree rays are slow. In a diagnostic run of ``full_reset`` with no reset, the 48 rays of context 3 on the
+deep tree of ``full_spill`` took about 70,000 cycles to finish while the memory saw fewer than 600 reads.
+No test bounds this time, and ``full_reset`` keeps these rays out of its last round.
 
 The bin checker prints a list's age only when the list has broken its bound, so a run that holds the bound
 shows no worst overshoot under load. The ``full_age_load`` figures above are read from its messages.
