@@ -708,8 +708,9 @@ request and fails a run in which ``ray_data`` or ``verdict_data`` holds an unkno
 high. With the same traffic sent as defined all-zero rays, every reset passes.
 
 Deep-tree rays are slow. In a diagnostic run of ``full_reset`` with no reset, the 48 rays of context 3 on the
-deep tree of ``full_spill`` took about 70,000 cycles to finish while the memory saw fewer than 600 reads.
-No test bounds this time, and ``full_reset`` keeps these rays out of its last round.
+deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned, and the memory
+had seen 554 reads in all by then. In a run with resets the last of them returned about 70,000 cycles after
+they were sent. No test bounds this time, and ``full_reset`` keeps these rays out of its last round.
 
 The bin checker prints a list's age only when the list has broken its bound, so a run that holds the bound
 shows no worst overshoot under load. The ``full_age_load`` figures above are read from its messages.
