@@ -568,9 +568,9 @@ Tests
        other round forces them non-opaque, with a memory that answers within four cycles and verdicts after
        up to 200 cycles, so that verdicts are pending at the reset. Context 3 traverses the deep tree of
        ``full_spill`` with 48 rays in every round that a reset ends, so that spills and refills are in
-       flight. Through each reset
-       and in the first cycle after it, a ray, an APB read, a stray verdict, ``hit_ready`` and ``cand_ready``,
-       the AXI readies and a stray read beat and write response are all presented. The ray and the read are
+       flight. Through each reset and in the first cycle after it, a ray, an APB read, a stray verdict,
+       ``hit_ready`` and ``cand_ready``, the AXI readies and a stray read beat and write response are all
+       presented. The ray and the read are
        taken in the first cycle of ``ray_ready``, the verdict within four cycles, and the stray AXI beats
        never. The memory answers within four cycles after the reset, so the first fills return at once. No
        result comes for a cancelled tag and none twice; register reset values
@@ -606,8 +606,7 @@ Tests
        others. Context 1 is aborted with 12 or more rays waiting for verdicts while the others keep sending
        leaf work. Each waiting ray must return ABORTED within the bound, 64 cycles from the APB write or the
        value of ``+abort_bound``, because the interface specification (Abort) gives no figure yet. The held
-       verdicts are then sent with
-       no ray in the block, and new rays of every context must match the model
+       verdicts are then sent with no ray in the block, and new rays of every context must match the model
      - An abort while rays await verdicts; late verdicts are discarded
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
@@ -626,9 +625,9 @@ Results
 ~~~~~~~
 
 These figures come from ``make test`` runs of the tests named, on the seeds in ``dv/top/tests.mk``. The rows
-from ``full_reset`` down to ``full_abort_verdict`` come from runs after the testbench learned to drive every
-port through a reset, to time aborted rays and to count line reads by address. The other rows come from
-earlier runs and were not repeated with the changed testbench.
+from ``sort_reset`` down to ``full_abort_verdict`` come from runs of the testbench that drives every port
+through a reset, times aborted rays and counts line reads by address. The other rows come from earlier runs
+and were not repeated with this testbench.
 
 .. list-table::
    :header-rows: 1
@@ -646,8 +645,8 @@ earlier runs and were not repeated with the changed testbench.
    * - Packet write after the age limit, write port free (``sort_age``)
      - at most 21 cycles (target 40)
    * - Full-build tests (``full_scene`` to ``full_perf_box`` and ``full_random_init``)
-     - 11 of 15 runs passed; ``full_errors``, ``full_reset``, ``full_perf_sort`` and ``full_perf_box``
-       fail, as listed below
+     - 11 of 15 runs passed in the earlier runs; ``full_errors``, ``full_reset``, ``full_perf_sort`` and
+       ``full_perf_box`` failed, ``full_reset`` for a testbench fault described below
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
    * - Node-line fetches, team scene, all 2,048 rays, sorted against bypassed (``full_perf_sort``)
