@@ -17,7 +17,9 @@
   localparam int SMALL_LEVELS = 2;
   localparam int SMALL_LINES = 21;
   localparam int LOAD_HWM = 256;
-  localparam int ABORT_VERDICT_BOUND = 64;
+  // The specification's bounds on an aborted ray that waits for a verdict (776 cycles to stop waiting,
+  // 280 more to end it), then one result of every other slot ahead of it at the hit port
+  localparam int ABORT_VERDICT_BOUND = 776 + 280 + NUM_SLOTS;
 
   // Float64 brute force of the scene generator, one line per ray
   typedef struct {
