@@ -556,7 +556,8 @@ package bhr_model_pkg;
     if (scale_exp < -126) scale_exp = -126;
     if (scale_exp > 127) scale_exp = 127;
     scale  = {1'b0, 8'(scale_exp + 127), 23'b0};
-    offset = sf_mul(sf_from_byte(plane_of(node.planes[child], axis, upper)), scale);
+    offset = sf_mul_rm(sf_from_byte(plane_of(node.planes[child], axis, upper)), scale,
+                       upper ? RM_RUP : RM_RDN);
     return upper ? sf_add_ru(
         vec_get(node.org, axis), offset
     ) : sf_add_rd(
@@ -564,23 +565,64 @@ package bhr_model_pkg;
     );
   endfunction
 
+  // Bounds of one slab product t = mul(a, b), where a far plane stands for a distance of at least
+  // its replaced difference
+  function automatic void slab_bounds(input fp32_t t, input fp32_t a, input fp32_t b,
+                                      input logic far_plane, output fp32_t low, output fp32_t high);
+    fp32_t toward_zero;
+    fp32_t away;
+    if (sf_is_nan(t)) begin
+      low  = FP_NEG_INF;
+      high = FP_POS_INF;
+      return;
+    end
+    toward_zero = t;
+    away = t;
+    if (sf_is_inf(t) && !sf_is_inf(a) && !sf_is_inf(b)) toward_zero = {t[31], FP_MAX[30:0]};
+    if (far_plane) away = {t[31], FP_POS_INF[30:0]};
+    low  = t[31] ? away : toward_zero;
+    high = t[31] ? toward_zero : away;
+  endfunction
+
   // Slab interval of one plane value
   function automatic void slab_plane(input fp32_t plane, input fp32_t org, input fp32_t rcp,
                                      input logic overflow, input logic dir_sign, output fp32_t near,
                                      output fp32_t far);
     fp32_t offset;
+    fp32_t limit;
+    logic far_plane;
     fp32_t t1;
     fp32_t t2;
+    fp32_t t1_low;
+    fp32_t t1_high;
+    fp32_t t2_low;
+    fp32_t t2_high;
+
+    // replace an overflowed difference of finite values
     offset = sf_add(plane, fp_neg(org));
+    far_plane = sf_is_inf(offset) && !sf_is_inf(plane) && !sf_is_inf(org);
+    if (far_plane) offset = {offset[31], FP_MAX[30:0]};
+
+    // products and their bounds
+    limit = {dir_sign, FP_MAX[30:0]};
     t1 = sf_mul(offset, rcp);
-    t2 = overflow ? sf_mul(offset, {dir_sign, FP_MAX[30:0]}) : t1;
-    if (sf_is_nan(t1) || sf_is_nan(t2)) begin
-      near = FP_NEG_INF;
-      far  = FP_POS_INF;
+    slab_bounds(t1, offset, rcp, far_plane, t1_low, t1_high);
+    if (overflow) begin
+      t2 = sf_mul(offset, limit);
+      slab_bounds(t2, offset, limit, far_plane, t2_low, t2_high);
     end else begin
-      near = sf_min(t1, t2);
-      far  = sf_max(t1, t2);
+      t2_low  = t1_low;
+      t2_high = t1_high;
     end
+    near = sf_min(t1_low, t2_low);
+    far  = sf_max(t1_high, t2_high);
+  endfunction
+
+  localparam int DENORMAL_WIDEN_ULPS = 16;
+
+  // Widening of an axis, wider where the reciprocal is a denormal
+  function automatic int widen_ulps(fp32_t rcp);
+    return ((rcp[30:23] == 8'h00) && (rcp[22:0] != '0)) ? DENORMAL_WIDEN_ULPS : SLAB_WIDEN_ULPS;
   endfunction
 
   // Entry and exit of one child, hit when entry <= exit. The sign of a direction component is
@@ -600,8 +642,8 @@ package bhr_model_pkg;
                  ray.rcp_overflow[axis], rcp[axis][31], lo_near, lo_far);
       slab_plane(box_plane(node, child, axis, 1'b1), vec_get(ray.org, axis), rcp[axis],
                  ray.rcp_overflow[axis], rcp[axis][31], hi_near, hi_far);
-      near[axis] = sf_widen(sf_min(lo_near, hi_near), -SLAB_WIDEN_ULPS);
-      far[axis]  = sf_widen(sf_max(lo_far, hi_far), SLAB_WIDEN_ULPS);
+      near[axis] = sf_widen(sf_min(lo_near, hi_near), -widen_ulps(rcp[axis]));
+      far[axis]  = sf_widen(sf_max(lo_far, hi_far), widen_ulps(rcp[axis]));
     end
     entry = sf_max(sf_max(sf_max(near[0], near[1]), near[2]), ray.tmin);
     exit  = sf_min(sf_min(sf_min(far[0], far[1]), far[2]), tc);

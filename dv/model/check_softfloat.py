@@ -201,6 +201,36 @@ def parse_node(line):
     return node
 
 
+def is_denormal(bits):
+    return (bits & 0x7F800000) == 0 and (bits & 0x7FFFFF) != 0
+
+
+def product_bounds(t, a, b, far_plane):
+    """Bounds of one slab product t = a x b."""
+    if is_nan(t):
+        return NEG_INF, POS_INF
+    toward_zero = away = t
+    if is_inf(t) and not is_inf(a) and not is_inf(b):
+        toward_zero = (t & 0x80000000) | FP_MAX
+    if far_plane:
+        away = (t & 0x80000000) | POS_INF
+    return (away, toward_zero) if t >> 31 else (toward_zero, away)
+
+
+def plane_interval(p, o, r, ovf, dir_sign):
+    d = sub(p, o)
+    far_plane = is_inf(d) and not is_inf(p) and not is_inf(o)
+    if far_plane:
+        d = (d & 0x80000000) | FP_MAX
+    bounds = [product_bounds(mul(d, r), d, r, far_plane)]
+    if ovf:
+        limit = dir_sign | FP_MAX
+        bounds.append(product_bounds(mul(d, limit), d, limit, far_plane))
+    else:
+        bounds.append(bounds[0])
+    return fmin(bounds[0][0], bounds[1][0]), fmax(bounds[0][1], bounds[1][1])
+
+
 def box_test(line, setup, dir, tmin, tc):
     node = parse_node(line)
     hits = []
@@ -213,19 +243,13 @@ def box_test(line, setup, dir, tmin, tc):
         for a in range(3):
             e = min(max(node["exp"][a], -126), 127)
             scale = (e + 127) << 23
-            lo = add(node["org"][a], mul(byte_to_f32(node["planes"][c][2 * a]), scale), RDN)
-            hi = add(node["org"][a], mul(byte_to_f32(node["planes"][c][2 * a + 1]), scale), RUP)
-            ends = []
-            for p in (lo, hi):
-                offset = sub(p, setup["org"][a])
-                t1 = mul(offset, setup["rcp"][a])
-                t2 = mul(offset, (dir[a] & 0x80000000) | FP_MAX) if setup["ovf"][a] else t1
-                if is_nan(t1) or is_nan(t2):
-                    ends.append((NEG_INF, POS_INF))
-                else:
-                    ends.append((fmin(t1, t2), fmax(t1, t2)))
-            near.append(widen(fmin(ends[0][0], ends[1][0]), -4))
-            far.append(widen(fmax(ends[0][1], ends[1][1]), 4))
+            lo = add(node["org"][a], mul(byte_to_f32(node["planes"][c][2 * a]), scale, RDN), RDN)
+            hi = add(node["org"][a], mul(byte_to_f32(node["planes"][c][2 * a + 1]), scale, RUP), RUP)
+            ends = [plane_interval(p, setup["org"][a], setup["rcp"][a], setup["ovf"][a], dir[a] & 0x80000000)
+                    for p in (lo, hi)]
+            k = 16 if is_denormal(setup["rcp"][a]) else 4
+            near.append(widen(fmin(ends[0][0], ends[1][0]), -k))
+            far.append(widen(fmax(ends[0][1], ends[1][1]), k))
         entry = fmax(fmax(fmax(near[0], near[1]), near[2]), tmin)
         exit = fmin(fmin(fmin(far[0], far[1]), far[2]), tc)
         if le(entry, exit):
@@ -539,6 +563,97 @@ def write_box(out, rng, count):
         out.write(f"box {line:0128x} {hex32(org)} {hex32(dir)} {tmin:08x} {tc:08x} {len(hits)} {fields}{pad}\n")
 
 
+def exact_slab_hit(line, org, dir, tmin, tc):
+    """Slab test of the node's exact box in rational arithmetic."""
+    node = parse_node(line)
+    hits = set()
+    for c in range(4):
+        if (node["child"][c] >> 34) & 7 not in (1, 2, 3, 4):
+            continue
+        entry = exact(tmin) if not is_inf(tmin) else None
+        exit = exact(tc) if not is_inf(tc) else None
+        inside = True
+        for a in range(3):
+            e = min(max(node["exp"][a], -126), 127)
+            lo = exact(node["org"][a]) + node["planes"][c][2 * a] * Fraction(2) ** e
+            hi = exact(node["org"][a]) + node["planes"][c][2 * a + 1] * Fraction(2) ** e
+            o = exact(org[a])
+            if is_zero(dir[a]):
+                inside = inside and lo <= o <= hi
+                continue
+            d = exact(dir[a])
+            near, far = sorted(((lo - o) / d, (hi - o) / d))
+            entry = near if entry is None else max(entry, near)
+            exit = far if exit is None else min(exit, far)
+        if inside and (entry is None or exit is None or entry <= exit):
+            hits.add(c)
+    return hits
+
+
+def top_float(rng):
+    return random_float(rng, 100, 127) if rng.random() < 0.8 else rng.choice([0x7F7FFFFF, 0xFF7FFFFF])
+
+
+def write_box_top(out, rng, count):
+    """Nodes and rays at the top of the FP32 range, checked against the exact slab test."""
+    print(f"check_softfloat: box test at the top of the FP32 range, {count} nodes")
+    culled = 0
+    exact_hits = 0
+    for _ in range(count):
+        data = bytearray(64)
+        exponents = [rng.choice([rng.randint(110, 127), rng.randint(-128, 127)]) for _ in range(3)]
+        origin = [top_float(rng) if rng.random() < 0.7 else random_float(rng) for _ in range(3)]
+        for a in range(3):
+            data[4 * a:4 * a + 4] = origin[a].to_bytes(4, "little")
+            data[12 + a] = exponents[a] & 0xFF
+        for c in range(4):
+            for a in range(3):
+                lo = rng.randint(0, 255)
+                data[16 + 6 * c + 2 * a] = lo
+                data[17 + 6 * c + 2 * a] = rng.randint(lo, 255)
+            kind = rng.choice([1, 2, 3, 4])
+            data[40 + 5 * c:45 + 5 * c] = (rng.getrandbits(34) | (kind << 34)).to_bytes(5, "little")
+        line = int.from_bytes(bytes(data), "little")
+
+        # aim at a point of child 0 from an origin far away
+        node = parse_node(line)
+        target = []
+        for a in range(3):
+            e = min(max(node["exp"][a], -126), 127)
+            q = (node["planes"][0][2 * a] + node["planes"][0][2 * a + 1]) / 2
+            target.append(float(exact(node["org"][a])) + q * 2.0 ** e)
+        org = [top_float(rng) if rng.random() < 0.6 else random_float(rng) for _ in range(3)]
+        span = [target[a] - float(exact(org[a])) for a in range(3)]
+        size = max(abs(x) for x in span) or 1.0
+        magnitude = 2.0 ** rng.choice([rng.randint(100, 127), rng.randint(-149, -120), rng.randint(-4, 4)])
+        dir = []
+        for a in range(3):
+            value = span[a] / size * magnitude
+            dir.append(0 if rng.random() < 0.1 else real32(value if math.isfinite(value) else 0.0))
+        if all(is_zero(d) for d in dir):
+            dir[0] = FP_ONE
+        tmin = rng.choice([0, NEG_INF, random_float(rng, 0, 30) & 0x7FFFFFFF])
+        tc = rng.choice([POS_INF, FP_MAX, top_float(rng) & 0x7FFFFFFF])
+        if lt(tc, tmin):
+            tmin, tc = tc, tmin
+
+        s = ray_setup(org, dir)
+        hits = box_test(line, s, dir, tmin, tc)
+        reference = exact_slab_hit(line, org, dir, tmin, tc)
+        exact_hits += len(reference)
+        missing = reference - {c for c, _, _ in hits}
+        if missing:
+            culled += len(missing)
+            if culled <= 3:
+                print(f"check_softfloat: box {line:0128x} org {hex32(org)} dir {hex32(dir)} "
+                      f"children {sorted(missing)} hit exactly but culled")
+        fields = " ".join(f"{c} {entry:08x} {exit:08x}" for c, entry, exit in hits)
+        pad = " 0 00000000 00000000" * (4 - len(hits))
+        out.write(f"box {line:0128x} {hex32(org)} {hex32(dir)} {tmin:08x} {tc:08x} {len(hits)} {fields}{pad}\n")
+    print(f"check_softfloat: {culled} of {exact_hits} children hit by the exact slab test culled")
+    return culled
+
+
 def write_tri(out, rng, count):
     print(f"check_softfloat: triangle test, {count} triangles")
     for _ in range(count):
@@ -621,12 +736,16 @@ def main():
         write_rcp(out, rng, args.count)
         write_setup(out, rng, args.count // 4)
         write_box(out, rng, args.count // 4)
+        culled = write_box_top(out, rng, args.count // 4)
         write_tri(out, rng, args.count // 2)
         write_inst(out, rng, args.count // 4)
         write_key(out, rng, args.count // 2)
     with open(path) as vectors:
         lines = sum(1 for _ in vectors)
     print(f"check_softfloat: wrote {lines} vectors to {path}")
+    if culled:
+        print("check_softfloat: FAIL, the box test culls children that the exact slab test hits")
+        return 1
     return 0
 
 

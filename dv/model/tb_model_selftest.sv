@@ -62,12 +62,21 @@ module tb_model_selftest;
     $fclose(fd);
   endfunction
 
-  // Float64 slab test and the walk that compares it with the model's box test
+  // Float64 slab test of the node's planes, taken without FP32 rounding, and the walk that
+  // compares it with the model's box test
 
-  function automatic logic slab64(box_node_t node, int child, vec3_t org, vec3_t dir, fp32_t tmin,
-                                  fp32_t tmax);
-    real entry;
-    real exit;
+  function automatic real plane64(box_node_t node, int child, int axis, logic upper);
+    int scale_exp;
+    scale_exp = int'(exp_of(node, axis));
+    if (scale_exp < -126) scale_exp = -126;
+    if (scale_exp > 127) scale_exp = 127;
+    return sf_to_real(vec_get(node.org, axis)) +
+        real'(plane_of(node.planes[child], axis, upper)) * (2.0 ** scale_exp);
+  endfunction
+
+  function automatic logic slab64_range(input box_node_t node, input int child, input vec3_t org,
+                                        input vec3_t dir, input fp32_t tmin, input fp32_t tmax,
+                                        output real entry, output real exit);
     real lo;
     real hi;
     real o;
@@ -77,8 +86,8 @@ module tb_model_selftest;
     entry = sf_to_real(tmin);
     exit  = sf_to_real(tmax);
     for (int axis = 0; axis < 3; axis++) begin
-      lo = sf_to_real(box_plane(node, child, axis, 1'b0));
-      hi = sf_to_real(box_plane(node, child, axis, 1'b1));
+      lo = plane64(node, child, axis, 1'b0);
+      hi = plane64(node, child, axis, 1'b1);
       o  = sf_to_real(vec_get(org, axis));
       d  = sf_to_real(vec_get(dir, axis));
       if (d == 0.0) begin
@@ -96,6 +105,13 @@ module tb_model_selftest;
       end
     end
     return entry <= exit;
+  endfunction
+
+  function automatic logic slab64(box_node_t node, int child, vec3_t org, vec3_t dir, fp32_t tmin,
+                                  fp32_t tmax);
+    real entry;
+    real exit;
+    return slab64_range(node, child, org, dir, tmin, tmax, entry, exit);
   endfunction
 
   typedef struct {
@@ -333,6 +349,95 @@ module tb_model_selftest;
            ));
     end
     if (unsupported != 0) fail($sformatf("%s: %0d unsupported children", dir, unsupported));
+  endtask
+
+  // Children at the top of the FP32 range that float64 hits
+
+  typedef struct {
+    string name;
+    logic [31:0] node_org_x;
+    logic [7:0] exp_x;
+    logic [7:0] lo_x;
+    logic [7:0] hi_x;
+    logic [31:0] org_x;
+    logic [31:0] dir_x;
+    logic [31:0] tc;
+  } top_case_t;
+
+  // One child, x planes as given, y and z planes 0 to 2 around a ray origin at 1 with zero
+  // direction
+  function automatic box_node_t top_node(top_case_t test);
+    logic [511:0] line;
+    line = '0;
+    line[31:0] = test.node_org_x;
+    line[12*8+:8] = test.exp_x;
+    line[16*8+:8] = test.lo_x;
+    line[17*8+:8] = test.hi_x;
+    line[19*8+:8] = 8'd2;
+    line[21*8+:8] = 8'd2;
+    line[40*8+:40] = {3'd0, CHILD_BOX, 34'h1};
+    return box_node_t'(line);
+  endfunction
+
+  task automatic check_top_range();
+    top_case_t tests[4];
+    box_node_t node;
+    box_ray_t box_ray;
+    tri_ray_t tri_ray;
+    box_hits_t hits;
+    vec3_t org;
+    vec3_t dir;
+    real entry64;
+    real exit64;
+    logic hit64;
+
+    // x planes: the lower offset 255 x 2^127 overflows; a lower plane 2^127 whose distance from
+    // -FP_MAX overflows; a product that rounds past FP_MAX although its distance is below it; a
+    // denormal reciprocal whose error exceeds four ulps of the distance
+    tests[0] = '{"lower offset overflow", 32'h0, 8'd127, 8'd255, 8'd255, 32'h0, 32'h7180_0000,
+                 32'h60ad_78ec};
+    tests[1] = '{"far plane", 32'h7f00_0000, 8'd127, 8'd0, 8'd1, 32'hff7f_ffff, 32'h7b80_0000,
+                 32'h447a_0000};
+    tests[2] = '{"product overflow", 32'h7f48_472d, 8'd0, 8'd0, 8'd0, 32'h0, 32'h3f48_472e,
+                 FP_MAX};
+    tests[3] = '{"denormal reciprocal", 32'h0, 8'd100, 8'd252, 8'd252, 32'h0, 32'h7f7c_ff3c,
+                 FP_POS_INF};
+
+    foreach (tests[i]) begin
+      node = top_node(tests[i]);
+      org  = vec_make(tests[i].org_x, FP_ONE, FP_ONE);
+      dir  = vec_make(tests[i].dir_x, FP_POS_ZERO, FP_POS_ZERO);
+      ray_setup(org, dir, FP_POS_ZERO, 8'h00, INST_NONE, 8'h00, box_ray, tri_ray);
+      hits  = box_test(node, box_ray, tests[i].tc);
+      hit64 = slab64_range(node, 0, org, dir, FP_POS_ZERO, tests[i].tc, entry64, exit64);
+      if (!hit64) fail($sformatf("%s: float64 misses the child", tests[i].name));
+      if (hits.count != 1) begin
+        fail($sformatf("%s: child hit in float64 [%g, %g] was culled", tests[i].name, entry64,
+                       exit64));
+        continue;
+      end
+      $display("tb_model_selftest: %s, float64 [%g, %g], model [%g, %g]", tests[i].name, entry64,
+               exit64, sf_to_real(hits.entry[0]), sf_to_real(hits.exit[0]));
+
+      // the model's interval contains the float64 one
+      if ((sf_to_real(hits.entry[0]) > entry64) || (sf_to_real(hits.exit[0]) < exit64))
+        fail($sformatf("%s: model interval does not contain the float64 one", tests[i].name));
+    end
+
+    // the overflowed offsets round outward
+    node = top_node(tests[0]);
+    if ((box_plane(node, 0, 0, 1'b0) != FP_MAX) || (box_plane(node, 0, 0, 1'b1) != FP_POS_INF))
+      fail("offsets of 255 x 2^127 do not give FP_MAX below and infinity above");
+
+    // the denormal case needs more than the normal widening
+    node = top_node(tests[3]);
+    org  = vec_make(tests[3].org_x, FP_ONE, FP_ONE);
+    dir  = vec_make(tests[3].dir_x, FP_POS_ZERO, FP_POS_ZERO);
+    ray_setup(org, dir, FP_POS_ZERO, 8'h00, INST_NONE, 8'h00, box_ray, tri_ray);
+    hits = box_test(node, box_ray, FP_POS_INF);
+    void'(slab64_range(node, 0, org, dir, FP_POS_ZERO, FP_POS_INF, entry64, exit64));
+    if ((hits.count != 1) || !(sf_to_real(sf_widen(hits.exit[0], -12)) < exit64))
+      fail("denormal reciprocal: float64 distance within four ulps of the product");
   endtask
 
   // Results that end early, and the check of a returned result
@@ -596,6 +701,7 @@ module tb_model_selftest;
 
     check_markov();
     check_packets();
+    check_top_range();
     run_scene({scenes, "/edges"}, max_rays, 100000, 1'b0);
     check_allows({scenes, "/edges"});
     run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
