@@ -181,11 +181,21 @@ ray setup, box test, triangle test, instance transform and sort key, built on so
 results. ``tb_softfloat`` runs the model on every vector and compares bit for bit. It also checks the
 reciprocal of every significand against the correctly rounded value.
 
+A quarter of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
+255 x 2^127, origins up to the largest finite value, and directions from denormals to 2^127. The script also
+runs an exact slab test of each of these nodes in rational arithmetic, and it fails when its box test culls a
+child that the exact test hits.
+
 ``model_selftest`` traces every ray of the generated scenes and of the two kept scenes, and compares with the
 brute force. A ray must have the same primitive and instance, or miss in both, in at least 99% of the rays that
 are not aimed at an edge, and every ``t`` must be within a relative 1e-4 of the float64 value. Every ray
 aimed at an edge or vertex must hit. For every node that a ray reaches, no child that a float64 slab test hits
-may be culled. ``front_face`` must follow the geometric facing of the brute force in every hit, or in none.
+may be culled. This float64 slab test takes each plane as the node origin plus the plane value times the scale,
+without FP32 rounding. Four further children at the top of the FP32 range must be hit, with the model's
+interval containing the float64 one: a lower offset of 255 x 2^127, a lower plane whose distance from the
+origin overflows, a slab product that rounds past the largest finite value although its distance lies below
+it, and a denormal reciprocal whose distance lies more than four ulps from the product.
+``front_face`` must follow the geometric facing of the brute force in every hit, or in none.
 The test also checks the packet checker with legal and illegal packets, ``allows`` and ``allows_candidate``
 with exact and changed results, and ``markov_queue`` against a simulation of the same queue.
 
@@ -195,7 +205,11 @@ with exact and changed results, and ``markov_queue`` against a simulation of the
    * - Result (``make test``, targets ``model_softfloat`` and ``model_selftest``)
      - Value
    * - Vectors matching softfloatpy and the Python implementations
-     - 146,494 of 146,494
+     - 148,994 of 148,994
+   * - Children at the top of the FP32 range hit by the exact slab test and culled
+     - 0 of 673
+   * - Children at the top of the FP32 range hit in float64 and by the model
+     - 4 of 4
    * - Reciprocals of all 2^23 significands in [1, 2)
      - 8,372,050 correctly rounded, the rest within 1 ulp
    * - Rays with the brute-force primitive and instance, or a miss in both
@@ -217,6 +231,13 @@ vertices appear counter-clockwise from the ray origin in a right-handed frame.
 The edge rays caught a copy of the model that treats a zero edge function as a miss. They did not make a copy
 that computes the edge functions from the differences of the projected vertices miss, so they are a weak check
 of the antisymmetry itself, which ``model_softfloat`` checks bit for bit instead.
+
+A copy of the model with the earlier box test, which rounded the plane offsets to nearest, took an overflowed
+product or difference as an infinite distance and widened every axis by four ulps, culled the first three of
+the four children at the top of the range, and its interval for the fourth did not contain the float64
+distance. Against it, 902 of the 5,000 box vectors failed. No vector was found in which four ulps on an axis
+with a denormal reciprocal cull a child that float64 hits, so the sixteen-ulp widening is checked only
+through the interval of the fourth child and the bit-for-bit box vectors.
 
 Mutants
 -------
