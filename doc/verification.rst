@@ -207,7 +207,7 @@ with exact and changed results, and ``markov_queue`` against a simulation of the
    * - Vectors matching softfloatpy and the Python implementations
      - 148,994 of 148,994
    * - Children at the top of the FP32 range hit by the exact slab test and culled
-     - 0 of 673
+     - 0 of 844
    * - Children at the top of the FP32 range hit in float64 and by the model
      - 4 of 4
    * - Reciprocals of all 2^23 significands in [1, 2)

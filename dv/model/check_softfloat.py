@@ -625,11 +625,13 @@ def write_box_top(out, rng, count):
         org = [top_float(rng) if rng.random() < 0.6 else random_float(rng) for _ in range(3)]
         span = [target[a] - float(exact(org[a])) for a in range(3)]
         size = max(abs(x) for x in span) or 1.0
-        magnitude = 2.0 ** rng.choice([rng.randint(100, 127), rng.randint(-149, -120), rng.randint(-4, 4)])
+        magnitude = 2.0 ** rng.choice([rng.randint(100, 125), rng.uniform(126, 128), rng.randint(-149, -120),
+                                       rng.randint(-4, 4)])
         dir = []
         for a in range(3):
             value = span[a] / size * magnitude
-            dir.append(0 if rng.random() < 0.1 else real32(value if math.isfinite(value) else 0.0))
+            value = math.copysign(min(abs(value), f32_value(FP_MAX)), value) if math.isfinite(value) else 0.0
+            dir.append(0 if rng.random() < 0.1 else real32(value))
         if all(is_zero(d) for d in dir):
             dir[0] = FP_ONE
         tmin = rng.choice([0, NEG_INF, random_float(rng, 0, 30) & 0x7FFFFFFF])
