@@ -9,16 +9,16 @@ module bhr_ram_1r1w_tb;
   logic [NUM_BENCHES-1:0] done;
   int errors[NUM_BENCHES];
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20_000;
-    end
-  end
+  bhr_bench_runner #(
+      .NUM_BENCHES    (NUM_BENCHES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .NAME           ("bhr_ram_1r1w_tb")
+  ) u_runner (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done),
+      .errors(errors)
+  );
 
   // Flop arrays
   bhr_ram_1r1w_bench #(
@@ -93,25 +93,5 @@ module bhr_ram_1r1w_tb;
       .done  (done[5]),
       .errors(errors[5])
   );
-
-  // Wait for every bench, or stop at the watchdog
-  initial begin
-    int total;
-    fork
-      wait (&done);
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $error("watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-      end
-    join_any
-    total = 0;
-    foreach (errors[bench]) total += errors[bench];
-    if (&done && total == 0) begin
-      $display("PASS bhr_ram_1r1w_tb");
-    end else begin
-      $display("FAIL bhr_ram_1r1w_tb: %0d errors, done %b", total, done);
-    end
-    $finish;
-  end
 
 endmodule
