@@ -2,4 +2,5 @@
 -f rtl/mem/mem.f
 dv/mem/mem_tb_pkg.sv
 dv/mem/mem_axi_model.sv
+dv/bfm/bhr_mem_harness.sv
 dv/mem/tb_mem_full.sv

@@ -31,41 +31,6 @@ module tb_mem_full;
   logic clk;
   logic rst_n;
 
-  // AXI wires
-  logic [AXI_ID_W-1:0] awid;
-  logic [ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
-
   bhr_axi_rd_if fill_rd ();
   bhr_axi_rd_if refill_rd ();
   bhr_axi_wr_if spill_wr ();
@@ -74,85 +39,18 @@ module tb_mem_full;
   bhr_cfg_if cfg ();
   bhr_evt_if evt ();
 
-  bhr_mem #(
+  bhr_mem_harness #(
       .BUILD(BUILD_FULL)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .fill_rd      (fill_rd),
-      .refill_rd    (refill_rd),
-      .spill_wr     (spill_wr),
-      .pkt          (pkt),
-      .fault_res    (fault_res),
-      .cfg          (cfg),
-      .evt          (evt)
-  );
-
-  mem_axi_model u_memory (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .wvalid (wvalid),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (bready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (rready)
+  ) u_harness (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fill_rd  (fill_rd),
+      .refill_rd(refill_rd),
+      .spill_wr (spill_wr),
+      .pkt      (pkt),
+      .fault_res(fault_res),
+      .cfg      (cfg),
+      .evt      (evt)
   );
 
   // Requester state
@@ -272,7 +170,7 @@ module tb_mem_full;
     region.high = low + addr_t'(bytes - 1);
     region.resp = resp;
     regions.push_back(region);
-    u_memory.add_error(region.low, region.high, resp, -1);
+    u_harness.u_memory.add_error(region.low, region.high, resp, -1);
   endfunction
 
   function automatic logic [1:0] expected_resp(addr_t addr, int beats);
@@ -417,12 +315,12 @@ module tb_mem_full;
             addr_t addr;
             addr = spill_start[id] + addr_t'(beat * BEAT_BYTES);
             shadow[addr] = spill_data[id][beat];
-            if (u_memory.peek(addr) !== spill_data[id][beat]) begin
+            if (u_harness.u_memory.peek(addr) !== spill_data[id][beat]) begin
               fail($sformatf(
                    "spill ID %0d beat %0d: memory holds %h, written %h",
                    id,
                    beat,
-                   u_memory.peek(
+                   u_harness.u_memory.peek(
                        addr
                    ),
                    spill_data[id][beat]
@@ -611,7 +509,8 @@ module tb_mem_full;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (evt.perf_node_fetch) node_fetch_events++;
-    if (rst_n && arvalid && arready && arid < axi_id_t'(NUM_MSHR)) bus_node_reads++;
+    if (rst_n && u_harness.arvalid && u_harness.arready && u_harness.arid < axi_id_t'(NUM_MSHR))
+      bus_node_reads++;
     if (reset_left > 0) begin
       reset_left <= reset_left - 1;
       reset_requesters();
@@ -628,7 +527,7 @@ module tb_mem_full;
         init_done <= (init_left == 1);
       end
       monitor_responses();
-      if ((arvalid || awvalid || wvalid || rready || bready) && !u_dut.enable_q) begin
+      if ((u_harness.arvalid || u_harness.awvalid || u_harness.wvalid || u_harness.rready || u_harness.bready) && !u_harness.u_dut.enable_q) begin
         early_bus_cycles++;
       end
       drive_requests(1'b0);
@@ -666,11 +565,11 @@ module tb_mem_full;
   endtask
 
   task automatic set_backpressure(int ready_pct, int valid_pct);
-    u_memory.aw_ready_pct = ready_pct;
-    u_memory.w_ready_pct  = ready_pct;
-    u_memory.ar_ready_pct = ready_pct;
-    u_memory.r_valid_pct  = valid_pct;
-    u_memory.b_valid_pct  = valid_pct;
+    u_harness.u_memory.aw_ready_pct = ready_pct;
+    u_harness.u_memory.w_ready_pct  = ready_pct;
+    u_harness.u_memory.ar_ready_pct = ready_pct;
+    u_harness.u_memory.r_valid_pct  = valid_pct;
+    u_harness.u_memory.b_valid_pct  = valid_pct;
   endtask
 
   function automatic void require(int count, string what);
@@ -726,8 +625,8 @@ module tb_mem_full;
     $display("tb_mem_full: full rate, short latency");
     @(negedge clk);
     set_backpressure(100, 100);
-    u_memory.latency_min = 60;
-    u_memory.latency_max = 70;
+    u_harness.u_memory.latency_min = 60;
+    u_harness.u_memory.latency_max = 70;
     fill_pct = 100;
     refill_pct = 100;
     spill_pct = 100;
@@ -735,8 +634,8 @@ module tb_mem_full;
     traffic_on = 1'b1;
     run_cycles(3000);
     drain("full rate");
-    u_memory.latency_min = 60;
-    u_memory.latency_max = 200;
+    u_harness.u_memory.latency_min = 60;
+    u_harness.u_memory.latency_max = 200;
     fill_pct = 60;
     refill_pct = 40;
     spill_pct = 40;
@@ -763,8 +662,8 @@ module tb_mem_full;
     require(spills_done, "spill bursts checked");
     require(beats_checked, "read beats checked against memory");
     require(refill_from_spill, "refill beats of spilled data");
-    require(u_memory.stat_interleaved, "interleaved read bursts");
-    require(u_memory.stat_reordered, "reordered read bursts");
+    require(u_harness.u_memory.stat_interleaved, "interleaved read bursts");
+    require(u_harness.u_memory.stat_reordered, "reordered read bursts");
     require(client_switches, "switches between read clients");
     require(fill_slverr, "fill SLVERR beats");
     require(fill_decerr, "fill DECERR beats");
@@ -772,14 +671,14 @@ module tb_mem_full;
     require(refill_decerr, "refill DECERR beats");
     require(spill_slverr, "spill SLVERR responses");
     require(spill_decerr, "spill DECERR responses");
-    require(u_memory.stat_aw_stalls, "AW stall cycles");
-    require(u_memory.stat_w_stalls, "W stall cycles");
-    require(u_memory.stat_ar_stalls, "AR stall cycles");
+    require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
+    require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
+    require(u_harness.u_memory.stat_ar_stalls, "AR stall cycles");
     require(node_fetch_events, "node fetch events");
     $display("tb_mem_full:   refill beats of unknown groups: %0d", refill_unknown);
     if (early_bus_cycles != 0)
       fail($sformatf("%0d bus cycles before initialization ended", early_bus_cycles));
-    if (u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
+    if (u_harness.u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
 
     if (errors == 0) begin
       $display("tb_mem_full: PASS, %0d cycles", cycles);

@@ -34,41 +34,6 @@ module tb_mem_sort;
   logic clk;
   logic rst_n;
 
-  // AXI wires
-  logic [AXI_ID_W-1:0] awid;
-  logic [ADDR_W-1:0] awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic awvalid;
-  logic awready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic wvalid;
-  logic wready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [ADDR_W-1:0] araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic rvalid;
-  logic rready;
-
   bhr_axi_rd_if fill_rd ();
   bhr_axi_rd_if refill_rd ();
   bhr_axi_wr_if spill_wr ();
@@ -77,85 +42,18 @@ module tb_mem_sort;
   bhr_cfg_if cfg ();
   bhr_evt_if evt ();
 
-  bhr_mem #(
+  bhr_mem_harness #(
       .BUILD(BUILD_SORT)
-  ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .m_axi_awid   (awid),
-      .m_axi_awaddr (awaddr),
-      .m_axi_awlen  (awlen),
-      .m_axi_awsize (awsize),
-      .m_axi_awburst(awburst),
-      .m_axi_awcache(awcache),
-      .m_axi_awprot (awprot),
-      .m_axi_awvalid(awvalid),
-      .m_axi_awready(awready),
-      .m_axi_wdata  (wdata),
-      .m_axi_wstrb  (wstrb),
-      .m_axi_wlast  (wlast),
-      .m_axi_wvalid (wvalid),
-      .m_axi_wready (wready),
-      .m_axi_bid    (bid),
-      .m_axi_bresp  (bresp),
-      .m_axi_bvalid (bvalid),
-      .m_axi_bready (bready),
-      .m_axi_arid   (arid),
-      .m_axi_araddr (araddr),
-      .m_axi_arlen  (arlen),
-      .m_axi_arsize (arsize),
-      .m_axi_arburst(arburst),
-      .m_axi_arcache(arcache),
-      .m_axi_arprot (arprot),
-      .m_axi_arvalid(arvalid),
-      .m_axi_arready(arready),
-      .m_axi_rid    (rid),
-      .m_axi_rdata  (rdata),
-      .m_axi_rresp  (rresp),
-      .m_axi_rlast  (rlast),
-      .m_axi_rvalid (rvalid),
-      .m_axi_rready (rready),
-      .fill_rd      (fill_rd),
-      .refill_rd    (refill_rd),
-      .spill_wr     (spill_wr),
-      .pkt          (pkt),
-      .fault_res    (fault_res),
-      .cfg          (cfg),
-      .evt          (evt)
-  );
-
-  mem_axi_model u_memory (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .awid   (awid),
-      .awaddr (awaddr),
-      .awlen  (awlen),
-      .awsize (awsize),
-      .awburst(awburst),
-      .awvalid(awvalid),
-      .awready(awready),
-      .wdata  (wdata),
-      .wstrb  (wstrb),
-      .wlast  (wlast),
-      .wvalid (wvalid),
-      .wready (wready),
-      .bid    (bid),
-      .bresp  (bresp),
-      .bvalid (bvalid),
-      .bready (bready),
-      .arid   (arid),
-      .araddr (araddr),
-      .arlen  (arlen),
-      .arsize (arsize),
-      .arburst(arburst),
-      .arvalid(arvalid),
-      .arready(arready),
-      .rid    (rid),
-      .rdata  (rdata),
-      .rresp  (rresp),
-      .rlast  (rlast),
-      .rvalid (rvalid),
-      .rready (rready)
+  ) u_harness (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fill_rd  (fill_rd),
+      .refill_rd(refill_rd),
+      .spill_wr (spill_wr),
+      .pkt      (pkt),
+      .fault_res(fault_res),
+      .cfg      (cfg),
+      .evt      (evt)
   );
 
   // Ring set-up and software read pointers
@@ -336,7 +234,7 @@ module tb_mem_sort;
     addr = entry_address(r.pkt.ctx, seq);
     for (int k = 0; k < HEADER_BYTES; k++) begin
       logic [7:0] got;
-      got = u_memory.peek_byte(addr + addr_t'(k));
+      got = u_harness.u_memory.peek_byte(addr + addr_t'(k));
       if (got !== header_byte(r.pkt, seq, k)) begin
         fail($sformatf(
              "context %0d entry %0d header byte %0d: %h, expected %h",
@@ -354,7 +252,7 @@ module tb_mem_sort;
     for (int j = 0; j < r.pkt.count; j++) begin
       for (int k = 0; k < RAY_BYTES; k++) begin
         logic [7:0] got;
-        got = u_memory.peek_byte(addr + addr_t'(HEADER_BYTES + RAY_BYTES * j + k));
+        got = u_harness.u_memory.peek_byte(addr + addr_t'(HEADER_BYTES + RAY_BYTES * j + k));
         if (got !== r.pkt.rays[j][8*k+:8]) begin
           fail($sformatf(
                "context %0d entry %0d ray %0d byte %0d: %h, expected %h",
@@ -370,18 +268,18 @@ module tb_mem_sort;
       end
     end
     bytes_checked += HEADER_BYTES + RAY_BYTES * r.pkt.count;
-    if (!u_memory.last_write.exists(addr)) begin
+    if (!u_harness.u_memory.last_write.exists(addr)) begin
       fail($sformatf("context %0d entry %0d: no write at %h", r.pkt.ctx, seq, addr));
-    end else if (u_memory.last_write[addr].beats != 1 + RAY_BEATS * r.pkt.count ||
-                 int'(u_memory.last_write[addr].id) != AXI_WID_PACKET_BASE + r.pkt.ctx ||
-                 u_memory.last_write[addr].resp != AXI_OKAY) begin
+    end else if (u_harness.u_memory.last_write[addr].beats != 1 + RAY_BEATS * r.pkt.count ||
+                 int'(u_harness.u_memory.last_write[addr].id) != AXI_WID_PACKET_BASE + r.pkt.ctx ||
+                 u_harness.u_memory.last_write[addr].resp != AXI_OKAY) begin
       fail($sformatf(
            "context %0d entry %0d: burst of %0d beats on ID %0d, resp %0d",
            r.pkt.ctx,
            seq,
-           u_memory.last_write[addr].beats,
-           u_memory.last_write[addr].id,
-           u_memory.last_write[addr].resp
+           u_harness.u_memory.last_write[addr].beats,
+           u_harness.u_memory.last_write[addr].id,
+           u_harness.u_memory.last_write[addr].resp
            ));
     end
   endfunction
@@ -552,8 +450,8 @@ module tb_mem_sort;
       while (sent[ctx].size() > 0 && sent[ctx][0].resolved) void'(sent[ctx].pop_front());
     end
 
-    if (arvalid) fail("read address in the sort-only build");
-    if (wvalid && wready) w_beats++;
+    if (u_harness.arvalid) fail("read address in the sort-only build");
+    if (u_harness.wvalid && u_harness.wready) w_beats++;
     if (measure) window_cycles++;
   endfunction
 
@@ -649,7 +547,7 @@ module tb_mem_sort;
     entry.resp = resp;
     entry.ctx  = ctx;
     injected.push_back(entry);
-    u_memory.add_error(entry.addr, entry.addr + addr_t'(HEADER_BYTES - 1), resp, 1);
+    u_harness.u_memory.add_error(entry.addr, entry.addr + addr_t'(HEADER_BYTES - 1), resp, 1);
     $display("tb_mem_sort: %s on the next write of context %0d entry %0d at %h",
              resp == AXI_SLVERR ? "SLVERR" : "DECERR", ctx, published[ctx] + RING_PTR_W'(ahead),
              entry.addr);
@@ -739,11 +637,11 @@ module tb_mem_sort;
   endtask
 
   task automatic set_backpressure(int ready_pct, int valid_pct);
-    u_memory.aw_ready_pct = ready_pct;
-    u_memory.w_ready_pct  = ready_pct;
-    u_memory.ar_ready_pct = ready_pct;
-    u_memory.r_valid_pct  = valid_pct;
-    u_memory.b_valid_pct  = valid_pct;
+    u_harness.u_memory.aw_ready_pct = ready_pct;
+    u_harness.u_memory.w_ready_pct  = ready_pct;
+    u_harness.u_memory.ar_ready_pct = ready_pct;
+    u_harness.u_memory.r_valid_pct  = valid_pct;
+    u_harness.u_memory.b_valid_pct  = valid_pct;
   endtask
 
   task automatic set_traffic(int pct, int weight0, int weight1, int weight2, int weight3, int low,
@@ -771,8 +669,8 @@ module tb_mem_sort;
     int percent;
     @(negedge clk);
     set_backpressure(100, 100);
-    u_memory.latency_min = latency_cycles;
-    u_memory.latency_max = latency_cycles;
+    u_harness.u_memory.latency_min = latency_cycles;
+    u_harness.u_memory.latency_max = latency_cycles;
     software_pct = 100;
     ray_valid_pct = 100;
     set_traffic(100, 0, 0, 1, 0, rays, rays);
@@ -849,8 +747,8 @@ module tb_mem_sort;
 
     $display("tb_mem_sort: write errors among packets in flight");
     @(negedge clk);
-    u_memory.latency_min = 150;
-    u_memory.latency_max = 200;
+    u_harness.u_memory.latency_min = 150;
+    u_harness.u_memory.latency_max = 200;
     software_pct = 80;
     set_traffic(40, 2, 1, 3, 1, 1, 4);
     run_cycles(500);
@@ -864,9 +762,9 @@ module tb_mem_sort;
     inject(2, 9, AXI_DECERR);
     run_cycles(2000);
     drain("errors");
-    u_memory.clear_errors();
-    u_memory.latency_min = 60;
-    u_memory.latency_max = 200;
+    u_harness.u_memory.clear_errors();
+    u_harness.u_memory.latency_min = 60;
+    u_harness.u_memory.latency_max = 200;
 
     $display("tb_mem_sort: heavy backpressure");
     @(negedge clk);
@@ -878,7 +776,7 @@ module tb_mem_sort;
     inject(0, 2, AXI_SLVERR);
     run_cycles(2000);
     drain("backpressure");
-    u_memory.clear_errors();
+    u_harness.u_memory.clear_errors();
     result_ready_pct = 60;
 
     $display("tb_mem_sort: reset in mid-traffic");
@@ -889,7 +787,7 @@ module tb_mem_sort;
     @(negedge clk);
     inject(2, 1, AXI_SLVERR);
     run_cycles(200 + int'($urandom_range(100)));
-    u_memory.clear_errors();
+    u_harness.u_memory.clear_errors();
     reset_pulse(3);
     set_traffic(30, 1, 1, 1, 1, 1, PACKET_MAX);
     run_cycles(3000);
@@ -921,9 +819,9 @@ module tb_mem_sort;
     require(ring_full_cycles[3], "full-ring cycles of context 3");
     require(table_full_cycles, "cycles with eight entries in flight");
     require(result_stalls, "FAULT result stall cycles");
-    require(u_memory.stat_aw_stalls, "AW stall cycles");
-    require(u_memory.stat_w_stalls, "W stall cycles");
-    if (u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
+    require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
+    require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
+    if (u_harness.u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
 
     if (errors == 0) begin
       $display("tb_mem_sort: PASS, %0d cycles", cycles);
