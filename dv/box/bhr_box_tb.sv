@@ -1,23 +1,10 @@
 // Box tester testbench
 module bhr_box_tb;
   import bhr_pkg::*;
+  import bhr_ray_tb_pkg::*;
 
   localparam int QUEUE_DEPTH = 16;
-  localparam int SHOW_ERRORS = 10;
   localparam int RESET_CYCLES = 5;
-
-  typedef struct {
-    int            level;
-    int            slot;
-    int            wait_res;
-    ray_setup_wr_t expected;
-    vec3_t         org;
-    vec3_t         dir;
-    fp32_t         tmin;
-    logic [7:0]    ray_flags;
-    logic [31:0]   inst_id;
-    logic [7:0]    inst_flags;
-  } write_rec_t;
 
   typedef struct {
     int         level;
@@ -46,45 +33,18 @@ module bhr_box_tb;
   bhr_pipe_if #(.T(ray_setup_wr_t)) inst_ray_wr ();
   bhr_pipe_if #(.T(box_res_t)) result ();
   bhr_evt_if evt ();
-  fp32_t              closest_t       [NUM_SLOTS];
+  fp32_t closest_t[NUM_SLOTS];
 
-  logic               setup_valid     [        2];
-  logic  [SLOT_W-1:0] setup_slot      [        2];
-  vec3_t              setup_org       [        2];
-  vec3_t              setup_dir       [        2];
-  fp32_t              setup_tmin      [        2];
-  logic  [       7:0] setup_ray_flags [        2];
-  logic  [      31:0] setup_inst_id   [        2];
-  logic  [       7:0] setup_inst_flags[        2];
+  logic setup_valid[2];
+  ray_in_t setup_ray[2];
 
-  bhr_ray_setup u_world_setup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (setup_valid[0]),
-      .in_slot      (setup_slot[0]),
-      .in_org       (setup_org[0]),
-      .in_dir       (setup_dir[0]),
-      .in_tmin      (setup_tmin[0]),
-      .in_ray_flags (setup_ray_flags[0]),
-      .in_inst_id   (setup_inst_id[0]),
-      .in_inst_flags(setup_inst_flags[0]),
-      .out_valid    (world_ray_wr.valid),
-      .out_data     (world_ray_wr.data)
-  );
-
-  bhr_ray_setup u_inst_setup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (setup_valid[1]),
-      .in_slot      (setup_slot[1]),
-      .in_org       (setup_org[1]),
-      .in_dir       (setup_dir[1]),
-      .in_tmin      (setup_tmin[1]),
-      .in_ray_flags (setup_ray_flags[1]),
-      .in_inst_id   (setup_inst_id[1]),
-      .in_inst_flags(setup_inst_flags[1]),
-      .out_valid    (inst_ray_wr.valid),
-      .out_data     (inst_ray_wr.data)
+  bhr_ray_setup_pair u_setups (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid       (setup_valid),
+      .ray         (setup_ray),
+      .world_ray_wr(world_ray_wr),
+      .inst_ray_wr (inst_ray_wr)
   );
 
   bhr_box u_dut (
@@ -105,21 +65,13 @@ module bhr_box_tb;
 
   task automatic load_vectors(string path);
     int    fd;
-    int    code;
     string tag;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "cannot open vector file %s", path);
-    end
-    while (!$feof(
-        fd
+    fd = open_vectors(path);
+    while (next_record(
+        fd, tag
     )) begin
-      code = $fscanf(fd, "%s", tag);
-      if (code != 1) begin
-        break;
-      end
       if (tag == "W") begin
-        read_write(fd);
+        writes.push_back(read_ray_write(fd));
       end else if (tag == "B") begin
         read_node(fd);
       end else begin
@@ -127,57 +79,6 @@ module bhr_box_tb;
       end
     end
     $fclose(fd);
-  endtask
-
-  task automatic read_write(int fd);
-    write_rec_t rec;
-    logic [31:0] rcp_x, rcp_y, rcp_z, ovf, kx, ky, kz, sx, sy, sz;
-    int code;
-    code = $fscanf(
-        fd,
-        "%h %h %h %h %h %h %h %h %h %h %h %h %h",
-        rec.level,
-        rec.slot,
-        rec.wait_res,
-        rec.org.x,
-        rec.org.y,
-        rec.org.z,
-        rec.dir.x,
-        rec.dir.y,
-        rec.dir.z,
-        rec.tmin,
-        rec.ray_flags,
-        rec.inst_id,
-        rec.inst_flags
-    );
-    if (code != 13) begin
-      $fatal(1, "short ray record");
-    end
-    code = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h", rcp_x, rcp_y, rcp_z, ovf, kx, ky, kz, sx,
-                   sy, sz);
-    if (code != 10) begin
-      $fatal(1, "short ray setup record");
-    end
-    rec.expected                      = '0;
-    rec.expected.slot                 = SLOT_W'(rec.slot);
-    rec.expected.box_ray.org          = rec.org;
-    rec.expected.box_ray.tmin         = rec.tmin;
-    rec.expected.box_ray.rcp.x        = rcp_x;
-    rec.expected.box_ray.rcp.y        = rcp_y;
-    rec.expected.box_ray.rcp.z        = rcp_z;
-    rec.expected.box_ray.rcp_overflow = ovf[2:0];
-    rec.expected.tri_ray.org          = rec.org;
-    rec.expected.tri_ray.tmin         = rec.tmin;
-    rec.expected.tri_ray.kx           = axis_e'(kx[1:0]);
-    rec.expected.tri_ray.ky           = axis_e'(ky[1:0]);
-    rec.expected.tri_ray.kz           = axis_e'(kz[1:0]);
-    rec.expected.tri_ray.shear_x      = sx;
-    rec.expected.tri_ray.shear_y      = sy;
-    rec.expected.tri_ray.shear_z      = sz;
-    rec.expected.tri_ray.ray_flags    = rec.ray_flags;
-    rec.expected.tri_ray.inst_id      = rec.inst_id;
-    rec.expected.tri_ray.inst_flags   = rec.inst_flags;
-    writes.push_back(rec);
   endtask
 
   task automatic read_node(int fd);
@@ -284,31 +185,6 @@ module bhr_box_tb;
         results >= nodes[node_next].wait_res;
   endfunction
 
-  function automatic logic gate(int mode);
-    case (mode)
-      0: return 1'b1;
-      1: return $urandom_range(0, 1) == 0;
-      default: return $urandom_range(0, 9) == 0;
-    endcase
-  endfunction
-
-  task automatic check_setup(ray_setup_wr_t actual);
-    ray_setup_wr_t expected;
-    if (setups_seen >= writes.size()) begin
-      $error("ray setup output with no ray sent");
-      setup_errors++;
-      return;
-    end
-    expected = writes[setups_seen].expected;
-    if (actual !== expected) begin
-      setup_errors++;
-      if (setup_errors <= SHOW_ERRORS) begin
-        $error("ray setup %0d: got %h, expected %h", setups_seen, actual, expected);
-      end
-    end
-    setups_seen++;
-  endtask
-
   task automatic check_result(box_res_t actual);
     node_rec_t rec;
     logic      found;
@@ -351,19 +227,13 @@ module bhr_box_tb;
       cycle++;
 
       // Observe, counting the longest run of back-to-back inputs
-      if (node_in.valid) begin
-        run++;
-        busy_cycles++;
-        longest_run = (run > longest_run) ? run : longest_run;
-      end else begin
-        run = 0;
-      end
+      count_run(node_in.valid, run, busy_cycles, longest_run);
       if (world_ray_wr.valid) begin
-        check_setup(world_ray_wr.data);
+        check_setup(world_ray_wr.data, writes, setups_seen, setup_errors);
         landed++;
       end
       if (inst_ray_wr.valid) begin
-        check_setup(inst_ray_wr.data);
+        check_setup(inst_ray_wr.data, writes, setups_seen, setup_errors);
         landed++;
       end
       if (result.valid) begin
@@ -377,38 +247,19 @@ module bhr_box_tb;
       if (evt.perf_box_node) begin
         perf_nodes++;
       end
-      if (node_in.credit) begin
-        credit_due.push_back(cycle + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0));
-      end
-      while (credit_due.size() > 0 && credit_due[0] <= cycle) begin
-        void'(credit_due.pop_front());
-        credits++;
-      end
+      return_credits(node_in.credit, cycle, credit_due, credits);
 
       // Change the pace now and then
-      if (phase_left == 0) begin
-        phase = $urandom_range(0, 2);
-        phase_left = $urandom_range(32, 256);
-      end else begin
-        phase_left--;
-      end
+      change_pace(phase, phase_left);
 
       // Send the next ray setup once the rays reading its slot are done
       setup_valid[0] <= 1'b0;
       setup_valid[1] <= 1'b0;
       if (write_ready() && gate(phase == 2 ? 1 : 0)) begin
-        write_rec_t rec;
-        int         level;
-        rec   = writes[write_next];
-        level = rec.level;
-        setup_valid[level]      <= 1'b1;
-        setup_slot[level]       <= SLOT_W'(rec.slot);
-        setup_org[level]        <= rec.org;
-        setup_dir[level]        <= rec.dir;
-        setup_tmin[level]       <= rec.tmin;
-        setup_ray_flags[level]  <= rec.ray_flags;
-        setup_inst_id[level]    <= rec.inst_id;
-        setup_inst_flags[level] <= rec.inst_flags;
+        int level;
+        level = writes[write_next].level;
+        setup_valid[level] <= 1'b1;
+        setup_ray[level]   <= writes[write_next].ray;
         write_next++;
       end
 
