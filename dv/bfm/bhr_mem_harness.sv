@@ -7,14 +7,30 @@ module bhr_mem_harness
     input logic clk,
     input logic rst_n,
 
+    // Rings and their read pointers, zero in the full build
+    input ring_cfg_t [NUM_CTX-1:0]                 ring,
+    input logic      [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rptr,
+    input logic                                    init_done,
+
     bhr_axi_rd_if fill_rd,
     bhr_axi_rd_if refill_rd,
     bhr_axi_wr_if spill_wr,
     bhr_pkt_if    pkt,
     bhr_vr_if     fault_res,
-    bhr_cfg_if    cfg,
     bhr_evt_if    evt
 );
+
+  bhr_cfg_if cfg ();
+
+  assign cfg.bank = '0;
+  assign cfg.ring = ring;
+  assign cfg.global_cfg = '0;
+  assign cfg.epoch = '0;
+  assign cfg.init_done = {NUM_CTX{init_done}};
+  assign cfg.abort = '0;
+  assign cfg.flush = '0;
+  assign cfg.commit = '0;
+  assign cfg.ring_rptr = ring_rptr;
 
   // AXI wires
   logic [AXI_ID_W-1:0] awid;
@@ -131,5 +147,14 @@ module bhr_mem_harness
       .rvalid (rvalid),
       .rready (rready)
   );
+
+  // Memory model pace, in percent of cycles on each channel
+  task automatic set_backpressure(int ready_pct, int valid_pct);
+    u_memory.aw_ready_pct = ready_pct;
+    u_memory.w_ready_pct  = ready_pct;
+    u_memory.ar_ready_pct = ready_pct;
+    u_memory.r_valid_pct  = valid_pct;
+    u_memory.b_valid_pct  = valid_pct;
+  endtask
 
 endmodule

@@ -36,22 +36,7 @@ module tb_mem_full;
   bhr_axi_wr_if spill_wr ();
   bhr_pkt_if pkt ();
   bhr_vr_if #(.T(hit_t)) fault_res ();
-  bhr_cfg_if cfg ();
   bhr_evt_if evt ();
-
-  bhr_mem_harness #(
-      .BUILD(BUILD_FULL)
-  ) u_harness (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fill_rd  (fill_rd),
-      .refill_rd(refill_rd),
-      .spill_wr (spill_wr),
-      .pkt      (pkt),
-      .fault_res(fault_res),
-      .cfg      (cfg),
-      .evt      (evt)
-  );
 
   // Requester state
   logic traffic_on;
@@ -118,6 +103,22 @@ module tb_mem_full;
   logic first_request_pending;
   axi_id_t first_request_id;
 
+  bhr_mem_harness #(
+      .BUILD(BUILD_FULL)
+  ) u_harness (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ring     ('0),
+      .ring_rptr('0),
+      .init_done(init_done),
+      .fill_rd  (fill_rd),
+      .refill_rd(refill_rd),
+      .spill_wr (spill_wr),
+      .pkt      (pkt),
+      .fault_res(fault_res),
+      .evt      (evt)
+  );
+
   assign fill_rd.ar_valid = fill_valid;
   assign fill_rd.ar_id = fill_id;
   assign fill_rd.ar_addr = fill_addr;
@@ -139,16 +140,6 @@ module tb_mem_full;
   assign pkt.data = '0;
   assign pkt.head_count = '0;
   assign fault_res.ready = 1'b1;
-
-  assign cfg.bank = '0;
-  assign cfg.ring = '0;
-  assign cfg.global_cfg = '0;
-  assign cfg.epoch = '0;
-  assign cfg.init_done = {NUM_CTX{init_done}};
-  assign cfg.abort = '0;
-  assign cfg.flush = '0;
-  assign cfg.commit = '0;
-  assign cfg.ring_rptr = '0;
 
   initial begin
     clk = 1'b0;
@@ -527,7 +518,8 @@ module tb_mem_full;
         init_done <= (init_left == 1);
       end
       monitor_responses();
-      if ((u_harness.arvalid || u_harness.awvalid || u_harness.wvalid || u_harness.rready || u_harness.bready) && !u_harness.u_dut.enable_q) begin
+      if ((u_harness.arvalid || u_harness.awvalid || u_harness.wvalid || u_harness.rready ||
+           u_harness.bready) && !u_harness.u_dut.enable_q) begin
         early_bus_cycles++;
       end
       drive_requests(1'b0);
@@ -562,14 +554,6 @@ module tb_mem_full;
     reset_left = cycles_low + 1;
     wait (reset_left == 0);
     @(negedge clk);
-  endtask
-
-  task automatic set_backpressure(int ready_pct, int valid_pct);
-    u_harness.u_memory.aw_ready_pct = ready_pct;
-    u_harness.u_memory.w_ready_pct  = ready_pct;
-    u_harness.u_memory.ar_ready_pct = ready_pct;
-    u_harness.u_memory.r_valid_pct  = valid_pct;
-    u_harness.u_memory.b_valid_pct  = valid_pct;
   endtask
 
   function automatic void require(int count, string what);
@@ -617,14 +601,14 @@ module tb_mem_full;
 
     $display("tb_mem_full: heavy backpressure on every channel");
     @(negedge clk);
-    set_backpressure(15, 25);
+    u_harness.set_backpressure(15, 25);
     traffic_on = 1'b1;
     run_cycles(5000);
     drain("backpressure");
 
     $display("tb_mem_full: full rate, short latency");
     @(negedge clk);
-    set_backpressure(100, 100);
+    u_harness.set_backpressure(100, 100);
     u_harness.u_memory.latency_min = 60;
     u_harness.u_memory.latency_max = 70;
     fill_pct = 100;
@@ -644,7 +628,7 @@ module tb_mem_full;
     // Reset in mid-traffic, then a request in the first cycle after it
     $display("tb_mem_full: reset in mid-traffic");
     @(negedge clk);
-    set_backpressure(70, 80);
+    u_harness.set_backpressure(70, 80);
     traffic_on = 1'b1;
     run_cycles(1500 + int'($urandom_range(200)));
     reset_pulse(3, 0);

@@ -39,22 +39,7 @@ module tb_mem_sort;
   bhr_axi_wr_if spill_wr ();
   bhr_pkt_if pkt ();
   bhr_vr_if #(.T(hit_t)) fault_res ();
-  bhr_cfg_if cfg ();
   bhr_evt_if evt ();
-
-  bhr_mem_harness #(
-      .BUILD(BUILD_SORT)
-  ) u_harness (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fill_rd  (fill_rd),
-      .refill_rd(refill_rd),
-      .spill_wr (spill_wr),
-      .pkt      (pkt),
-      .fault_res(fault_res),
-      .cfg      (cfg),
-      .evt      (evt)
-  );
 
   // Ring set-up and software read pointers
   ring_cfg_t [NUM_CTX-1:0] ring;
@@ -120,6 +105,22 @@ module tb_mem_sort;
   int window_cycles;
   bit measure;
 
+  bhr_mem_harness #(
+      .BUILD(BUILD_SORT)
+  ) u_harness (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ring     (ring),
+      .ring_rptr(rptr),
+      .init_done(init_done),
+      .fill_rd  (fill_rd),
+      .refill_rd(refill_rd),
+      .spill_wr (spill_wr),
+      .pkt      (pkt),
+      .fault_res(fault_res),
+      .evt      (evt)
+  );
+
   assign pkt.valid = pkt_valid;
   assign pkt.data = pkt_beat;
   assign pkt.head_count = head_count;
@@ -141,16 +142,6 @@ module tb_mem_sort;
   assign spill_wr.w_data = '0;
   assign spill_wr.w_strb = '0;
   assign spill_wr.w_last = 1'b0;
-
-  assign cfg.bank = '0;
-  assign cfg.ring = ring;
-  assign cfg.global_cfg = '0;
-  assign cfg.epoch = '0;
-  assign cfg.init_done = {NUM_CTX{init_done}};
-  assign cfg.abort = '0;
-  assign cfg.flush = '0;
-  assign cfg.commit = '0;
-  assign cfg.ring_rptr = rptr;
 
   initial begin
     clk = 1'b0;
@@ -636,14 +627,6 @@ module tb_mem_sort;
     @(negedge clk);
   endtask
 
-  task automatic set_backpressure(int ready_pct, int valid_pct);
-    u_harness.u_memory.aw_ready_pct = ready_pct;
-    u_harness.u_memory.w_ready_pct  = ready_pct;
-    u_harness.u_memory.ar_ready_pct = ready_pct;
-    u_harness.u_memory.r_valid_pct  = valid_pct;
-    u_harness.u_memory.b_valid_pct  = valid_pct;
-  endtask
-
   task automatic set_traffic(int pct, int weight0, int weight1, int weight2, int weight3, int low,
                              int high);
     generate_on = 1'b1;
@@ -668,7 +651,7 @@ module tb_mem_sort;
   task automatic measure_rate(int rays, int latency_cycles, int required_percent);
     int percent;
     @(negedge clk);
-    set_backpressure(100, 100);
+    u_harness.set_backpressure(100, 100);
     u_harness.u_memory.latency_min = latency_cycles;
     u_harness.u_memory.latency_max = latency_cycles;
     software_pct = 100;
@@ -768,7 +751,7 @@ module tb_mem_sort;
 
     $display("tb_mem_sort: heavy backpressure");
     @(negedge clk);
-    set_backpressure(15, 25);
+    u_harness.set_backpressure(15, 25);
     result_ready_pct = 20;
     set_traffic(30, 1, 1, 1, 1, 1, PACKET_MAX);
     run_cycles(2000);
@@ -781,7 +764,7 @@ module tb_mem_sort;
 
     $display("tb_mem_sort: reset in mid-traffic");
     @(negedge clk);
-    set_backpressure(70, 80);
+    u_harness.set_backpressure(70, 80);
     set_traffic(40, 1, 1, 1, 1, 1, PACKET_MAX);
     run_cycles(1200 + int'($urandom_range(300)));
     @(negedge clk);
