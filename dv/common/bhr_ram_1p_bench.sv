@@ -14,6 +14,8 @@ module bhr_ram_1p_bench #(
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  typedef bhr_ram_tb_pkg::ram_shape#(WIDTH, DEPTH) shape;
+
   logic              en;
   logic              we;
   logic [ADDR_W-1:0] addr;
@@ -43,24 +45,9 @@ module bhr_ram_1p_bench #(
       .rdata(rdata)
   );
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] bits;
-    for (int word = 0; word * 32 < WIDTH; word++) begin
-      bits[word*32+:32] = $urandom;
-    end
-    return bits[WIDTH-1:0];
-  endfunction
-
   // Check the read of the previous cycle, then apply this cycle to the reference
   always @(posedge clk) begin
-    if (pending) begin
-      reads_checked++;
-      if (rdata !== pending_data) begin
-        errors++;
-        $error("%0dx%0d: read of %0d gave %h, expected %h", DEPTH, WIDTH, pending_addr, rdata,
-               pending_data);
-      end
-    end
+    shape::check_read(pending, pending_addr, rdata, pending_data, reads_checked, errors);
     pending = 1'b0;
     if (en && !we && model.exists(int'(addr))) begin
       pending = 1'b1;
@@ -73,20 +60,13 @@ module bhr_ram_1p_bench #(
     end
   end
 
-  // Aim most accesses at a small window, so reads often find recent writes
   task automatic drive_cycle();
     @(negedge clk);
     en = ($urandom_range(99) < enable_percent);
     we = ($urandom_range(99) < write_percent);
-    if ($urandom_range(3) == 0) begin
-      addr = ADDR_W'($urandom_range(DEPTH - 1));
-    end else begin
-      addr = ADDR_W'((hot_base + $urandom_range(7)) % DEPTH);
-    end
-    wdata = random_word();
-    if ($urandom_range(99) == 0) begin
-      hot_base = $urandom_range(DEPTH - 1);
-    end
+    addr = shape::random_addr(hot_base);
+    wdata = shape::random_word();
+    shape::move_window(hot_base);
   endtask
 
   task automatic run_phase(int percent_enable, int percent_write, int length);
@@ -108,14 +88,8 @@ module bhr_ram_1p_bench #(
   if (MACRO >= 0) begin : g_tiling_check
     initial begin
       #1;
-      $display("%0dx%0d: macro %0d in %0d columns and %0d rows", DEPTH, WIDTH, u_dut.g_macro.MACRO,
-               u_dut.g_macro.COLUMNS, u_dut.g_macro.ROWS);
-      if (u_dut.g_macro.MACRO != MACRO || u_dut.g_macro.COLUMNS != COLUMNS ||
-          u_dut.g_macro.ROWS != ROWS) begin
-        errors++;
-        $error("%0dx%0d: tiling differs from macro %0d in %0d by %0d", DEPTH, WIDTH, MACRO,
-               COLUMNS, ROWS);
-      end
+      shape::check_tiling(MACRO, COLUMNS, ROWS, u_dut.g_macro.MACRO, u_dut.g_macro.COLUMNS,
+                          u_dut.g_macro.ROWS, errors);
     end
   end
 `endif
@@ -134,14 +108,14 @@ module bhr_ram_1p_bench #(
 
     // Write every word, read it back, then write and read each word back to back
     for (int index = 0; index < DEPTH; index++) begin
-      access (1'b1, index, random_word());
+      access (1'b1, index, shape::random_word());
     end
     for (int index = DEPTH - 1; index >= 0; index--) begin
-      access (1'b0, index, random_word());
+      access (1'b0, index, shape::random_word());
     end
     for (int index = 0; index < DEPTH; index += 1 + DEPTH / 37) begin
-      access (1'b1, index, random_word());
-      access (1'b0, index, random_word());
+      access (1'b1, index, shape::random_word());
+      access (1'b0, index, shape::random_word());
     end
 
     // Random traffic
@@ -153,8 +127,7 @@ module bhr_ram_1p_bench #(
     @(posedge clk);
     #1;
 
-    $display("%0dx%0d: %0d writes, %0d reads checked, %0d errors", DEPTH, WIDTH, writes,
-             reads_checked, errors);
+    shape::report(writes, reads_checked, errors);
     done = 1'b1;
   end
 

@@ -14,6 +14,8 @@ module bhr_ram_1r1w_bench #(
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  typedef bhr_ram_tb_pkg::ram_shape#(WIDTH, DEPTH) shape;
+
   // A read that meets a write returns the old data, except on macros, which leave it undefined
 `ifdef BHR_USE_MACROS
   localparam bit OLD_DATA_ON_COLLISION = (WIDTH * DEPTH <= 4096);
@@ -54,48 +56,20 @@ module bhr_ram_1r1w_bench #(
       .wdata(wdata)
   );
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH+31:0] bits;
-    for (int word = 0; word * 32 < WIDTH; word++) begin
-      bits[word*32+:32] = $urandom;
-    end
-    return bits[WIDTH-1:0];
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] random_addr();
-    if ($urandom_range(3) == 0) begin
-      return ADDR_W'($urandom_range(DEPTH - 1));
-    end
-    return ADDR_W'((hot_base + $urandom_range(7)) % DEPTH);
-  endfunction
-
 `ifdef BHR_USE_MACROS
   // Compare the tiling with the one expected from the macro sizes
   if (MACRO >= 0) begin : g_tiling_check
     initial begin
       #1;
-      $display("%0dx%0d: macro %0d in %0d columns and %0d rows", DEPTH, WIDTH, u_dut.g_macro.MACRO,
-               u_dut.g_macro.COLUMNS, u_dut.g_macro.ROWS);
-      if (u_dut.g_macro.MACRO != MACRO || u_dut.g_macro.COLUMNS != COLUMNS ||
-          u_dut.g_macro.ROWS != ROWS) begin
-        errors++;
-        $error("%0dx%0d: tiling differs from macro %0d in %0d by %0d", DEPTH, WIDTH, MACRO,
-               COLUMNS, ROWS);
-      end
+      shape::check_tiling(MACRO, COLUMNS, ROWS, u_dut.g_macro.MACRO, u_dut.g_macro.COLUMNS,
+                          u_dut.g_macro.ROWS, errors);
     end
   end
 `endif
 
   // Check the read of the previous cycle, then apply this cycle to the reference
   always @(posedge clk) begin
-    if (pending) begin
-      reads_checked++;
-      if (rdata !== pending_data) begin
-        errors++;
-        $error("%0dx%0d: read of %0d gave %h, expected %h", DEPTH, WIDTH, pending_addr, rdata,
-               pending_data);
-      end
-    end
+    shape::check_read(pending, pending_addr, rdata, pending_data, reads_checked, errors);
     pending = 1'b0;
     if (re && model.exists(int'(raddr))) begin
       if (we && waddr == raddr && !OLD_DATA_ON_COLLISION) begin
@@ -119,12 +93,10 @@ module bhr_ram_1r1w_bench #(
     @(negedge clk);
     re = ($urandom_range(99) < read_percent);
     we = ($urandom_range(99) < write_percent);
-    raddr = random_addr();
-    waddr = ($urandom_range(99) < collision_percent) ? raddr : random_addr();
-    wdata = random_word();
-    if ($urandom_range(99) == 0) begin
-      hot_base = $urandom_range(DEPTH - 1);
-    end
+    raddr = shape::random_addr(hot_base);
+    waddr = ($urandom_range(99) < collision_percent) ? raddr : shape::random_addr(hot_base);
+    wdata = shape::random_word();
+    shape::move_window(hot_base);
   endtask
 
   task automatic run_phase(int percent_read, int percent_write, int percent_collision, int length);
@@ -139,7 +111,7 @@ module bhr_ram_1r1w_bench #(
     raddr = ADDR_W'(read_index);
     we = write;
     waddr = ADDR_W'(write_index);
-    wdata = random_word();
+    wdata = shape::random_word();
   endtask
 
   initial begin
@@ -178,8 +150,7 @@ module bhr_ram_1r1w_bench #(
     @(posedge clk);
     #1;
 
-    $display("%0dx%0d: %0d writes, %0d reads checked, %0d errors", DEPTH, WIDTH, writes,
-             reads_checked, errors);
+    shape::report(writes, reads_checked, errors);
     $display("%0dx%0d: %0d reads met a write to their address and were checked, %0d were not",
              DEPTH, WIDTH, collisions_checked, collisions_skipped);
     done = 1'b1;
