@@ -20,78 +20,27 @@ module bhr_ram_1p_tb;
       .errors(errors)
   );
 
-  // Flop arrays
-  bhr_ram_1p_bench #(
-      .WIDTH(32),
-      .DEPTH(16)
-  ) u_flops (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[0]),
-      .errors(errors[0])
-  );
+  // Flop arrays, then arrays that map to macros, with the tiling worked out by hand from the
+  // macros' LEF sizes: a store bank, a line bank, a tag bank and a shape of five rows
+  localparam int WIDTH[NUM_BENCHES] = '{32, 20, 384, 512, 108, 40};
+  localparam int DEPTH[NUM_BENCHES] = '{16, 100, 512, 256, 64, 300};
+  localparam int MACRO[NUM_BENCHES] = '{-1, -1, 2, 0, 10, 14};
+  localparam int COLUMNS[NUM_BENCHES] = '{0, 0, 3, 2, 4, 2};
+  localparam int ROWS[NUM_BENCHES] = '{0, 0, 2, 1, 1, 5};
 
-  bhr_ram_1p_bench #(
-      .WIDTH(20),
-      .DEPTH(100)
-  ) u_odd_flops (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[1]),
-      .errors(errors[1])
-  );
-
-  // Arrays that map to macros, with the tiling worked out by hand from the macros' LEF sizes
-  bhr_ram_1p_bench #(
-      .WIDTH(384),
-      .DEPTH(512),
-      .MACRO(2),
-      .COLUMNS(3),
-      .ROWS(2)
-  ) u_store_bank (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[2]),
-      .errors(errors[2])
-  );
-
-  bhr_ram_1p_bench #(
-      .WIDTH(512),
-      .DEPTH(256),
-      .MACRO(0),
-      .COLUMNS(2),
-      .ROWS(1)
-  ) u_line_bank (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[3]),
-      .errors(errors[3])
-  );
-
-  bhr_ram_1p_bench #(
-      .WIDTH(108),
-      .DEPTH(64),
-      .MACRO(10),
-      .COLUMNS(4),
-      .ROWS(1)
-  ) u_tag_bank (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[4]),
-      .errors(errors[4])
-  );
-
-  bhr_ram_1p_bench #(
-      .WIDTH(40),
-      .DEPTH(300),
-      .MACRO(14),
-      .COLUMNS(2),
-      .ROWS(5)
-  ) u_odd_rows (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[5]),
-      .errors(errors[5])
-  );
+  for (genvar i = 0; i < NUM_BENCHES; i++) begin : g_bench
+    bhr_ram_1p_bench #(
+        .WIDTH  (WIDTH[i]),
+        .DEPTH  (DEPTH[i]),
+        .MACRO  (MACRO[i]),
+        .COLUMNS(COLUMNS[i]),
+        .ROWS   (ROWS[i])
+    ) u_bench (
+        .clk   (clk),
+        .cycles(cycles),
+        .done  (done[i]),
+        .errors(errors[i])
+    );
+  end
 
 endmodule

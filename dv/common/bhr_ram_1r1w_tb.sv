@@ -20,78 +20,27 @@ module bhr_ram_1r1w_tb;
       .errors(errors)
   );
 
-  // Flop arrays
-  bhr_ram_1r1w_bench #(
-      .WIDTH(16),
-      .DEPTH(12)
-  ) u_flops (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[0]),
-      .errors(errors[0])
-  );
+  // Flop arrays, then arrays that map to macros, with the tiling worked out by hand from the
+  // macros' LEF sizes: a stack, a fill buffer, a free list and a ray store
+  localparam int WIDTH[NUM_BENCHES] = '{16, 40, 512, 512, 9, 200};
+  localparam int DEPTH[NUM_BENCHES] = '{12, 64, 256, 32, 512, 256};
+  localparam int MACRO[NUM_BENCHES] = '{-1, -1, 0, 2, 0, 0};
+  localparam int COLUMNS[NUM_BENCHES] = '{0, 0, 8, 12, 1, 4};
+  localparam int ROWS[NUM_BENCHES] = '{0, 0, 2, 1, 4, 2};
 
-  bhr_ram_1r1w_bench #(
-      .WIDTH(40),
-      .DEPTH(64)
-  ) u_wide_flops (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[1]),
-      .errors(errors[1])
-  );
-
-  // Arrays that map to macros, with the tiling worked out by hand from the macros' LEF sizes
-  bhr_ram_1r1w_bench #(
-      .WIDTH(512),
-      .DEPTH(256),
-      .MACRO(0),
-      .COLUMNS(8),
-      .ROWS(2)
-  ) u_stack (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[2]),
-      .errors(errors[2])
-  );
-
-  bhr_ram_1r1w_bench #(
-      .WIDTH(512),
-      .DEPTH(32),
-      .MACRO(2),
-      .COLUMNS(12),
-      .ROWS(1)
-  ) u_fill (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[3]),
-      .errors(errors[3])
-  );
-
-  bhr_ram_1r1w_bench #(
-      .WIDTH(9),
-      .DEPTH(512),
-      .MACRO(0),
-      .COLUMNS(1),
-      .ROWS(4)
-  ) u_free_list (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[4]),
-      .errors(errors[4])
-  );
-
-  bhr_ram_1r1w_bench #(
-      .WIDTH(200),
-      .DEPTH(256),
-      .MACRO(0),
-      .COLUMNS(4),
-      .ROWS(2)
-  ) u_ray (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[5]),
-      .errors(errors[5])
-  );
+  for (genvar i = 0; i < NUM_BENCHES; i++) begin : g_bench
+    bhr_ram_1r1w_bench #(
+        .WIDTH  (WIDTH[i]),
+        .DEPTH  (DEPTH[i]),
+        .MACRO  (MACRO[i]),
+        .COLUMNS(COLUMNS[i]),
+        .ROWS   (ROWS[i])
+    ) u_bench (
+        .clk   (clk),
+        .cycles(cycles),
+        .done  (done[i]),
+        .errors(errors[i])
+    );
+  end
 
 endmodule
