@@ -20,40 +20,18 @@ module bhr_age_matrix_tb;
       .errors(errors)
   );
 
-  bhr_age_matrix_bench #(
-      .N(1)
-  ) u_n1 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[0]),
-      .errors(errors[0])
-  );
+  // Sizes under test
+  localparam int N[NUM_BENCHES] = '{1, 5, 16, 64};
 
-  bhr_age_matrix_bench #(
-      .N(5)
-  ) u_n5 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[1]),
-      .errors(errors[1])
-  );
-
-  bhr_age_matrix_bench #(
-      .N(16)
-  ) u_n16 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[2]),
-      .errors(errors[2])
-  );
-
-  bhr_age_matrix_bench #(
-      .N(64)
-  ) u_n64 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[3]),
-      .errors(errors[3])
-  );
+  for (genvar i = 0; i < NUM_BENCHES; i++) begin : g_bench
+    bhr_age_matrix_bench #(
+        .N(N[i])
+    ) u_bench (
+        .clk   (clk),
+        .cycles(cycles),
+        .done  (done[i]),
+        .errors(errors[i])
+    );
+  end
 
 endmodule

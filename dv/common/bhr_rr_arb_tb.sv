@@ -20,40 +20,18 @@ module bhr_rr_arb_tb;
       .errors(errors)
   );
 
-  bhr_rr_arb_bench #(
-      .N(1)
-  ) u_n1 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[0]),
-      .errors(errors[0])
-  );
+  // Sizes under test
+  localparam int N[NUM_BENCHES] = '{1, 4, 5, 32};
 
-  bhr_rr_arb_bench #(
-      .N(4)
-  ) u_n4 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[1]),
-      .errors(errors[1])
-  );
-
-  bhr_rr_arb_bench #(
-      .N(5)
-  ) u_n5 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[2]),
-      .errors(errors[2])
-  );
-
-  bhr_rr_arb_bench #(
-      .N(32)
-  ) u_n32 (
-      .clk   (clk),
-      .cycles(cycles),
-      .done  (done[3]),
-      .errors(errors[3])
-  );
+  for (genvar i = 0; i < NUM_BENCHES; i++) begin : g_bench
+    bhr_rr_arb_bench #(
+        .N(N[i])
+    ) u_bench (
+        .clk   (clk),
+        .cycles(cycles),
+        .done  (done[i]),
+        .errors(errors[i])
+    );
+  end
 
 endmodule
