@@ -358,14 +358,7 @@ module bhr_box_tb;
       $error("%0d node events for %0d nodes", perf_nodes, nodes.size());
       errors++;
     end
-    if (setups_seen != writes.size()) begin
-      $error("%0d ray setups out for %0d sent", setups_seen, writes.size());
-      errors++;
-    end
-    if (credits != QUEUE_DEPTH) begin
-      $error("%0d credits back at the end, expected %0d", credits, QUEUE_DEPTH);
-      errors++;
-    end
+    check_drained(setups_seen, writes.size(), credits, QUEUE_DEPTH, errors);
     $display(
         "bhr_box_tb: %0d nodes, %0d child hits, %0d cycles, %0d result mismatches, %0d setup mismatches, %0d float64 hits culled",
         results, hits_seen, cycle, errors, setup_errors, f64_misses);

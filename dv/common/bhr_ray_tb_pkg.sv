@@ -156,4 +156,17 @@ package bhr_ray_tb_pkg;
     end
   endfunction
 
+  // Check that every ray left its setup and every credit came back
+  function automatic void check_drained(int setups_seen, int writes, int credits, int queue_depth,
+                                        ref int errors);
+    if (setups_seen != writes) begin
+      $error("%0d ray setups out for %0d sent", setups_seen, writes);
+      errors++;
+    end
+    if (credits != queue_depth) begin
+      $error("%0d credits back at the end, expected %0d", credits, queue_depth);
+      errors++;
+    end
+  endfunction
+
 endpackage

@@ -332,14 +332,7 @@ module bhr_tri_tb;
         $error("ray %0d through a closed mesh hit none of its triangles", group);
       end
     end
-    if (setups_seen != writes.size()) begin
-      $error("%0d ray setups out for %0d sent", setups_seen, writes.size());
-      errors++;
-    end
-    if (credits != QUEUE_DEPTH) begin
-      $error("%0d credits back at the end, expected %0d", credits, QUEUE_DEPTH);
-      errors++;
-    end
+    check_drained(setups_seen, writes.size(), credits, QUEUE_DEPTH, errors);
     $display(
         "bhr_tri_tb: %0d tests, %0d hits, %0d cycles, %0d result mismatches, %0d setup mismatches, %0d of %0d closed-mesh rays hit nothing",
         results, hits_seen, cycle, errors, setup_errors, mesh_misses, group_hits.num());
