@@ -148,7 +148,7 @@ module bhr_mem_harness
       .rready (rready)
   );
 
-  // Memory model pace, in percent of cycles on each channel
+  // Set the ready and valid rates of the memory model, in percent of cycles
   task automatic set_backpressure(int ready_pct, int valid_pct);
     u_memory.aw_ready_pct = ready_pct;
     u_memory.w_ready_pct  = ready_pct;
