@@ -603,7 +603,7 @@ package bhr_model_pkg;
     far_plane = sf_is_inf(offset) && !sf_is_inf(plane) && !sf_is_inf(org);
     if (far_plane) offset = {offset[31], FP_MAX[30:0]};
 
-    // products and their bounds
+    // bound both products
     limit = {dir_sign, FP_MAX[30:0]};
     t1 = sf_mul(offset, rcp);
     slab_bounds(t1, offset, rcp, far_plane, t1_low, t1_high);

@@ -419,17 +419,17 @@ module tb_model_selftest;
       $display("tb_model_selftest: %s, float64 [%g, %g], model [%g, %g]", tests[i].name, entry64,
                exit64, sf_to_real(hits.entry[0]), sf_to_real(hits.exit[0]));
 
-      // the model's interval contains the float64 one
+      // check that the model's interval contains the float64 one
       if ((sf_to_real(hits.entry[0]) > entry64) || (sf_to_real(hits.exit[0]) < exit64))
         fail($sformatf("%s: model interval does not contain the float64 one", tests[i].name));
     end
 
-    // the overflowed offsets round outward
+    // check the outward rounding of overflowed offsets
     node = top_node(tests[0]);
     if ((box_plane(node, 0, 0, 1'b0) != FP_MAX) || (box_plane(node, 0, 0, 1'b1) != FP_POS_INF))
       fail("offsets of 255 x 2^127 do not give FP_MAX below and infinity above");
 
-    // the denormal case needs more than the normal widening
+    // check that the denormal case needs more than four ulps
     node = top_node(tests[3]);
     org  = vec_make(tests[3].org_x, FP_ONE, FP_ONE);
     dir  = vec_make(tests[3].dir_x, FP_POS_ZERO, FP_POS_ZERO);
