@@ -563,9 +563,10 @@ module bhr_bin_lists
     assign flush_busy[c] = flush[c] || ((list_flush & owned) != '0);
   end
 
-  // Serialize age releases into one event per cycle
+  // Serialize age releases into one event per cycle, counted a cycle late off the release path
   logic [BACKLOG_W-1:0] age_backlog;
   logic [BACKLOG_W-1:0] age_new;
+  logic [BACKLOG_W-1:0] age_new_q;
 
   always_comb begin
     age_new = '0;
@@ -578,9 +579,11 @@ module bhr_bin_lists
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      age_new_q   <= '0;
       age_backlog <= '0;
     end else begin
-      age_backlog <= age_backlog + age_new - BACKLOG_W'(age_release);
+      age_new_q   <= age_new;
+      age_backlog <= age_backlog + age_new_q - BACKLOG_W'(age_release);
     end
   end
 
