@@ -24,46 +24,43 @@ module bhr_bin
   localparam int SLOTS = RELEASES + 1;
 
   // Store
-  logic                                                  store_ready;
-  logic                                                  read_valid;
-  logic    [    INDEX_W-1:0]                             read_entry;
-  word_t                                                 read_word;
-  logic                                                  alloc_ready;
-  logic    [    INDEX_W-1:0]                             alloc_entry;
-  logic                                                  write_valid;
-  word_t                                                 write_word;
-  logic    [            1:0][    INDEX_W-1:0]            free_count;
-  logic    [      INDEX_W:0]                             used;
+  logic                                              store_ready;
+  logic                                              read_valid;
+  logic    [INDEX_W-1:0]                             read_entry;
+  word_t                                             read_word;
+  logic                                              alloc_ready;
+  logic    [INDEX_W-1:0]                             alloc_entry;
+  logic                                              write_valid;
+  word_t                                             write_word;
+  logic    [        1:0][    INDEX_W-1:0]            free_count;
+  logic    [  INDEX_W:0]                             used;
 
   // Link array writes and releases
-  logic                                                  append_valid;
-  logic    [    INDEX_W-1:0]                             append_entry;
-  logic    [    INDEX_W-1:0]                             append_next;
-  logic                                                  count_valid;
-  logic    [    INDEX_W-1:0]                             count_entry;
-  logic    [PKT_COUNT_W-1:0]                             count_value;
-  logic                                                  list_opened;
-  logic    [     LIST_W-1:0]                             intake_list;
-  logic    [      SLOTS-1:0]                             release_valid;
-  logic    [      SLOTS-1:0][      CTX_W-1:0]            release_ctx;
-  logic    [      SLOTS-1:0][    INDEX_W-1:0]            release_head;
-  logic    [      SLOTS-1:0][    INDEX_W-1:0]            release_tail;
-  logic    [      SLOTS-1:0][PKT_COUNT_W-1:0]            release_count;
-  logic    [      SLOTS-1:0][     LIST_W-1:0]            release_list;
-  reason_e [      SLOTS-1:0]                             release_reason;
-  logic                                                  due_overflow;
-  logic                                                  order_overflow;
-  logic                                                  intake_wait;
+  logic                                              append_valid;
+  logic    [INDEX_W-1:0]                             append_entry;
+  logic    [INDEX_W-1:0]                             append_next;
+  logic                                              list_opened;
+  logic    [ LIST_W-1:0]                             intake_list;
+  logic    [  SLOTS-1:0]                             release_valid;
+  logic    [  SLOTS-1:0][      CTX_W-1:0]            release_ctx;
+  logic    [  SLOTS-1:0][    INDEX_W-1:0]            release_head;
+  logic    [  SLOTS-1:0][    INDEX_W-1:0]            release_tail;
+  logic    [  SLOTS-1:0][PKT_COUNT_W-1:0]            release_count;
+  logic    [  SLOTS-1:0][     LIST_W-1:0]            release_list;
+  reason_e [  SLOTS-1:0]                             release_reason;
+  logic                                              due_overflow;
+  logic                                              order_overflow;
+  logic                                              intake_wait;
 
   // Drain decisions
-  logic                                                  decide;
-  logic    [      CTX_W-1:0]                             decide_ctx;
-  logic    [    INDEX_W-1:0]                             decide_entry;
-  logic                                                  decide_sop;
+  logic                                              decide;
+  logic    [  CTX_W-1:0]                             decide_ctx;
+  logic    [INDEX_W-1:0]                             decide_entry;
+  logic                                              decide_sop;
 
   // Release settings of each (context, epoch) bank
-  logic    [    NUM_CTX-1:0][            1:0]            threshold16;
-  logic    [    NUM_CTX-1:0][            1:0][AGE_W-1:0] age_limit;
+  logic    [NUM_CTX-1:0][            1:0]            threshold16;
+  logic    [NUM_CTX-1:0][            1:0][AGE_W-1:0] age_limit;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     for (genvar e = 0; e < 2; e++) begin : g_epoch
@@ -117,9 +114,6 @@ module bhr_bin
       .append_valid  (append_valid),
       .append_entry  (append_entry),
       .append_next   (append_next),
-      .count_valid   (count_valid),
-      .count_entry   (count_entry),
-      .count_value   (count_value),
       .list_opened   (list_opened),
       .intake_list   (intake_list),
       .release_valid (release_valid),
@@ -144,9 +138,6 @@ module bhr_bin
       .append_valid (append_valid),
       .append_entry (append_entry),
       .append_next  (append_next),
-      .count_valid  (count_valid),
-      .count_entry  (count_entry),
-      .count_value  (count_value),
       .release_valid(release_valid),
       .release_ctx  (release_ctx),
       .release_head (release_head),

@@ -12,12 +12,9 @@ module bhr_bin_chain
     input logic rst_n,
 
     // Writes to the link arrays
-    input logic                   append_valid,
-    input logic [    INDEX_W-1:0] append_entry,
-    input logic [    INDEX_W-1:0] append_next,
-    input logic                   count_valid,
-    input logic [    INDEX_W-1:0] count_entry,
-    input logic [PKT_COUNT_W-1:0] count_value,
+    input logic               append_valid,
+    input logic [INDEX_W-1:0] append_entry,
+    input logic [INDEX_W-1:0] append_next,
 
     // Releases in chain order
     input logic [SLOTS-1:0]                  release_valid,
@@ -77,7 +74,7 @@ module bhr_bin_chain
 
   // Next pointers and the packet size beside each packet's first entry
   entry_t [  DEPTH-1:0]            next_ptr;
-  count_t [  DEPTH-1:0]            entry_size;
+  count_t [  DEPTH-1:0]            link_size;
 
   // Chains
   logic   [NUM_CTX-1:0]            chain_valid;
@@ -104,29 +101,22 @@ module bhr_bin_chain
   beat_t                           out_beat;
   logic                            out_valid;
 
-  // Intake writes one cycle late, so that the list lookup does not reach the array's write decoders
+  // Appends one cycle late, so that the list lookup does not reach the array's write decoders
   logic                            append_q;
   entry_t                          append_entry_q;
   entry_t                          append_next_q;
-  logic                            count_q;
-  entry_t                          count_entry_q;
-  count_t                          count_value_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       append_q <= 1'b0;
-      count_q  <= 1'b0;
     end else begin
       append_q <= append_valid;
-      count_q  <= count_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     append_entry_q <= append_entry;
     append_next_q  <= append_next;
-    count_entry_q  <= count_entry;
-    count_value_q  <= count_value;
   end
 
   // Skip one decision after the drain's read took the only bank with a free entry from a waiting
@@ -147,7 +137,7 @@ module bhr_bin_chain
 
   // Releases enter the chains one cycle late, behind a register, so that the list reads of the
   // release stage do not reach the next-pointer write decoders. The drain therefore reads a late
-  // append or size write two cycles after the list's release at the earliest, once it is written.
+  // append two cycles after the list's release at the earliest, once it is written.
   logic   [SLOTS-1:0]            release_valid_q;
   logic   [SLOTS-1:0][CTX_W-1:0] release_ctx_q;
   entry_t [SLOTS-1:0]            release_head_q;
@@ -247,7 +237,7 @@ module bhr_bin_chain
       valid_next[c] = !empty;
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
-      size_next[c] = (drained && last) ? entry_size[following] : chain_size[c];
+      size_next[c] = (drained && last) ? link_size[current] : chain_size[c];
       for (int s = 0; s < SLOTS; s++) begin
         if (release_valid_q[s] && (release_ctx_q[s] == CTX_W'(c))) begin
           if (empty) begin
@@ -280,25 +270,32 @@ module bhr_bin_chain
   end
 
   // Link arrays, built as registers with a write per entry because they have several write ports.
-  // An entry is written before it is read.
+  // A link also writes the size of the packet that starts behind the entry, so that the drain reads
+  // the next packet's size beside the next pointer. An entry is written before it is read.
   for (genvar e = 0; e < DEPTH; e++) begin : g_link
     logic   next_write;
+    logic   size_write;
     entry_t next_value;
+    count_t size_value;
 
     always_comb begin
       next_write = append_q && append_entry_q == entry_t'(e);
+      size_write = 1'b0;
       next_value = append_next_q;
+      size_value = release_count_q[0];
       for (int s = 0; s < SLOTS; s++) begin
         if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
           next_write = 1'b1;
+          size_write = 1'b1;
           next_value = release_head_q[s];
+          size_value = release_count_q[s];
         end
       end
     end
 
     always_ff @(posedge clk) begin
       if (next_write) next_ptr[e] <= next_value;
-      if (count_q && count_entry_q == entry_t'(e)) entry_size[e] <= count_value_q;
+      if (size_write) link_size[e] <= size_value;
     end
   end
 

@@ -19,18 +19,15 @@ module bhr_bin_chk
     input logic in_ready,
     input logic store_ready,
 
-    input logic                                    write_valid,
-    input logic  [    INDEX_W-1:0]                 alloc_entry,
-    input word_t                                   write_word,
-    input logic                                    list_opened,
-    input logic  [     LIST_W-1:0]                 intake_list,
-    input logic                                    append_valid,
-    input logic  [    INDEX_W-1:0]                 append_entry,
-    input logic  [    INDEX_W-1:0]                 append_next,
-    input logic                                    count_valid,
-    input logic  [    INDEX_W-1:0]                 count_entry,
-    input logic  [PKT_COUNT_W-1:0]                 count_value,
-    input logic  [    NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
+    input logic                                write_valid,
+    input logic  [INDEX_W-1:0]                 alloc_entry,
+    input word_t                               write_word,
+    input logic                                list_opened,
+    input logic  [ LIST_W-1:0]                 intake_list,
+    input logic                                append_valid,
+    input logic  [INDEX_W-1:0]                 append_entry,
+    input logic  [INDEX_W-1:0]                 append_next,
+    input logic  [NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
 
     input logic    [SLOTS-1:0]                  release_valid,
     input logic    [SLOTS-1:0][      CTX_W-1:0] release_ctx,
@@ -96,7 +93,6 @@ module bhr_bin_chk
   logic         age_ok;
   logic         alloc_free_ok;
   logic         append_ok;
-  logic         count_ok;
   logic         release_ok;
   logic         order_ok;
   logic         packet_ok;
@@ -182,12 +178,6 @@ module bhr_bin_chk
     entry_seq[e]   = seq++;
     free_shadow[e/(DEPTH/2)]--;
     listed_total++;
-    if (!count_valid || int'(count_entry) != list_entries[l][0] ||
-        int'(count_value) != list_entries[l].size()) begin
-      count_ok = 1'b0;
-      $error("count write %0d at %0d for list %0d of %0d entries", count_value, count_entry, l,
-             list_entries[l].size());
-    end
   endtask
 
   // Replay the cycle's events in their order, which takes blocking updates of the shadow
@@ -195,7 +185,6 @@ module bhr_bin_chk
   always @(posedge clk) begin
     alloc_free_ok = 1'b1;
     append_ok = 1'b1;
-    count_ok = 1'b1;
     release_ok = 1'b1;
     order_ok = 1'b1;
     packet_ok = 1'b1;
@@ -320,10 +309,6 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n) ##1 append_ok)
   else $error("an append broke its list");
 
-  a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count_ok)
-  else $error("a list count differs from its length");
-
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 release_ok)
   else $error("a release differs from its list");
@@ -446,9 +431,6 @@ bind bhr_bin bhr_bin_chk #(
     .append_valid  (append_valid),
     .append_entry  (append_entry),
     .append_next   (append_next),
-    .count_valid   (count_valid),
-    .count_entry   (count_entry),
-    .count_value   (count_value),
     .age_limit     (age_limit),
     .release_valid (release_valid),
     .release_ctx   (release_ctx),

@@ -40,14 +40,11 @@ module bhr_bin_lists
     output logic                intake_wait,
 
     // Writes to the link arrays
-    output logic                   append_valid,
-    output logic [    INDEX_W-1:0] append_entry,
-    output logic [    INDEX_W-1:0] append_next,
-    output logic                   count_valid,
-    output logic [    INDEX_W-1:0] count_entry,
-    output logic [PKT_COUNT_W-1:0] count_value,
-    output logic                   list_opened,
-    output logic [     LIST_W-1:0] intake_list,
+    output logic               append_valid,
+    output logic [INDEX_W-1:0] append_entry,
+    output logic [INDEX_W-1:0] append_next,
+    output logic               list_opened,
+    output logic [ LIST_W-1:0] intake_list,
 
     // Releases, the intake's own in the last slot
     output logic    [SLOTS-1:0]                  release_valid,
@@ -240,9 +237,6 @@ module bhr_bin_lists
   assign append_valid = intake_go && joins;
   assign append_entry = cur_tail;
   assign append_next = alloc_entry;
-  assign count_valid = intake_go;
-  assign count_entry = joins ? cur_head : alloc_entry;
-  assign count_value = count_new;
   assign list_opened = intake_go && !joins;
   assign intake_list = cur_list;
 
