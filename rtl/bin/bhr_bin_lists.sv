@@ -173,6 +173,7 @@ module bhr_bin_lists
   logic  [RELEASES-1:0] exec_valid;
   logic  [   LISTS-1:0] exec_mask;
   logic  [   LISTS-1:0] exec_close;
+  logic  [RELEASES-1:0] exec_fresh;
   logic  [         1:0] history_valid;
   list_t [         1:0] history_list;
 
@@ -180,9 +181,10 @@ module bhr_bin_lists
     exec_mask  = '0;
     exec_close = '0;
     for (int k = 0; k < RELEASES; k++) begin
-      exec_valid[k] = pick_valid_q[k] && list_open[pick_list_q[k]] &&
+      exec_fresh[k] = pick_valid_q[k] &&
           !(history_valid[0] && history_list[0] == pick_list_q[k]) &&
           !(history_valid[1] && history_list[1] == pick_list_q[k]);
+      exec_valid[k] = exec_fresh[k] && list_open[pick_list_q[k]];
       exec_mask |= pick_onehot_q[k];
       if (exec_valid[k]) exec_close |= pick_onehot_q[k];
     end
@@ -213,10 +215,12 @@ module bhr_bin_lists
   assign cur_count = list_count[cur_list];
   assign cur_due   = list_due[cur_list];
 
+  // Leave the open bit out of the picked check: a list that is not open neither takes the ray nor
+  // conflicts with it, so the answer is the same without the read of the picked list's open bit
   always_comb begin
     picked = 1'b0;
     for (int k = 0; k < RELEASES; k++) begin
-      if (exec_valid[k] && pick_list_q[k] == cur_list) picked = 1'b1;
+      if (exec_fresh[k] && pick_list_q[k] == cur_list) picked = 1'b1;
     end
   end
 
@@ -291,14 +295,12 @@ module bhr_bin_lists
   for (genvar i = 0; i < LISTS; i++) begin : g_list
     logic intake_here;
     logic open_here;
-    logic grow_here;
     logic close_here;
     logic list_epoch;
 
     assign list_epoch  = 1'(i >> LIST_BIN_W);
     assign intake_here = intake_go && (cur_list == list_t'(i));
     assign open_here   = intake_here && !joins;
-    assign grow_here   = intake_here && joins && !reaches;
     assign close_here  = (intake_here && reaches) || exec_close[i];
     assign due_hit[i]  = list_open[i] && (list_deadline[i] == now);
 
@@ -330,10 +332,12 @@ module bhr_bin_lists
       if (open_here) begin
         list_owner[i]    <= intake.ray.ctx;
         list_head[i]     <= alloc_entry;
-        list_tail[i]     <= alloc_entry;
-        list_count[i]    <= count_t'(1);
         list_deadline[i] <= deadline_new;
-      end else if (grow_here) begin
+      end
+
+      // Write the tail and count on every intake ray, so that the enables wait for no threshold
+      // compare. A list that the ray closes never reads them again.
+      if (intake_here) begin
         list_tail[i]  <= alloc_entry;
         list_count[i] <= count_new;
       end
