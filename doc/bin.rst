@@ -52,6 +52,32 @@ Ports
      - ``bhr_evt_if.bin``
      - ``flush_busy``, ``store_init_done``, ``perf_packet``, ``perf_age_release``
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``BUILD``
+     - ``BUILD_FULL``
+     - Build, which sets the defaults of the others
+   * - ``DEPTH``
+     - ``store_depth(BUILD)``, 1,024 or 2,048
+     - Store entries in two banks, a power of two
+   * - ``BINS``
+     - ``num_bins(BUILD)``, 64 or 128
+     - Bins, a power of two of at most 128, with two lists each
+   * - ``RELEASES``
+     - ``releases_per_cycle(BUILD)``, 2 or 3
+     - Lists picked for release per cycle
+
+Both builds use the defaults. Smaller sizes are meant for a formal harness, and ``make lint-bin_small``
+checks that the unit elaborates with 16 entries, 4 bins and one release per cycle. The age bound below is
+derived for the builds' sizes only.
+
 Organization
 ------------
 
@@ -63,21 +89,31 @@ the same cycle.
 
 A list has an open bit, its owning context, head and tail entries, a count, a deadline and three
 pending bits (due, flush, commit), all in flops. Each store entry has a next pointer and a 5-bit size in
-flops. The size is written beside the first entry of a list on every append, so it always holds the
-list's count there. The next-pointer array takes one append and up to ``releases_per_cycle`` + 1 link
-writes per cycle.
+flops. When a released list is linked behind an entry, the list's count is written as that entry's
+size, so the drain reads the size of the next packet together with the next pointer. The link arrays
+take one append and up to ``releases_per_cycle`` + 1 link writes per cycle, more write ports than a
+RAM macro of the PDK has, so both are written entry by entry and synthesis builds them as registers.
+Their area is given in the timing document.
 
 ``bhr_bin`` instantiates ``bhr_bin_store`` (banks, free lists, write steering), ``bhr_bin_lists`` (intake
-stage, list state, release selection) and ``bhr_bin_chain`` (link arrays, chains, drain). The release
-picker is ``bhr_bin_pick`` and the bound checker ``bhr_bin_chk``.
+stage, list state, release selection, with the opening-order queue ``bhr_bin_order``) and
+``bhr_bin_chain`` (link arrays, chains, drain). The release picker is ``bhr_bin_pick`` and the bound
+checker ``bhr_bin_chk``.
 
 Intake
 ------
 
 A ray taken from ``ray_in`` is registered and handled in the next cycle, which is also when it is
-written into the store. The write goes to the bank that the drain does not read in that cycle, and to
-the bank with more free entries when the drain is idle. The intake takes a ray in every cycle unless
-that bank has no free entry.
+normally written into the store. The write goes to the bank that the drain does not read in that cycle,
+and to the bank with more free entries when the drain is idle.
+
+The intake takes a ray only when the store has an entry that is neither in use nor kept for the ray
+already in the intake register. A counter of such entries falls with every ray taken and rises with
+every entry the drain frees. A registered ray therefore waits only for the free lists' read latency
+(three cycles after the store was full) or for a bank that the drain reads. When the drain's read takes
+the only bank with a free entry from a waiting ray, the drain skips its next decision. While the store is
+full, rays wait in front of the bins, in the key generator's intake queue, where no list holds them and
+no age counts.
 
 The ray looks up the list of its (bin, epoch):
 
@@ -115,7 +151,7 @@ under:
      - Intake
    * - 5
      - The store holds more than STORE_HWM rays, oldest list first
-     - Age matrix ordered by list opening
+     - Opening-order queue
    * - 6
      - Flush of the owning context, both epochs
      - Flush pending bit, set for the lists open in the pulse cycle
@@ -129,9 +165,21 @@ picked: up to ``releases_per_cycle`` lists per cycle, due lists first, then abor
 commit. Rays that reached a list before its release go with it. A ray that arrives for a list in the
 cycle the list is released opens a new list.
 
-A release links the list behind the last entry of its context's chain with one pointer write, or starts
-the chain. It never waits for the consumer. Several releases of one context in one cycle are linked in
-slot order, the intake's last.
+The opening-order queue holds an entry for every open list, oldest first. A list is appended when it
+opens. When it closes, its entry becomes a hole, found by comparing every entry's list with the lists
+closing in that cycle (at most ``releases_per_cycle`` + 1). Each cycle one hole is removed by moving
+every later entry one place forward. That hole is the first of the holes that existed in the cycle
+before, found then by a prefix OR and registered, so a hole can be removed from the second cycle after
+its close. The intake's openings and closes reach the queue one cycle late, in their order, and picked
+releases reach it in their own cycle. At most one list opens per cycle, so the queue holds at most one
+entry per list plus the holes of one cycle, and it has 133 entries of 7 bits in the full build and 262
+of 8 bits in the sort-only build, each with a used and a live bit. The watermark takes the oldest
+requesting list among the first four entries. A list ahead of it that does not request is due, under
+abort or already being released, so it leaves first for that reason and the order holds.
+
+A release is registered and, in the next cycle, links the list behind the last entry of its context's
+chain with one pointer write, or starts the chain. It never waits for the consumer. Several releases of
+one context in one cycle are linked in slot order, the intake's last.
 
 ``evt.flush_busy`` of a context is high in the flush pulse and while any of its lists still carries the
 flush pending bit. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
@@ -163,8 +211,8 @@ pulses with the first beat of every packet taken on ``pkt``.
 Timing
 ------
 
-Every stage is shallow enough for 400 MHz: no comparator tree runs over the lists and no loop searches
-an array.
+No comparator tree runs over the lists and no loop searches an array. The synthesis results of both
+builds, and the paths that still miss 400 MHz, are given in the timing document.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +227,7 @@ an array.
      - List lookup (one of 128 or 256), append, threshold or conflict release, store write
      - Read decision: chain head, next pointer lookup
    * - *t* + 2
-     -
+     - Append and link writes into the link arrays
      - Store read
    * - *t* + 3
      -
@@ -188,10 +236,17 @@ an array.
      -
      - Beat on the port
 
+The intake's append and every release are registered and reach the link arrays and chains one cycle after
+the list reads, so that no list lookup drives the arrays' write decoders. The drain reads an appended
+pointer two cycles after the list's release at the earliest, when the late write has landed. The intake
+registers a ray's arrival stamp and its bank's age limit, and the deadline is added in the next cycle, so
+that no adder sits behind ``ray_in``.
+
 A picked release takes three stages. In cycle *d* a list's deadline equals the cycle counter (a 17-bit
 equality compare in every list) and the list becomes due. In *d* + 1 the release classes are formed
 from registered state: per list compares of the deadline's low byte with the oldest queued due
-cycles, the abort levels, and the oldest open list from the age matrix. In *d* + 2 the picker selects
+cycles, the abort levels of the cycle before, and the oldest requesting list from the opening-order
+queue. In *d* + 2 the picker selects
 up to ``releases_per_cycle`` lists with a Kogge-Stone prefix of saturating request counts, kept as
 thermometer bit planes. In *d* + 3 the lists are read by index, checked and linked. A pick whose list
 closed or was reopened in the two cycles before is dropped, and the picker masks the lists being
@@ -200,11 +255,12 @@ released in its own and the next cycle.
 Age bound
 ---------
 
-A list's deadline is its first ray's arrival on ``ray_in`` plus the age limit of its bank. It is set
-when the list opens, and moved to the next cycle when the list could not otherwise see it (an age
-limit of 0 or 1). Every cycle in which some list becomes due is written into a deadline queue, and the
-picker serves the lists of the oldest queued cycles first, so due lists leave in deadline order. Due
-lists that the queue does not name come next, so a lost queue entry would cost order but no release.
+A list's deadline is its first ray's arrival on ``ray_in`` plus the age limit of its bank. It is set when
+the list opens, and moved to the next cycle when the list could not otherwise see it (an age limit of 0
+or 1, or a ray that waited in the intake register as long as its limit). Every cycle in which some list
+becomes due is written into a deadline queue, and the picker serves the lists of the oldest queued cycles
+first, so due lists leave in deadline order. Due lists that the queue does not name come next, so a lost
+queue entry would cost order but no release.
 
 At most one list opens per cycle, and a bank's age limit is constant while it has lists, so the lists
 of one bank become due one per cycle at most, in the order they opened. With *k* banks holding lists,
@@ -234,7 +290,9 @@ plus the three stages.
 
 Both are within the 40 cycles that the interface specification allows. The intake's threshold and
 conflict releases use a slot of their own, and every other reason comes after age in the picker, so
-nothing takes a slot from a due list. The derivation assumes four banks with open lists, one per
+nothing takes a slot from a due list. Releases never wait for the drain, and a full store stalls the
+intake in front of the bins (see Intake), so neither a saturated drain nor a full store delays a due
+list. The derivation assumes four banks with open lists, one per
 context. After a commit, rays of the old epoch that are still in the intake queue can open lists under
 the old bank, a fifth to eighth bank. Each such list adds at most one slot of 1 / *R* cycles to the
 backlog.
@@ -253,9 +311,18 @@ The checker asserts the bound on every list in every run, and the testbench meas
    * - Age limits one context's lists apart, every list due within *N* / 4 cycles
      - 35 cycles
      - 25 cycles
+   * - Age limits of 16 to 88 cycles on the four contexts, three store sizes of rays, drain stopped for
+       four store sizes of cycles with the store full and the intake stalled, then taking 20% of offers
+     - 4 cycles
+     - 4 cycles
+   * - One context aborted with a list in each of its bins, in the cycle before another context's eight
+       lists reach their age limit
+     - 3 cycles
+     - 3 cycles
 
 The figures are the worst overshoot past the age limit, counted from the first ray's arrival, measured
-by ``make test TESTS="bin_full bin_sort"`` (tests ``age_aligned`` and ``age_worst``).
+by ``make test TESTS="bin_full bin_sort"`` (scenarios ``age_aligned``, ``age_worst``, ``age_load`` and
+``abort_age``, both seeds).
 
 Checks
 ------
@@ -265,13 +332,13 @@ being read) and replays each cycle's writes, releases and drain decisions. It as
 
 - the free counts of both banks, the open lists, the chains and the entry being read add up to the
   store size, and ``used`` matches;
-- an entry is allocated only while free, an append extends its list's tail, and the size written
-  beside a list's first entry is the list's length;
+- an entry is allocated only while free, and an append extends its list's tail;
 - a release hands over exactly its list's entries, count, head and tail, and no list is released twice
   in one cycle;
 - the drain reads the front of its chain, a packet starts where the previous one ended, holds one
   (context, epoch, bin), and rays of every (context, epoch, bin) leave in arrival order;
-- no open list is older than its age limit plus 40 cycles, and the deadline queue never overflows;
+- no open list is older than its age limit plus 40 cycles, the deadline queue and the opening-order
+  queue never overflow, and a registered ray never waits more than 8 cycles for a store entry;
 - beats and aborted results hold while stalled, and controls are never unknown.
 
 Tests
@@ -292,7 +359,7 @@ packet a second time. Configuration and commands are driven directly.
    * - Scenario
      - What it shows
    * - ``one_bin``
-     - Every ray to one bin with the drain stopped: the intake stalls with the store full and one ray
+     - Every ray to one bin with the drain stopped: the intake stalls with the store full and no ray
        registered, nothing is lost
    * - ``threshold``
      - Thresholds of 8 and 16: every packet is the next consecutive group of its bin's arrivals
@@ -307,6 +374,11 @@ packet a second time. Configuration and commands are driven directly.
        other sees no intake stall
    * - ``age_aligned``, ``age_worst``
      - The age bound with aligned deadlines (figures above)
+   * - ``age_load``
+     - The age bound with short limits on every context, the store past its watermark and full, the
+       intake stalled and the drain stopped, then slow
+   * - ``abort_age``
+     - The age bound while another context's abort releases its lists
    * - ``reset``
      - Reset in mid-traffic, a ray offered in the first cycle after it and held until initialization
        ends

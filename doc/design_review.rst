@@ -74,7 +74,8 @@ not exist yet says so.
      - Two releases per cycle (three in the sort-only build, finding 15), age first. Releases never wait. A
        commit releases the old epoch's lists.
      - ``bin_full`` and ``bin_sort`` (aligned deadlines, worst overshoot 19 and 9 cycles; every list due at
-       once, 35 and 25 cycles) and the top-level ``sort_age``.
+       once, 35 and 25 cycles; short limits on every context with the store full, the intake stalled and
+       the drain stopped, 4 cycles in both) and the top-level ``sort_age``.
    * - 9
      - Both banks' oldest ready steps are box steps, so one bank idles and box issue falls below 0.75 per
        cycle. Two fills replaying together send 32 box lines in 16 cycles to a tester that takes 16.
@@ -99,9 +100,10 @@ not exist yet says so.
      - The oldest of 128 lists by a comparator tree is about seven compare levels, too slow for 2.5 ns, and
        cannot be pipelined because the chosen list must drop out the next cycle.
      - medium
-     - An age matrix updated when a list opens.
-     - ``bin_full`` and ``bin_sort`` (watermark releases oldest first). ``make synth`` of the bin manager
-       needs a raised memory limit and its timing is not closed (``doc/timing.rst``).
+     - A queue of the open lists in opening order, one entry per list, whose closed entries are removed one
+       per cycle. The watermark takes the oldest requesting list among its first four entries.
+     - ``bin_full`` and ``bin_sort`` (watermark releases oldest first) and ``make synth-bin_full``,
+       ``make synth-bin_sort`` (``doc/timing.rst``).
    * - 13
      - Sort-only: a context's ring is empty but ten old-epoch rays are still in bins. A commit moves the ring,
        the old rays' packet goes to the old ring and moves the shared pointer, and software reads an entry of
@@ -129,8 +131,9 @@ not exist yet says so.
        waits more than 60 cycles.
      - high
      - Age releases rank above abort releases.
-     - Not yet written as a directed case. The bin checker's age assertion runs through the random scenario,
-       which aborts contexts while others' lists expire.
+     - ``bin_full`` and ``bin_sort`` (``abort_age``: a context with a list in each of its bins is aborted in
+       the cycle before eight lists of another context reach their limit, worst overshoot 3 cycles in
+       both builds). No top-level test yet.
    * - 17
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.

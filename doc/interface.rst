@@ -825,7 +825,10 @@ contexts or epochs. A list is released for the first of these reasons that holds
 - a flush of its context;
 - a commit of its context, for lists of the old epoch.
 
-A list released by age leaves the bin no later than AGE_LIMIT + 40 cycles after its first ray arrived. A
+A list released by age leaves the bin no later than AGE_LIMIT + 40 cycles after its first ray arrived,
+however the drain is stalled. A ray arrives in its bin when the bin manager takes it from the key generator,
+which it does only while the store has a free entry for it. While the store is full, rays wait in the key
+generator's intake queue and then behind ``ray_ready``, and that wait is not part of their age. A
 released list leaves as packets of at most 16 rays, in arrival order, the full packets first. The packets of one
 context leave in the order in which their lists were released. When only threshold releases and flushes occur,
 the packets of a (context, epoch, bin) are therefore the consecutive groups of threshold rays of that bin's

@@ -84,6 +84,28 @@ lists no path between registers among its latest paths, the table says none list
      - Netlist, register to register
      - Failing endpoints
      - Failing, register to register
+   * - bin, full build
+     - 165,215
+     - 27,063
+     - 16
+     - 46,636
+     - -601
+     - 182
+     - -608
+     - 60
+     - 26
+     - 0
+   * - bin, sort-only build
+     - 435,843
+     - 54,426
+     - 32
+     - 104,777
+     - -78
+     - 11
+     - -601
+     - 18
+     - 42
+     - 0
    * - ctx (both builds)
      - 43,862
      - 10,765
@@ -184,7 +206,44 @@ lists no path between registers among its latest paths, the table says none list
      - 176
      - 176
 
-Six units and both builds do not pass ``make synth``:
+The bin manager keeps its link arrays in registers: the next pointers (10,240 bits, 22,528 in the
+sort-only build) and the packet sizes beside them (5,120 and 10,240 bits). In one cycle they take an
+append and up to three link writes (four in the sort-only build), and the drain reads a pointer and a
+size. The PDK's macros have one port (fakeram) or one read and one write port (fakeregfile), so a macro
+would hold releases back, and releases must never wait. Each entry is written by a register of its own,
+so synthesis builds the arrays as registers and the memory limit does not apply to them. Synthesized
+alone, ``bhr_bin_chain`` (the arrays with their write decoders and read multiplexers, the chains and the
+drain) gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Area
+     - Area of the arrays' registers
+     - Estimate, register to register
+     - Netlist, register to register
+   * - ``make synth-bin_chain_full``
+     - 93,540
+     - 17,251
+     - 13,324
+     - 4,479
+     - 32
+     - 591
+   * - ``make synth-bin_chain_sort``
+     - 228,028
+     - 34,706
+     - 31,066
+     - 9,555
+     - 203
+     - 327
+
+The arrays' register area is their bit count times the area of the register cell that synthesis chose
+(``DFFHQNx1``, 0.2916 square micrometres).
+
+Four units and both builds do not pass ``make synth``:
 
 .. list-table::
    :header-rows: 1
@@ -194,17 +253,13 @@ Six units and both builds do not pass ``make synth``:
    * - key, box, tri, inst
      - The queue ``u_queue`` (``u_intake_queue`` in key) is a ``bhr_fifo`` of 6,272 to 8,336 bits in flops,
        over the 4,096-bit limit
-   * - bin, both builds
-     - ``next_ptr`` of ``bhr_bin_chain`` holds 10,240 bits (22,528 in the sort-only build) in flops, over
-       the limit, although the architecture keeps the next pointers in flops
    * - full build
      - ``rtl/top/bhr_top.sv`` does not elaborate: ``bhr_inst`` has no ports ``cfg`` and ``evt``
    * - sort-only build
-     - The key generator's intake queue and the bin manager's next pointers are over the limit, as in those
-       units
+     - The key generator's intake queue is over the limit, as in that unit
 
-With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for bin and
-the sort-only build), these units give the figures below. They are measurements only, because layout
+With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for the
+sort-only build), these units give the figures below. They are measurements only, because layout
 refuses such arrays.
 
 .. list-table::
@@ -232,28 +287,6 @@ refuses such arrays.
      - -245
      - 339
      - 327
-   * - bin, full build
-     - 191,649
-     - 33,830
-     - 16
-     - 49,754
-     - -620
-     - 49
-     - -630
-     - -16
-     - 65
-     - 10
-   * - bin, sort-only build
-     - 543,985
-     - 84,239
-     - 32
-     - 119,279
-     - -115
-     - 23
-     - -620
-     - -247
-     - 16,746
-     - 15,949
    * - box
      - 162,477
      - 27,119
@@ -335,8 +368,6 @@ These paths between registers fail on the netlist as written but meet the layout
   (-20 ps).
 - mem, sort-only build: ``done_ptr`` of the packet writer to ``entry_count``, ``entry_epoch``,
   ``issue_ptr`` and the stage queue (-135 ps, 232 endpoints).
-- bin: the intake register ``u_lists.intake`` to the ``next_ptr`` write (-16 ps in the full build, -247 ps
-  over 15,948 endpoints in the sort-only build).
 - sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
@@ -351,8 +382,8 @@ Most are paths from an input straight to an output, which the shared port budget
   registers and counters (-269 to -172 ps).
 - key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
   ``perf_intake_stall`` (-683 to -572 ps).
-- bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
-  (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
+- bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy`` and ``pkt_ready`` to ``perf_packet``
+  (-608 to -572 ps), and ``ray_valid`` to the intake register and its store-entry count (-34 ps).
 - sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
   (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
 - hit: ``source_valid`` to ``source_ready`` (-623 ps), ``tri_valid`` to ``verdict_ready`` and
