@@ -3,21 +3,18 @@ module bhr_bin_chain
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
-    localparam int SLOTS = releases_per_cycle(BUILD) + 1
+    localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Writes to the link arrays
-    input logic                   append_valid,
-    input logic [    INDEX_W-1:0] append_entry,
-    input logic [    INDEX_W-1:0] append_next,
-    input logic                   count_valid,
-    input logic [    INDEX_W-1:0] count_entry,
-    input logic [PKT_COUNT_W-1:0] count_value,
+    input logic               append_valid,
+    input logic [INDEX_W-1:0] append_entry,
+    input logic [INDEX_W-1:0] append_next,
 
     // Releases in chain order
     input logic [SLOTS-1:0]                  release_valid,
@@ -27,6 +24,7 @@ module bhr_bin_chain
     input logic [SLOTS-1:0][PKT_COUNT_W-1:0] release_count,
 
     input logic [NUM_CTX-1:0] abort,
+    input logic               intake_wait,
 
     // Store reads
     output logic                read_valid,
@@ -75,8 +73,8 @@ module bhr_bin_chain
   } beat_t;
 
   // Next pointers and the packet size beside each packet's first entry
-  entry_t                          next_ptr    [DEPTH];
-  count_t                          entry_size  [DEPTH];
+  entry_t [  DEPTH-1:0]            next_ptr;
+  count_t [  DEPTH-1:0]            link_size;
 
   // Chains
   logic   [NUM_CTX-1:0]            chain_valid;
@@ -103,12 +101,60 @@ module bhr_bin_chain
   beat_t                           out_beat;
   logic                            out_valid;
 
-  assign current      = chain_head[active_ctx];
-  assign following    = next_ptr[current];
-  assign at_tail      = current == chain_tail[active_ctx];
-  assign last         = remaining == count_t'(1);
-  assign decide       = active && (32'(outstanding) < OUT_DEPTH);
-  assign finishing    = decide && last;
+  // Appends one cycle late, so that the list lookup does not reach the array's write decoders
+  logic                            append_q;
+  entry_t                          append_entry_q;
+  entry_t                          append_next_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      append_q <= 1'b0;
+    end else begin
+      append_q <= append_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    append_entry_q <= append_entry;
+    append_next_q  <= append_next;
+  end
+
+  // Skip one decision after the drain's read took the only bank with a free entry from a waiting
+  // intake, so that the intake waits at most a few cycles
+  logic yield_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) yield_q <= 1'b0;
+    else yield_q <= intake_wait && read_valid;
+  end
+
+  assign current = chain_head[active_ctx];
+  assign following = next_ptr[current];
+  assign at_tail = current == chain_tail[active_ctx];
+  assign last = remaining == count_t'(1);
+  assign decide = active && (32'(outstanding) < OUT_DEPTH) && !yield_q;
+  assign finishing = decide && last;
+
+  // Releases enter the chains one cycle late, behind a register, so that the list reads of the
+  // release stage do not reach the next-pointer write decoders. The drain therefore reads a late
+  // append two cycles after the list's release at the earliest, once it is written.
+  logic   [SLOTS-1:0]            release_valid_q;
+  logic   [SLOTS-1:0][CTX_W-1:0] release_ctx_q;
+  entry_t [SLOTS-1:0]            release_head_q;
+  entry_t [SLOTS-1:0]            release_tail_q;
+  count_t [SLOTS-1:0]            release_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) release_valid_q <= '0;
+    else release_valid_q <= release_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    release_ctx_q   <= release_ctx;
+    release_head_q  <= release_head;
+    release_tail_q  <= release_tail;
+    release_count_q <= release_count;
+  end
 
   assign decide_ctx   = active_ctx;
   assign decide_entry = current;
@@ -191,19 +237,19 @@ module bhr_bin_chain
       valid_next[c] = !empty;
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
-      size_next[c] = (drained && last) ? entry_size[following] : chain_size[c];
+      size_next[c] = (drained && last) ? link_size[current] : chain_size[c];
       for (int s = 0; s < SLOTS; s++) begin
-        if (release_valid[s] && (release_ctx[s] == CTX_W'(c))) begin
+        if (release_valid_q[s] && (release_ctx_q[s] == CTX_W'(c))) begin
           if (empty) begin
-            head_next[c] = release_head[s];
-            size_next[c] = release_count[s];
+            head_next[c] = release_head_q[s];
+            size_next[c] = release_count_q[s];
             empty = 1'b0;
           end else begin
             link_valid[s] = 1'b1;
             link_entry[s] = tail_next[c];
           end
           valid_next[c] = 1'b1;
-          tail_next[c]  = release_tail[s];
+          tail_next[c]  = release_tail_q[s];
         end
       end
     end
@@ -223,13 +269,34 @@ module bhr_bin_chain
     chain_size <= size_next;
   end
 
-  // Link arrays, whose entries are written before they are read
-  always_ff @(posedge clk) begin
-    if (append_valid) next_ptr[append_entry] <= append_next;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (link_valid[s]) next_ptr[link_entry[s]] <= release_head[s];
+  // Link arrays, built as registers with a write per entry because they have several write ports.
+  // A link also writes the size of the packet that starts behind the entry, so that the drain reads
+  // the next packet's size beside the next pointer. An entry is written before it is read.
+  for (genvar e = 0; e < DEPTH; e++) begin : g_link
+    logic   next_write;
+    logic   size_write;
+    entry_t next_value;
+    count_t size_value;
+
+    always_comb begin
+      next_write = append_q && append_entry_q == entry_t'(e);
+      size_write = 1'b0;
+      next_value = append_next_q;
+      size_value = release_count_q[0];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
+          next_write = 1'b1;
+          size_write = 1'b1;
+          next_value = release_head_q[s];
+          size_value = release_count_q[s];
+        end
+      end
     end
-    if (count_valid) entry_size[count_entry] <= count_value;
+
+    always_ff @(posedge clk) begin
+      if (next_write) next_ptr[e] <= next_value;
+      if (size_write) link_size[e] <= size_value;
+    end
   end
 
   // Store read and beat pipeline

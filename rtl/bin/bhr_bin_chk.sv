@@ -4,12 +4,13 @@ module bhr_bin_chk
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL,
-    localparam int DEPTH = store_depth(BUILD),
+    parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int BINS = NUM_BINS_FULL,
+    parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
-    localparam int LISTS = 2 * num_bins(BUILD),
+    localparam int LISTS = 2 * BINS,
     localparam int LIST_W = $clog2(LISTS),
-    localparam int SLOTS = releases_per_cycle(BUILD) + 1
+    localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,18 +19,15 @@ module bhr_bin_chk
     input logic in_ready,
     input logic store_ready,
 
-    input logic                                    write_valid,
-    input logic  [    INDEX_W-1:0]                 alloc_entry,
-    input word_t                                   write_word,
-    input logic                                    list_opened,
-    input logic  [     LIST_W-1:0]                 intake_list,
-    input logic                                    append_valid,
-    input logic  [    INDEX_W-1:0]                 append_entry,
-    input logic  [    INDEX_W-1:0]                 append_next,
-    input logic                                    count_valid,
-    input logic  [    INDEX_W-1:0]                 count_entry,
-    input logic  [PKT_COUNT_W-1:0]                 count_value,
-    input logic  [    NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
+    input logic                                write_valid,
+    input logic  [INDEX_W-1:0]                 alloc_entry,
+    input word_t                               write_word,
+    input logic                                list_opened,
+    input logic  [ LIST_W-1:0]                 intake_list,
+    input logic                                append_valid,
+    input logic  [INDEX_W-1:0]                 append_entry,
+    input logic  [INDEX_W-1:0]                 append_next,
+    input logic  [NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
 
     input logic    [SLOTS-1:0]                  release_valid,
     input logic    [SLOTS-1:0][      CTX_W-1:0] release_ctx,
@@ -39,6 +37,8 @@ module bhr_bin_chk
     input logic    [SLOTS-1:0][     LIST_W-1:0] release_list,
     input reason_e [SLOTS-1:0]                  release_reason,
     input logic                                 due_overflow,
+    input logic                                 order_overflow,
+    input logic                                 intake_wait,
 
     input logic               decide,
     input logic [  CTX_W-1:0] decide_ctx,
@@ -93,7 +93,6 @@ module bhr_bin_chk
   logic         age_ok;
   logic         alloc_free_ok;
   logic         append_ok;
-  logic         count_ok;
   logic         release_ok;
   logic         order_ok;
   logic         packet_ok;
@@ -179,12 +178,6 @@ module bhr_bin_chk
     entry_seq[e]   = seq++;
     free_shadow[e/(DEPTH/2)]--;
     listed_total++;
-    if (!count_valid || int'(count_entry) != list_entries[l][0] ||
-        int'(count_value) != list_entries[l].size()) begin
-      count_ok = 1'b0;
-      $error("count write %0d at %0d for list %0d of %0d entries", count_value, count_entry, l,
-             list_entries[l].size());
-    end
   endtask
 
   // Replay the cycle's events in their order, which takes blocking updates of the shadow
@@ -192,7 +185,6 @@ module bhr_bin_chk
   always @(posedge clk) begin
     alloc_free_ok = 1'b1;
     append_ok = 1'b1;
-    count_ok = 1'b1;
     release_ok = 1'b1;
     order_ok = 1'b1;
     packet_ok = 1'b1;
@@ -317,10 +309,6 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n) ##1 append_ok)
   else $error("an append broke its list");
 
-  a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count_ok)
-  else $error("a list count differs from its length");
-
   a_release :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 release_ok)
   else $error("a release differs from its list");
@@ -378,6 +366,25 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n) !due_overflow)
   else $error("deadline queue overflow");
 
+  a_order_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_overflow)
+  else $error("opening order queue overflow");
+
+  // A ray is taken only with a store entry for it, so the intake waits only for the free lists'
+  // read latency or a bank held by the drain
+  localparam int INTAKE_WAIT_MAX = 8;
+
+  int intake_waited;
+
+  always @(posedge clk) begin
+    if (!rst_n || !intake_wait) intake_waited <= 0;
+    else intake_waited <= intake_waited + 1;
+  end
+
+  a_intake_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_waited <= INTAKE_WAIT_MAX)
+  else $error("the intake has waited %0d cycles for a store entry", intake_waited);
+
   // Port handshakes
   a_pkt_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -407,7 +414,9 @@ module bhr_bin_chk
 endmodule
 
 bind bhr_bin bhr_bin_chk #(
-    .BUILD(BUILD)
+    .DEPTH   (DEPTH),
+    .BINS    (BINS),
+    .RELEASES(RELEASES)
 ) u_bin_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -422,9 +431,6 @@ bind bhr_bin bhr_bin_chk #(
     .append_valid  (append_valid),
     .append_entry  (append_entry),
     .append_next   (append_next),
-    .count_valid   (count_valid),
-    .count_entry   (count_entry),
-    .count_value   (count_value),
     .age_limit     (age_limit),
     .release_valid (release_valid),
     .release_ctx   (release_ctx),
@@ -434,6 +440,8 @@ bind bhr_bin bhr_bin_chk #(
     .release_list  (release_list),
     .release_reason(release_reason),
     .due_overflow  (due_overflow),
+    .order_overflow(order_overflow),
+    .intake_wait   (intake_wait),
     .decide        (decide),
     .decide_ctx    (decide_ctx),
     .decide_entry  (decide_entry),
