@@ -112,6 +112,28 @@ lists no path between registers among its latest paths, the table says none list
      - Netlist, register to register
      - Failing endpoints
      - Failing, register to register
+   * - bin, full build
+     - 165,215
+     - 27,063
+     - 16
+     - 46,636
+     - -601
+     - 182
+     - -608
+     - 60
+     - 26
+     - 0
+   * - bin, sort-only build
+     - 435,843
+     - 54,426
+     - 32
+     - 104,777
+     - -78
+     - 11
+     - -601
+     - 18
+     - 42
+     - 0
    * - ctx (both builds)
      - 43,776
      - 11,019
@@ -256,23 +278,60 @@ lists no path between registers among its latest paths, the table says none list
      - 0
      - 0
 
-The bin manager and both builds do not pass ``make synth``:
+The bin manager keeps its link arrays in registers: the next pointers (10,240 bits, 22,528 in the
+sort-only build) and the packet sizes beside them (5,120 and 10,240 bits). In one cycle they take an
+append and up to three link writes (four in the sort-only build), and the drain reads a pointer and a
+size. The PDK's macros have one port (fakeram) or one read and one write port (fakeregfile), so a macro
+would hold releases back, and releases must never wait. Each entry is written by a register of its own,
+so synthesis builds the arrays as registers and the memory limit does not apply to them. Synthesized
+alone, ``bhr_bin_chain`` (the arrays with their write decoders and read multiplexers, the chains and the
+drain) gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Registers
+     - Area
+     - Area of the arrays' registers
+     - Estimate, register to register
+     - Netlist, register to register
+   * - ``make synth-bin_chain_full``
+     - 93,540
+     - 17,251
+     - 13,324
+     - 4,479
+     - 32
+     - 591
+   * - ``make synth-bin_chain_sort``
+     - 228,028
+     - 34,706
+     - 31,066
+     - 9,555
+     - 203
+     - 327
+
+The arrays' register area is their bit count times the area of the register cell that synthesis chose
+(``DFFHQNx1``, 0.2916 square micrometres).
+
+Four units and both builds do not pass ``make synth``:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Reason
-   * - bin, both builds
-     - ``next_ptr`` of ``bhr_bin_chain`` holds 10,240 bits (22,528 in the sort-only build) in flops, over
-       the limit, although the architecture keeps the next pointers in flops
+   * - key, box, tri, inst
+     - The queue ``u_queue`` (``u_intake_queue`` in key) is a ``bhr_fifo`` of 6,272 to 8,336 bits in flops,
+       over the 4,096-bit limit
    * - full build
      - ``rtl/top/bhr_top.sv`` does not elaborate: ``bhr_inst`` has no ports ``cfg`` and ``evt``
    * - sort-only build
-     - The bin manager's next pointers are over the limit, as in that unit
+     - The key generator's intake queue is over the limit, as in that unit
 
-With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for bin and
-the sort-only build), these units give the figures below. They are measurements only, because layout
+With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for the
+sort-only build), these units give the figures below. They are measurements only, because layout
 refuses such arrays.
 
 .. list-table::
@@ -289,28 +348,50 @@ refuses such arrays.
      - Netlist, register to register
      - Failing endpoints
      - Failing, register to register
-   * - bin, full build
-     - 191,649
-     - 33,830
+   * - key (both builds)
+     - 91,263
+     - 23,448
+     - 0
+     - 13,471
+     - -678
+     - 7
+     - -683
+     - -245
+     - 339
+     - 327
+   * - box
+     - 162,477
+     - 27,119
      - 16
-     - 49,754
-     - -620
-     - 49
-     - -630
-     - -16
-     - 65
-     - 10
-   * - bin, sort-only build
-     - 543,985
-     - 84,239
-     - 32
-     - 119,279
-     - -115
-     - 23
-     - -620
-     - -247
-     - 16,746
-     - 15,949
+     - 27,073
+     - 2
+     - 2
+     - -280
+     - -280
+     - 2,263
+     - 2,263
+   * - tri
+     - 122,477
+     - 22,313
+     - 20
+     - 23,076
+     - 5
+     - 5
+     - -266
+     - -266
+     - 1,051
+     - 1,051
+   * - inst
+     - 98,221
+     - 22,608
+     - 8
+     - 16,852
+     - 12
+     - 1
+     - -352
+     - -352
+     - 525
+     - 525
    * - sort-only build
      - 609,084
      - 102,949
@@ -351,8 +432,6 @@ These paths between registers fail on the netlist as written but meet the layout
   (-20 ps).
 - mem, sort-only build: ``done_ptr`` of the packet writer to ``entry_count``, ``entry_epoch``,
   ``issue_ptr`` and the stage queue (-135 ps, 232 endpoints).
-- bin: the intake register ``u_lists.intake`` to the ``next_ptr`` write (-16 ps in the full build, -247 ps
-  over 15,948 endpoints in the sort-only build).
 - sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
   write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
   (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
@@ -372,19 +451,17 @@ Most are paths from an input straight to an output, which the shared port budget
   the fault records (-137 ps, 137 endpoints). Both come from registers of the memory port, and the longest
   takes 1,057 ps inside the unit, within the unit budget. No top port path of the unit fails.
 - key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
-  ``perf_intake_stall`` (-676 to -572 ps). The key generator's own stages do not fail, and its paths between
-  registers that fail are the adder's and multiplier's last stages.
-- bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy``, ``pkt_ready`` to ``perf_packet``
-  (-630 to -572 ps), and ``ctx_abort`` to the list classes (-234 ps in the sort-only build).
-- sched: only ``head_count`` to ``take`` (-656 ps on the netlist, -117 ps by the estimate), which is the
-  scheduler's one path from an input to an output (see Port budgets).
-- hit: only ``source_valid`` to ``source_ready`` (-612 ps), a feed-through of 62 ps, within the unit
-  budget.
-- mem: the valid-to-ready feed-throughs of the fill, spill and refill ports (-592 ps, at most 42 ps inside
-  the unit), and in the sort-only build ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready``
-  (-650 ps, at most 100 ps inside the unit), and ``cfg.ring_rptr`` and ``cfg.ring`` to the writer's room and
-  next-address registers and to its fault address (-160 ps, at most 1,080 ps inside the unit). All are
-  within the unit budgets.
+  ``perf_intake_stall`` (-683 to -572 ps).
+- bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy`` and ``pkt_ready`` to ``perf_packet``
+  (-608 to -572 ps), and ``ray_valid`` to the intake register and its store-entry count (-34 ps).
+- sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
+  (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
+- hit: ``source_valid`` to ``source_ready`` (-623 ps), ``tri_valid`` to ``verdict_ready`` and
+  ``hit_ready`` to ``retire_valid``, and ``tri_valid`` to the result arbiter, the finished bits and the hit
+  RAM read address (-343 to -220 ps).
+- mem: the valid-to-ready paths of the fill, spill and refill ports (-578 ps), and in the sort-only build
+  ``ring_rptr`` to ``pkt_take`` and ``pkt_ready`` (-1,243 ps), ``pkt_data`` to ``aw_addr`` (-669 ps),
+  ``ring`` to ``fault`` (-621 ps) and ``ring_rptr`` to the writer's registers (-284 to -232 ps).
 - sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
   count to the retire registers of the context manager (``retired_seq_q``, -288 ps). That figure predates
   the context manager's change that adds the acceptance after the adders and tests for zero with it as one
