@@ -748,6 +748,94 @@ module bhr_ncache_tb;
     end
   endtask
 
+  // Both banks deliver resident box lines in the same cycles to a tester that does not pop, until
+  // the box queue and the tester hold all 16 credits
+  task automatic test_box_pair();
+    line_ptr_t lines[NUM_BANKS][$];
+    longint pairs;
+    int peak_queue;
+    int bound_cycles;
+    longint answered_start;
+    int held;
+    $display("box_pair: eight resident box lines in each bank");
+    for (int index = 0; index < 8; index++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        lines[bank].push_back(make_line(bank, 20 + index, 700));
+        want(bank, lines[bank][index]);
+      end
+    end
+    wait_idle();
+
+    $display("box_pair: twelve box lookups in each bank, box tester stopped");
+    pop_percent[0] = 0;
+    answered_start = answered;
+    for (int round = 0; round < 12; round++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) want(bank, lines[bank][round%8]);
+    end
+    pairs = 0;
+    peak_queue = 0;
+    bound_cycles = 0;
+    repeat (120) begin
+      @(negedge clk);
+      if (u_dut.to_box == 2'b11) pairs++;
+      if (int'(u_dut.box_count) > peak_queue) peak_queue = int'(u_dut.box_count);
+      held = int'(u_dut.box_count) + int'(box_in.valid) + queue_count[0];
+      if (held > QUEUE_DEPTH) fail($sformatf("box queue and tester hold %0d entries", held));
+      if (held == QUEUE_DEPTH && u_dut.box_count != '0 &&
+          u_dut.credits[bhr_ncache_pkg::TESTER_BOX] == '0) begin
+        bound_cycles++;
+      end
+    end
+    $display("box_pair: %0d cycles with two box hits, box queue peak %0d, %0d cycles at the bound",
+             pairs, peak_queue, bound_cycles);
+    if (pairs < 8) fail($sformatf("only %0d cycles with box hits from both banks", pairs));
+    if (bound_cycles == 0) fail("the box queue never held entries while every credit was taken");
+    if (queue_count[0] != QUEUE_DEPTH) begin
+      fail($sformatf("stopped box tester holds %0d entries, not %0d", queue_count[0],
+                     QUEUE_DEPTH));
+    end
+    if (answered - answered_start != QUEUE_DEPTH) begin
+      fail($sformatf("%0d lines delivered to the stopped box tester", answered - answered_start));
+    end
+
+    $display("box_pair: box tester restarted");
+    pop_percent[0] = 100;
+    wait_idle();
+  endtask
+
+  // Tree pseudo-LRU order of one set: four installs, a hit on the first line, then a fifth line
+  task automatic test_plru();
+    line_ptr_t lines[5];
+    longint fetched;
+    $display("plru: lines A to D fill a set one at a time, A hits, E takes a way");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int index = 0; index < 5; index++) lines[index] = make_line(bank, 33, 800 + index);
+      for (int index = 0; index < 4; index++) begin
+        want(bank, lines[index]);
+        wait_idle();
+      end
+      want(bank, lines[0]);
+      wait_idle();
+      want(bank, lines[4]);
+      wait_idle();
+
+      // A to D took ways 0 to 3. A's hit points the root at ways 2 and 3, and D's install left
+      // their node at way 2, so E replaces C, where round robin would replace A.
+      fetched = total_fetches();
+      want(bank, lines[0]);
+      want(bank, lines[1]);
+      want(bank, lines[3]);
+      want(bank, lines[4]);
+      wait_idle();
+      if (total_fetches() != fetched) begin
+        fail($sformatf("bank %0d: pseudo-LRU evicted A, B, D or E", bank));
+      end
+      want(bank, lines[2]);
+      wait_idle();
+      if (fetch_count(lines[2]) != 2) fail($sformatf("bank %0d: C was not the line evicted", bank));
+    end
+  endtask
+
   // More lines missing at once than there are MSHRs, each line twice
   task automatic test_hold();
     line_ptr_t lines[$];
@@ -1099,6 +1187,8 @@ module bhr_ncache_tb;
       "slverr": test_slverr();
       "fault_window": test_fault_window();
       "hold": test_hold();
+      "box_pair": test_box_pair();
+      "plru": test_plru();
       "reuse_blocked": test_reuse_blocked();
       "ctx_lines": test_ctx_lines();
       "reset": test_reset();

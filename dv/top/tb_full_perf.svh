@@ -34,13 +34,11 @@
   longint probe_same_line[2][2];
   line_ptr_t probe_root;
 
-  // Cache bank figures, per bank
-  longint probe_ready_low[2];
-  longint probe_blocked[2];
-  longint probe_searches[2];
-  longint probe_search_hits[2];
-  longint probe_mshr_sum[2];
-  longint probe_issue[2][8];
+  // Issue stage of each cache bank, and the statistics module's figures at the end of the window
+  longint probe_issue[2][7];
+  real probe_ready_low[2];
+  real probe_hit_rate[2];
+  real probe_mshr_busy[2];
 
   // Box tester and scheduler figures
   longint probe_box_nodes;
@@ -51,11 +49,12 @@
   longint probe_box_searches;
   longint probe_box_missed;
   longint probe_queue_sum[4];
+  longint probe_box_queue_sum;
+  longint probe_box_pairs;
 
-  localparam string PERF_ISSUE_NAME[8] = '{
+  localparam string PERF_ISSUE_NAME[7] = '{
       "box step issued",
       "leaf step issued",
-      "tag write of an install",
       "install issued",
       "held miss",
       "box step lost to the other bank",
@@ -81,11 +80,6 @@
     probe_release_rays = '{default: 0};
     probe_lookups = '{default: '{default: 0}};
     probe_same_line = '{default: '{default: 0}};
-    probe_ready_low = '{default: 0};
-    probe_blocked = '{default: 0};
-    probe_searches = '{default: 0};
-    probe_search_hits = '{default: 0};
-    probe_mshr_sum = '{default: 0};
     probe_issue = '{default: '{default: 0}};
     probe_box_nodes = 0;
     probe_box_idle = '{default: 0};
@@ -95,6 +89,8 @@
     probe_box_searches = 0;
     probe_box_missed = 0;
     probe_queue_sum = '{default: 0};
+    probe_box_queue_sum = 0;
+    probe_box_pairs = 0;
   endfunction
 
   // Node-line reads with the time since the previous read of the same line
@@ -131,7 +127,7 @@
   end
 
   // Cache, box tester and scheduler probes. Re-point the assignments at the top of this block when
-  // those units change.
+  // those units change. The per-bank cache figures come from the cache's statistics module.
   if (BUILD == BUILD_FULL) begin : g_probe
     logic [1:0] port_valid;
     logic [1:0] port_ready;
@@ -141,16 +137,16 @@
     logic [1:0] search_hit;
     logic [1:0] search_box;
     logic [NUM_MSHR-1:0] mshr_busy;
-    line_ptr_t mshr_line[NUM_MSHR];
     logic [1:0] candidate_valid;
     logic [1:0] candidate_box;
     logic [1:0] issued;
-    logic [1:0] tag_write;
     logic [1:0] installing;
     logic [1:0] holding;
     logic [1:0] tester_win;
     logic [1:0] credit_left;
+    logic [1:0] to_box;
     logic [bhr_ncache_pkg::CREDIT_W-1:0] box_credits;
+    logic [bhr_ncache_pkg::BOX_QUEUE_W:0] box_queue_count;
     logic box_pop;
     logic [3:0][8:0] queue_count;
     logic [1:0] out_free;
@@ -161,15 +157,15 @@
     assign port_line[1] = u_dut.g_traversal.u_ncache.port_data[1].line;
     assign search_hit = u_dut.g_traversal.u_ncache.search_hit;
     assign mshr_busy = u_dut.g_traversal.u_ncache.u_mshr.busy;
-    assign mshr_line = u_dut.g_traversal.u_ncache.mshr_line;
     assign candidate_valid = u_dut.g_traversal.u_ncache.candidate_valid;
     assign issued = u_dut.g_traversal.u_ncache.issue_ok;
-    assign tag_write = u_dut.g_traversal.u_ncache.tag_write_busy;
     assign installing = u_dut.g_traversal.u_ncache.install_grant;
     assign holding = u_dut.g_traversal.u_ncache.hold_valid;
     assign tester_win = u_dut.g_traversal.u_ncache.tester_win;
     assign credit_left = u_dut.g_traversal.u_ncache.credit_left;
+    assign to_box = u_dut.g_traversal.u_ncache.to_box;
     assign box_credits = u_dut.g_traversal.u_ncache.credits[bhr_ncache_pkg::TESTER_BOX];
+    assign box_queue_count = u_dut.g_traversal.u_ncache.box_count;
     assign box_pop = u_dut.g_traversal.u_box.pop;
     assign queue_count = u_dut.g_traversal.u_sched.queue_count[3:0];
     assign out_free = u_dut.g_traversal.u_sched.u_issue.out_free;
@@ -189,7 +185,7 @@
 
     always @(posedge clk) begin
       if (probe_on && rst_n) begin
-        int open [2];
+        int open;
         int idle;
         probe_cycles++;
 
@@ -203,33 +199,20 @@
             last_line[b]  = port_line[b];
             last_known[b] = 1'b1;
           end
-          if (!port_ready[b]) probe_ready_low[b]++;
-          if (port_valid[b] && !port_ready[b]) probe_blocked[b]++;
-          if (search_valid[b] && search_lookup[b]) begin
-            probe_searches[b]++;
-            if (search_hit[b]) probe_search_hits[b]++;
-          end
         end
 
-        // MSHRs by the bank of their line
-        open = '{0, 0};
-        for (int m = 0; m < NUM_MSHR; m++) begin
-          if (mshr_busy[m]) open[mshr_line[m][0]]++;
-        end
-        probe_mshr_sum[0] += open[0];
-        probe_mshr_sum[1] += open[1];
-        if (open[0] + open[1] == NUM_MSHR) probe_mshr_full++;
+        open = $countones(mshr_busy);
+        if (open == NUM_MSHR) probe_mshr_full++;
 
         // What each bank's issue stage did
         for (int b = 0; b < 2; b++) begin
           if (issued[b] && candidate_box[b]) probe_issue[b][0]++;
           else if (issued[b] && !installing[b]) probe_issue[b][1]++;
-          else if (tag_write[b]) probe_issue[b][2]++;
-          else if (installing[b]) probe_issue[b][3]++;
-          else if (holding[b]) probe_issue[b][4]++;
-          else if (candidate_valid[b] && candidate_box[b] && !tester_win[b]) probe_issue[b][5]++;
-          else if (candidate_valid[b] && candidate_box[b] && !credit_left[b]) probe_issue[b][6]++;
-          else probe_issue[b][7]++;
+          else if (installing[b]) probe_issue[b][2]++;
+          else if (holding[b]) probe_issue[b][3]++;
+          else if (candidate_valid[b] && candidate_box[b] && !tester_win[b]) probe_issue[b][4]++;
+          else if (candidate_valid[b] && candidate_box[b] && !credit_left[b]) probe_issue[b][5]++;
+          else probe_issue[b][6]++;
         end
 
         // Box lookups and replays issued, and how many of them missed
@@ -240,6 +223,8 @@
             if (!search_hit[b]) probe_box_missed++;
           end
         end
+        if (to_box == 2'b11) probe_box_pairs++;
+        probe_box_queue_sum += box_queue_count;
 
         // Why the box tester took no node
         probe_box_credit_sum += box_credits;
@@ -251,7 +236,7 @@
           else if (((queue_count[0] != 0) && !out_free[0]) || ((queue_count[1] != 0) && !out_free[1]))
             idle = 1;
           else if ((candidate_valid & candidate_box & ~issued) != '0) idle = 2;
-          else if ((tag_write | installing | holding) != '0) idle = 3;
+          else if ((installing | holding) != '0) idle = 3;
           else if ((search_valid & search_lookup) != '0) idle = 4;
           else idle = 5;
           probe_box_idle[idle]++;
@@ -521,6 +506,7 @@
         repeat (500) @(posedge clk);
         read_perf(PERF_BOX_NODES, boxes_start, start_cycle);
         probe_clear();
+        u_dut.g_traversal.u_ncache.u_ncache_stats.clear();
         probe_on = 1'b1;
         min_open = live.size();
         while (cycle < start_cycle + BOX_WINDOW) begin
@@ -529,6 +515,12 @@
         end
         probe_on = 1'b0;
         read_perf(PERF_BOX_NODES, boxes_end, end_cycle);
+        u_dut.g_traversal.u_ncache.u_ncache_stats.report("full_perf_box");
+        for (int b = 0; b < 2; b++) begin
+          probe_ready_low[b] = u_dut.g_traversal.u_ncache.u_ncache_stats.ready_low_fraction(b);
+          probe_hit_rate[b] = u_dut.g_traversal.u_ncache.u_ncache_stats.hit_rate(b);
+          probe_mshr_busy[b] = u_dut.g_traversal.u_ncache.u_ncache_stats.mshr_occupancy(b);
+        end
       end
     join
     busy = real'(boxes_end - boxes_start) / real'(end_cycle - start_cycle);
@@ -550,21 +542,13 @@
   function automatic void perf_box_report();
     for (int b = 0; b < 2; b++) begin
       note($sformatf(
-           "bank %0d: lookup ready low %0.1f%% of cycles (%0.1f%% with a lookup waiting), hit rate %0.1f%% of %0d lookups and replays, %0.2f MSHRs busy on average",
+           "bank %0d: lookup ready low %0.1f%% of cycles, hit rate %0.1f%% of new lookups, %0.2f MSHRs busy on average",
            b,
-           percent(
-               probe_ready_low[b], probe_cycles
-           ),
-           percent(
-               probe_blocked[b], probe_cycles
-           ),
-           percent(
-               probe_search_hits[b], probe_searches[b]
-           ),
-           probe_searches[b],
-           real'(probe_mshr_sum[b]) / real'(probe_cycles)
+           100.0 * probe_ready_low[b],
+           100.0 * probe_hit_rate[b],
+           probe_mshr_busy[b]
            ));
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < 7; k++) begin
         note($sformatf(
              "bank %0d issue stage: %0.1f%% %s",
              b,
@@ -575,6 +559,13 @@
              ));
       end
     end
+    note($sformatf(
+         "both banks delivered a box node in %0.1f%% of cycles, %0.2f entries in the box queue on average",
+         percent(
+             probe_box_pairs, probe_cycles
+         ),
+         real'(probe_box_queue_sum) / real'(probe_cycles)
+         ));
     note($sformatf(
          "box lookups and replays issued on %0.1f%% of cycles, %0.1f%% of them missed",
          percent(

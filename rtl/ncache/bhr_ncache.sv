@@ -49,8 +49,8 @@ module bhr_ncache
 
   // Credits of the testers
   logic        [NUM_TESTERS-1:0][CREDIT_W-1:0] credits;
-  logic        [NUM_TESTERS-1:0]               credit_take;
-  logic        [NUM_TESTERS-1:0]               credit_give;
+  logic        [NUM_TESTERS-1:0][         1:0] credit_take;
+  logic        [NUM_TESTERS-1:0][         1:0] credit_give;
   logic        [NUM_TESTERS-1:0]               credit_return;
 
   // Bank and MSHR connections
@@ -179,13 +179,18 @@ module bhr_ncache
     end
   end
 
-  // Send at most one operation a cycle to each tester, so the banks' hits never meet at the
-  // output. Waiting work goes ahead of new lookups, and the banks alternate otherwise.
+  // Send at most one operation a cycle to the triangle and the instance tester, so the banks' hits
+  // never meet at their outputs. Both banks may take a box step, when the box tester has a credit
+  // for each, because their hits meet in the box queue. Waiting work goes ahead of new lookups, and
+  // the banks alternate otherwise.
   always_comb begin
     logic both_tested;
+    logic both_box;
     both_tested = candidate_valid[0] && candidate_valid[1] &&
         (candidate[0].kind != OP_INSTALL) && (candidate[1].kind != OP_INSTALL);
-    tester_clash = both_tested && (candidate_tester[0] == candidate_tester[1]);
+    both_box = (candidate_tester[0] == TESTER_BOX) && (candidate_tester[1] == TESTER_BOX);
+    tester_clash = both_tested && (candidate_tester[0] == candidate_tester[1]) &&
+        (!both_box || (credits[TESTER_BOX] < CREDIT_W'(2)));
     tester_win = '1;
     if (tester_clash) begin
       if (candidate_internal[0] != candidate_internal[1]) begin
@@ -226,20 +231,20 @@ module bhr_ncache
     end
   end
 
-  // Take a credit at issue and give it back when the lookup misses
+  // Take a credit at issue and give it back when the lookup misses, up to two of each a cycle
   always_comb begin
     credit_take = '0;
     credit_give = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (issue_ok[bank] && (candidate[bank].kind != OP_INSTALL)) begin
         for (int tester = 0; tester < NUM_TESTERS; tester++) begin
-          if (candidate_tester[bank] == tester_e'(tester)) credit_take[tester] = 1'b1;
+          if (candidate_tester[bank] == tester_e'(tester)) credit_take[tester] += 2'd1;
         end
       end
       if (search_op[bank].valid && (search_op[bank].kind != OP_INSTALL) && !search_hit[bank]) begin
         for (int tester = 0; tester < NUM_TESTERS; tester++) begin
           if (tester_of(search_op[bank].request.kind) == tester_e'(tester)) begin
-            credit_give[tester] = 1'b1;
+            credit_give[tester] += 2'd1;
           end
         end
       end
@@ -268,23 +273,23 @@ module bhr_ncache
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     bhr_ncache_bank u_bank (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .issue         (issue[bank]),
-        .commit        (commit),
-        .mshr_blocked  (mshr_blocked),
-        .fill_read     (fill_read[bank]),
-        .fill_mshr     (fill_mshr[bank]),
-        .fill_line     (fill_line),
-        .search_op     (search_op[bank]),
-        .search_hit    (search_hit[bank]),
-        .hold_push     (hold_push[bank]),
-        .hold_valid    (hold_valid[bank]),
-        .hold_head     (hold_head[bank]),
-        .hold_pop      (hold_pop[bank]),
-        .out_valid     (out_valid[bank]),
-        .out_request   (out_request[bank]),
-        .out_line      (out_line[bank])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .issue       (issue[bank]),
+        .commit      (commit),
+        .mshr_blocked(mshr_blocked),
+        .fill_read   (fill_read[bank]),
+        .fill_mshr   (fill_mshr[bank]),
+        .fill_line   (fill_line),
+        .search_op   (search_op[bank]),
+        .search_hit  (search_hit[bank]),
+        .hold_push   (hold_push[bank]),
+        .hold_valid  (hold_valid[bank]),
+        .hold_head   (hold_head[bank]),
+        .hold_pop    (hold_pop[bank]),
+        .out_valid   (out_valid[bank]),
+        .out_request (out_request[bank]),
+        .out_line    (out_line[bank])
     );
   end
 
@@ -331,11 +336,11 @@ module bhr_ncache
       .read_line  (fill_line)
   );
 
-  // Register the hits toward the testers; at most one bank has a hit for each
+  // Route the hits toward the testers; at most one bank has a hit for the triangle and the
+  // instance tester
   logic [NUM_BANKS-1:0] to_box;
   logic [NUM_BANKS-1:0] to_tri;
   logic [NUM_BANKS-1:0] to_inst;
-  logic                 box_bank;
   logic                 tri_bank;
   logic                 inst_bank;
 
@@ -347,9 +352,115 @@ module bhr_ncache
     end
   end
 
-  assign box_bank  = to_box[1];
   assign tri_bank  = to_tri[1];
   assign inst_bank = to_inst[1];
+
+  // Box queue. Each cycle the oldest of the queue's head, bank 0's hit and bank 1's hit goes to the
+  // box tester and the others are written behind the queue's tail. Every entry holds a box credit,
+  // so the queue never holds more than the tester's 16. Even and odd entries are in separate RAMs,
+  // so that both banks' hits can be written in one cycle.
+  box_in_t                   box_hit       [NUM_BANKS];
+  logic    [BOX_QUEUE_W-1:0] box_head;
+  logic    [BOX_QUEUE_W-1:0] box_tail;
+  logic    [BOX_QUEUE_W-1:0] box_tail_next;
+  logic    [  BOX_QUEUE_W:0] box_count;
+  logic                      box_queued;
+  logic    [            1:0] box_push;
+  logic                      box_send;
+  box_in_t                   box_first;
+  box_in_t                   box_second;
+  box_in_t                   box_bypass;
+  logic                      box_from_ram;
+  logic                      box_read_odd;
+  logic    [            1:0] box_we;
+  logic    [BOX_QUEUE_W-2:0] box_waddr     [        2];
+  box_in_t                   box_wdata     [        2];
+  box_in_t                   box_rdata     [        2];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_box_hit
+    assign box_hit[bank].slot  = out_request[bank].slot;
+    assign box_hit[bank].level = out_request[bank].level;
+    assign box_hit[bank].node  = box_node_t'(out_line[bank]);
+  end
+
+  assign box_queued    = box_count != '0;
+  assign box_send      = box_queued || (to_box != '0);
+  assign box_tail_next = box_tail + BOX_QUEUE_W'(1);
+
+  // Pass the first hit by the queue when it is empty, and queue the rest
+  always_comb begin
+    box_first  = to_box[0] ? box_hit[0] : box_hit[1];
+    box_second = box_hit[1];
+    box_push   = 2'(to_box[0]) + 2'(to_box[1]);
+    if (!box_queued) begin
+      box_push  = 2'(to_box == 2'b11);
+      box_first = box_second;
+    end
+  end
+
+  // Write the first queued hit at the tail, in the RAM of the tail's parity, and the second in the
+  // other RAM
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      box_we[half]    = 1'b0;
+      box_waddr[half] = '0;
+      box_wdata[half] = box_first;
+      if (box_push != '0 && box_tail[0] == 1'(half)) begin
+        box_we[half]    = 1'b1;
+        box_waddr[half] = box_tail[BOX_QUEUE_W-1:1];
+      end
+      if (box_push == 2'd2 && box_tail_next[0] == 1'(half)) begin
+        box_we[half]    = 1'b1;
+        box_waddr[half] = box_tail_next[BOX_QUEUE_W-1:1];
+        box_wdata[half] = box_second;
+      end
+    end
+  end
+
+  for (genvar half = 0; half < 2; half++) begin : g_box_ram
+    bhr_ram_1r1w #(
+        .WIDTH($bits(box_in_t)),
+        .DEPTH(BOX_QUEUE_DEPTH / 2)
+    ) u_box_queue (
+        .clk  (clk),
+        .re   (rst_n && box_queued && (box_head[0] == 1'(half))),
+        .raddr(box_head[BOX_QUEUE_W-1:1]),
+        .rdata(box_rdata[half]),
+        .we   (rst_n && box_we[half]),
+        .waddr(box_waddr[half]),
+        .wdata(box_wdata[half])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      box_head  <= '0;
+      box_tail  <= '0;
+      box_count <= '0;
+    end else begin
+      box_head  <= box_head + BOX_QUEUE_W'(box_queued);
+      box_tail  <= box_tail + BOX_QUEUE_W'(box_push);
+      box_count <= box_count + (BOX_QUEUE_W + 1)'(box_push) - (BOX_QUEUE_W + 1)'(box_queued);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      box_from_ram <= 1'b0;
+      box_read_odd <= 1'b0;
+    end else begin
+      box_from_ram <= box_queued;
+      box_read_odd <= box_head[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!box_queued && (to_box != '0)) begin
+      box_bypass <= to_box[0] ? box_hit[0] : box_hit[1];
+    end
+  end
+
+  assign box_out.data = !box_from_ram ? box_bypass : box_read_odd ? box_rdata[1] : box_rdata[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,18 +468,13 @@ module bhr_ncache
       tri_out.valid  <= 1'b0;
       inst_out.valid <= 1'b0;
     end else begin
-      box_out.valid  <= to_box != '0;
+      box_out.valid  <= box_send;
       tri_out.valid  <= to_tri != '0;
       inst_out.valid <= to_inst != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (to_box != '0) begin
-      box_out.data.slot  <= out_request[box_bank].slot;
-      box_out.data.level <= out_request[box_bank].level;
-      box_out.data.node  <= box_node_t'(out_line[box_bank]);
-    end
     if (to_tri != '0) begin
       tri_out.data.slot  <= out_request[tri_bank].slot;
       tri_out.data.level <= out_request[tri_bank].level;

@@ -45,7 +45,7 @@ module bhr_ncache_bank
 
   // Per-set state in flops
   logic       [   NUM_SETS-1:0][NUM_WAYS-1:0][NUM_CTX-1:0] valid;
-  logic       [   NUM_SETS-1:0][   WAY_W-1:0]              victim;
+  plru_t      [   NUM_SETS-1:0]                            plru;
 
   // Tag array
   logic                                                    tag_re;
@@ -67,6 +67,8 @@ module bhr_ncache_bank
   logic       [      WAY_W-1:0]                            present_way;
   logic       [      WAY_W-1:0]                            target_way;
   logic                                                    present;
+  logic                                                    empty;
+  logic       [      WAY_W-1:0]                            empty_way;
   ctx_mask_t                                               blocked_now;
   ctx_mask_t                                               new_valid;
   logic                                                    install_write;
@@ -101,8 +103,9 @@ module bhr_ncache_bank
 
   // Forward the tags that an install one stage ahead wrote in the cycle of this tag read, which
   // the array does not return yet
-  assign tag_forward = data_op.valid && (data_op.kind == OP_INSTALL) && data_install &&
-      (set_of(data_op.request.line) == compare_set);
+  assign tag_forward = data_op.valid && (data_op.kind == OP_INSTALL) && data_install && (set_of(
+      data_op.request.line
+  ) == compare_set);
   assign tags = tag_forward ? data_tags : tag_rdata;
 
   always_ff @(posedge clk) begin
@@ -136,17 +139,27 @@ module bhr_ncache_bank
   always_comb begin
     hit_way = '0;
     present_way = '0;
+    empty = 1'b0;
+    empty_way = '0;
     for (int way = 0; way < NUM_WAYS; way++) begin
       if (hit_ways[way]) hit_way = WAY_W'(way);
       if (present_ways[way]) present_way = WAY_W'(way);
     end
+    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
+      if (valid[compare_set][way] == '0) begin
+        empty = 1'b1;
+        empty_way = WAY_W'(way);
+      end
+    end
   end
 
-  // Install into the way that holds the line for any context, else into the victim. The line
-  // becomes valid for every context that has not committed since the read was opened, because it
-  // was read after that context's latest commit. With every context committed it is dropped.
+  // Install into the way that holds the line for any context, else into an empty way, else into the
+  // pseudo-LRU way. Empty ways go first because the tree can point at a full way while another is
+  // empty. The line becomes valid for every context that has not committed since the read was
+  // opened, because it was read after that context's latest commit. With every context committed
+  // it is dropped.
   assign present       = (present_ways != '0);
-  assign target_way    = present ? present_way : victim[compare_set];
+  assign target_way    = present ? present_way : empty ? empty_way : plru_victim(plru[compare_set]);
   assign blocked_now   = mshr_blocked[compare_op.mshr] | commit;
   assign new_valid     = ~blocked_now;
   assign install_write = compare_install && (new_valid != '0);
@@ -164,8 +177,7 @@ module bhr_ncache_bank
   // Clear committed contexts and set the installed line's bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid  <= '0;
-      victim <= '0;
+      valid <= '0;
     end else begin
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int way = 0; way < NUM_WAYS; way++) begin
@@ -174,10 +186,18 @@ module bhr_ncache_bank
       end
       if (install_write) begin
         valid[compare_set][target_way] <= new_valid;
-        if (!present) begin
-          victim[compare_set] <= victim[compare_set] + 1'b1;
-        end
       end
+    end
+  end
+
+  // Mark the way of a hit or an install as most recently used
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plru <= '0;
+    end else if (install_write) begin
+      plru[compare_set] <= plru_touch(plru[compare_set], target_way);
+    end else if (compare_op.valid && !compare_install && (hit_ways != '0)) begin
+      plru[compare_set] <= plru_touch(plru[compare_set], hit_way);
     end
   end
 

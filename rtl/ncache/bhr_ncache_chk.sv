@@ -17,7 +17,7 @@ module bhr_ncache_chk
     input logic        [     SLOT_W-1:0]               box_slot,
     input logic        [     SLOT_W-1:0]               tri_slot,
     input logic        [     SLOT_W-1:0]               inst_slot,
-    input logic        [  NUM_BANKS-1:0]               to_box,
+    input logic        [  BOX_QUEUE_W:0]               box_count,
     input logic        [  NUM_BANKS-1:0]               to_tri,
     input logic        [  NUM_BANKS-1:0]               to_inst,
     input logic                                        fault_valid,
@@ -164,15 +164,26 @@ module bhr_ncache_chk
     else $error("tester %0d returned a credit it was not owed", tester);
   end
 
-  a_one_bank_per_tester :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      to_box
-  ) && $onehot0(
-      to_tri
-  ) && $onehot0(
-      to_inst
-  ))
-  else $error("both banks hit for one tester in one cycle");
+  a_one_bank_per_leaf_tester :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(to_tri) && $onehot0(to_inst))
+  else $error("both banks hit for the triangle or the instance tester in one cycle");
+
+  // Box queue entries hold credits that the tester has not returned
+  a_box_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(box_count) <= BOX_QUEUE_DEPTH)
+  else $error("box queue holds %0d entries", box_count);
+
+  a_box_queue_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(box_count) + int'(sent[TESTER_BOX]) + int'(credits[TESTER_BOX]) <= TESTER_CREDITS)
+  else
+    $error(
+        "box queue %0d, tester %0d and credits %0d exceed %0d",
+        box_count,
+        sent[TESTER_BOX],
+        credits[TESTER_BOX],
+        TESTER_CREDITS
+    );
 
   // Line reads
   a_ar_stable :
@@ -220,7 +231,7 @@ bind bhr_ncache bhr_ncache_chk u_ncache_chk (
     .box_slot       (box_out.data.slot),
     .tri_slot       (tri_out.data.slot),
     .inst_slot      (inst_out.data.slot),
-    .to_box         (to_box),
+    .box_count      (box_count),
     .to_tri         (to_tri),
     .to_inst        (to_inst),
     .fault_valid    (fill_fault.valid),

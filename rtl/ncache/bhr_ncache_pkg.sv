@@ -20,6 +20,8 @@ package bhr_ncache_pkg;
   localparam int NUM_TESTERS = 3;
   localparam int TESTER_CREDITS = 16;
   localparam int CREDIT_W = 5;
+  localparam int BOX_QUEUE_DEPTH = TESTER_CREDITS;
+  localparam int BOX_QUEUE_W = 4;
 
   // Performance event backlog
   localparam int PERF_BACKLOG_W = 16;
@@ -28,6 +30,10 @@ package bhr_ncache_pkg;
   typedef logic [CACHE_TAG_W-1:0] cache_tag_t;
   typedef logic [MSHR_W-1:0] mshr_id_t;
   typedef logic [CACHE_TAG_W*NUM_WAYS-1:0] set_tags_t;
+
+  // Tree pseudo-LRU of a set: bit 0 picks the pair, bits 1 and 2 the way in ways 0-1 and 2-3. A
+  // set bit points at the upper half.
+  typedef logic [NUM_WAYS-2:0] plru_t;
 
   typedef enum logic [1:0] {
     TESTER_BOX  = 2'd0,
@@ -73,6 +79,20 @@ package bhr_ncache_pkg;
       STEP_INST: return TESTER_INST;
       default:   return TESTER_BOX;
     endcase
+  endfunction
+
+  function automatic logic [WAY_W-1:0] plru_victim(plru_t bits);
+    return bits[0] ? {1'b1, bits[2]} : {1'b0, bits[1]};
+  endfunction
+
+  // Point every node on the way's path away from it
+  function automatic plru_t plru_touch(plru_t bits, logic [WAY_W-1:0] way);
+    plru_t touched;
+    touched = bits;
+    touched[0] = !way[1];
+    if (way[1]) touched[2] = !way[0];
+    else touched[1] = !way[0];
+    return touched;
   endfunction
 
   // The line fields take the whole line pointer and keep some of its bits
