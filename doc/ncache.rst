@@ -39,7 +39,8 @@ Ports
      - ``perf_cache_hit`` and ``perf_cache_miss``
 
 Each lookup port enters a two-entry skid buffer, so ``ready`` comes from a flop, gated low in reset. A line
-that hits reaches its tester five cycles after the lookup is taken.
+that hits reaches its tester five cycles after the lookup is taken, unless it is a box line that waits in the
+box queue behind earlier ones.
 
 Storage
 -------
@@ -63,10 +64,10 @@ Storage
      - 2 x 256 x 512 bits
      - one-port RAM
      - Line of each way
-   * - Victim pointers
-     - 2 x 64
+   * - Replacement bits
+     - 2 x 64 x 3 bits
      - flops, reset
-     - Round-robin way of each set
+     - Tree pseudo-LRU state of each set
    * - MSHRs
      - 32
      - flops, reset
@@ -99,6 +100,10 @@ Storage
      - 32 entries
      - flops, reset
      - Failed MSHRs and their responses
+   * - Box queue
+     - 16 x 521 bits
+     - two 1R1W RAMs of 8 entries, pointers in flops, reset
+     - Box lines on their way to the box tester, even entries in one RAM and odd entries in the other
 
 A way is present when at least one of its valid bits is set. The tag of a way with no valid bit set is
 ignored. A slot has at most one operation in flight, so it is on at most one list at a time, and the one
@@ -122,9 +127,9 @@ once it is issued.
      - The same.
    * - Compare
      - The tags are compared with the line. A way whose tag matches and whose valid bit of the lookup's
-       context is set is a hit.
-     - The way is chosen, and the tags, the valid bits and the victim pointer are written. The fill buffers
-       are read.
+       context is set is a hit, and it becomes the set's most recently used way.
+     - The way is chosen, and the tags, the valid bits and the replacement bits are written. The fill
+       buffers are read.
    * - Search
      - A hit reads the data RAM. A miss searches the MSHRs and merges, allocates or is held.
      - The data RAM is written, the MSHR's waiting list is appended to the replay list and the MSHR is freed.
@@ -162,11 +167,22 @@ Each cycle a bank issues at most one operation, in this priority:
 4. a new lookup from the skid buffer.
 
 While a bank holds misses it issues nothing but installs and held misses. Every operation except an install
-needs a credit of its tester, and at most one operation a cycle goes to each tester across both banks. Waiting
-work wins over a new lookup, and the banks alternate otherwise. Since both pipelines have the same length, the
-two banks never deliver to one tester in the same cycle, and the output to each tester is a register with no
-queue. A lookup takes its credit at issue and returns it in the search stage if it misses. The tester returns
-the credit of a delivered line when it pops it.
+needs a credit of its tester. A lookup takes its credit at issue and returns it in the search stage if it
+misses. The tester returns the credit of a delivered line when it pops it. Up to two credits of a tester are
+taken and two given back in a cycle.
+
+At most one operation a cycle goes to the triangle tester and one to the instance tester across both banks.
+Both banks can issue a box step in the same cycle when two box credits are free. With one free credit, only
+one of them issues. Where one bank must wait, waiting work wins over a new lookup, and the banks alternate
+otherwise. Since both pipelines have the same length, the two banks never deliver to the triangle or the
+instance tester in the same cycle, and their outputs are registers with no queue.
+
+Both banks' box hits go through the box queue. Each cycle the oldest waiting box line goes to the box tester,
+in the order queue head, bank 0, bank 1, and the rest are written behind the queue's tail. A line that finds
+the queue empty passes it in the same cycle, so a box hit sees no added latency unless lines wait ahead of
+it. Every entry holds a box credit, so the queue never holds more than 16 lines. A box lookup that misses gives
+its credit back and leaves nothing in the queue, so the box tester loses nothing to the miss while the other
+bank has a box hit.
 
 MSHRs and merging
 -----------------
@@ -203,7 +219,12 @@ until the last beat of its read has arrived, whatever the responses, so its ID i
 outstanding. When every beat was OKAY, the MSHR joins the install queue of its line's bank.
 
 The install takes the way whose tag matches and which is valid for any context, so a line is never valid in
-two ways of a set. Otherwise it takes the set's victim and advances the pointer. The line becomes valid for
+two ways of a set. Otherwise it takes the lowest-numbered way with no valid bit set, and if there is none, the
+way that the set's tree pseudo-LRU bits point at. The root bit chooses between ways 0 and 1 and ways 2 and 3,
+and the other two bits choose within each pair. A hit or an install points every bit on its way's path at the
+other half. The tree alone can point at a full way while another is empty, which is why empty ways go first.
+Lines read by every ray, such as the TLAS root, stay resident this way, because their hits keep them away from
+replacement. The line becomes valid for
 every context that has not committed since the MSHR was allocated, because it was read after that context's
 latest commit. When every context has committed since then, nothing is written and the pointer stays.
 
@@ -279,6 +300,7 @@ window and ``report(label)`` prints three lines per bank.
      - yes
      - Cycles without an issue because nothing waited, because misses were held with no MSHR to give them,
        because the waiting operation's tester had no credit, or because it lost its tester to the other bank
+       (for a box step, because only one box credit was free)
 
 Checks
 ------
@@ -293,8 +315,10 @@ Four checkers are bound to the cache.
    * - ``bhr_ncache_chk``
      - Every lookup is answered exactly once, by a line or a fault, within 200,000 cycles. Lookups come on the
        right bank with a known kind. Credits stay at most 16, no tester is sent more than its queue holds,
-       and one bank at most delivers to a tester in a cycle. Read addresses are stable, aligned and four
-       beats long, with IDs below 32 that are not reused in flight.
+       and one bank at most delivers to the triangle or the instance tester in a cycle. The box queue holds
+       at most 16 lines, and its lines, those sent to the box tester and not credited back, and the free box
+       credits add up to at most 16. Read addresses are stable, aligned and four beats long, with IDs below
+       32 that are not reused in flight.
    * - ``bhr_ncache_bank_chk``
      - No line is valid in two ways of a set. The compare stage sees every tag written before it, through the
        array or the forward. Every hit reads the data of the line whose tag it matched, in one way at most. The
@@ -325,7 +349,7 @@ TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, whic
      - Scenario
    * - ``ncache_basic``
      - 64 lines fill their sets, hit on the second touch (checked by the performance events) and are evicted
-       round robin
+       by a fifth line per set
    * - ``ncache_same_line``
      - two lookups of one line in consecutive cycles, then sixteen, fetch the line once
    * - ``ncache_install_window``
@@ -346,6 +370,14 @@ TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, whic
      - a lookup of a failing line in every cycle across the fault, with merges in the cycle of the last beat
    * - ``ncache_hold``
      - 80 lines missing at once through 32 MSHRs, each looked up twice, fetch each line once
+   * - ``ncache_box_pair``
+     - both banks look up resident box lines in every cycle while the box tester pops nothing. Both banks
+       must deliver in the same cycle at least 8 times, the box tester must receive exactly 16 lines, and the
+       box queue must hold lines while the queue and the tester hold all 16 credits. The queue peaks at 8
+       lines.
+   * - ``ncache_plru``
+     - lines A to D fill ways 0 to 3 of a set one at a time, A hits, and a fifth line E must replace C, the
+       way that the tree points at (round robin would replace A), in both banks
    * - ``ncache_reuse_blocked``
      - a read opened before a commit of context *a* installs into the way that a newer read filled, and leaves
        the line invalid for *a*, which reads it once more
@@ -376,7 +408,7 @@ Measured with ``make test TESTS=ncache_perf``:
      - 1.99
    * - Cycles in which a bank issues, one new line in sixteen lookups, box and leaf lookups in different
        banks
-     - 1.000 in both banks, installs in 0.068 of the cycles
+     - 1.000 in both banks, installs in 0.056 of the cycles
 
 Protocol models
 ---------------
@@ -386,7 +418,7 @@ output with ``-O2 -mcx16``, runs each check on one thread and prints the states 
 fails on any error and on a run that takes more than five minutes. ``make model`` is not part of CI.
 
 ``ncache_pipe.m`` is the bank pipeline above, cycle by cycle. It holds the tag array, the valid bits, the data
-array, the victim pointer, the MSHR table, the next-slot array, the replay list, the hold queue, the install
+array, the pseudo-LRU bits, the MSHR table, the next-slot array, the replay list, the hold queue, the install
 queue, the fault queue with its walk, and the spare MSHR kept back for a held miss. Its stages are the issue
 stage, whose tag read returns the array before that cycle's write, and the compare and search registers. It
 has the RTL's issue priority and its one forward, and no other stall or bypass. Each step is one clock cycle,
@@ -412,9 +444,9 @@ Both models check the following:
   for its context, and that a miss never finds its hold queue full.
 - Nothing deadlocks. From every reachable state a state in which every ray has finished can be reached.
 
-Every run has 2 line addresses in one set and 2 contexts. Slots, lines and contexts (and MSHRs in the message
-model) are symmetric, so states that differ only in their names count once. The states and times below were
-measured by ``make model`` on a shared machine, so the times vary with its load.
+Every run has 2 line addresses in one set (3 in ``pipe_3line``) and 2 contexts. Slots, lines and contexts
+(and MSHRs in the message model) are symmetric, so states that differ only in their names count once. The
+states and times below were measured by ``make model`` on a shared machine, so the times vary with its load.
 
 .. list-table::
    :header-rows: 1
@@ -442,31 +474,39 @@ measured by ``make model`` on a shared machine, so the times vary with its load.
      - 1
      - 1
      - 33,679
-     - 3 s
+     - 4 s
    * - ``pipe``
      - 2
      - 2
      - 2
      - 2
      - 1
-     - 10,830
-     - 3 s
+     - 12,287
+     - 5 s
    * - ``pipe_2commit``
      - 2
      - 2
      - 2
      - 2
      - 2
-     - 110,754
-     - 23 s
+     - 119,695
+     - 41 s
    * - ``pipe_3slot``
      - 3
      - 2
      - 2
      - 2
      - 1
-     - 90,032
-     - 31 s
+     - 96,877
+     - 48 s
+   * - ``pipe_3line``
+     - 2
+     - 2
+     - 2
+     - 2
+     - 1
+     - 39,559
+     - 13 s
    * - ``pipe_3slot_1way``
      - 3
      - 1
@@ -474,7 +514,7 @@ measured by ``make model`` on a shared machine, so the times vary with its load.
      - 1
      - 1
      - 40,238
-     - 15 s
+     - 16 s
    * - ``pipe_3slot_1mshr``
      - 3
      - 1
@@ -482,7 +522,7 @@ measured by ``make model`` on a shared machine, so the times vary with its load.
      - 1
      - 1
      - 9,037
-     - 3 s
+     - 2 s
 
 Every run checks liveness, and no run found an error. While the pipeline model was rewritten for this
 pipeline, its errors came from the model itself (an invariant that two MSHRs of a line may not both be open,
@@ -495,11 +535,11 @@ What the models leave out
 - They have one bank and one set. Lookups of other sets, the second bank, two allocations in one cycle from
   both ends of the MSHR table, and the alternation of two banks' installs on the fill buffer port are not
   modeled.
-- They have 2 or 3 slots, 2 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of 4, and
-  at most 2 commits in a run. The pipeline model with 3 slots, 2 ways, 2 beats and 2 commits was run once
-  outside ``make model`` and ran past five minutes, so it is left out.
-- Tester credits and queues, the skid buffers, the stored requests, the scheduler, abort, reset and
-  address-channel backpressure are not modeled. DECERR is handled as SLVERR, and memory contents are a
+- They have 2 or 3 slots, 2 or 3 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of
+  4, and at most 2 commits in a run. The pipeline model with 3 slots, 2 ways, 2 beats and 2 commits was run
+  once outside ``make model`` and ran past five minutes, so it is left out.
+- Tester credits and queues, the box queue, the skid buffers, the stored requests, the scheduler, abort, reset
+  and address-channel backpressure are not modeled. DECERR is handled as SLVERR, and memory contents are a
   version number.
 - A read beat completes its MSHR in the cycle it arrives. The RTL registers the beat and completes the MSHR
   two cycles later, which only moves the completion against the lookups.
@@ -507,6 +547,10 @@ What the models leave out
   assumed.
 - The message model takes the fault walk in any order of failed MSHRs, where the RTL takes them in order of
   completion.
+- With 2 lines an install always finds its line present or a way empty, so only ``pipe_3line`` reaches the
+  pseudo-LRU choice. A copy whose tree choice fails an assertion showed this once, outside ``make model``. With
+  2 ways the tree is one bit, so its three-bit form is checked only by ``ncache_plru`` and the random tests.
+  The message model still replaces round robin.
 
 Deliberate bugs
 ~~~~~~~~~~~~~~~
@@ -527,7 +571,7 @@ RTL.
      - Second fetch of a line that is valid for the context.
      - ``ncache_install_window``, ``ncache_fill_hit_set``
    * - ``bug_no_tag_reuse``
-     - The install always takes the victim.
+     - The install never reuses the way that holds its line.
      - Line valid in two ways.
      - ``ncache_commit``, ``ncache_reuse_blocked``
    * - ``bug_commit_no_block``
@@ -572,7 +616,8 @@ forward removed, the way always the victim, commits not blocking MSHRs, hits ign
 taking merges, and a one-entry hold queue. On two seeds each, the tests named in the table failed on every
 copy, by a checker assertion, a testbench error or the testbench's cycle watchdog. ``ncache_slverr``, also run
 on the copy whose failed MSHRs take merges, passed there. No copy was made for an MSHR closed at completion,
-because the RTL has no separate state for a complete read to change.
+because the RTL has no separate state for a complete read to change. These copies were made of the cache
+before it had the box queue and pseudo-LRU replacement, and they have not been made again since.
 
 Limitations
 -----------
@@ -583,7 +628,9 @@ Limitations
   16,384 flops where the architecture plans register-file macros.
 - A held miss stops replays and new lookups of its bank until an MSHR frees. A miss stream above the read
   port's 16 bytes per cycle therefore holds the bank on the MSHRs, as it must.
-- ``make synth-ncache`` (the cache behind its lint harness, slow corner, layout estimate) gives 107,773 cells,
-  26,731 of them registers, and meets the 2,500 ps clock with 15 ps to spare. The worst path runs from
-  ``rst_n`` to a lookup port's ``ready``, and register to register the estimate leaves 150 ps. No layout has
-  been run.
+- ``make synth-ncache`` (the cache behind its lint harness, slow corner, layout estimate) gives 111,487 cells,
+  26,874 of them registers, and meets the 2,500 ps clock with 5 ps to spare. The worst path runs from the
+  box queue's select flop (``box_from_ram``), through its fanout to 521 multiplexers, to the harness's
+  ``box_data`` output, which the output delay constrains. Register to register the estimate leaves 121 ps.
+  No layout has been run.
+- The box queue's two RAMs hold 4,168 bits each, so the RAM wrapper maps them to register-file macros.

@@ -23,6 +23,8 @@ model:
 	  's/VERSION_MAX: 1;/VERSION_MAX: 2;/' || status=1; \
 	$(NCACHE_MODEL_RUN) pipe_3slot $(NCACHE_MODEL_PIPE) $(NCACHE_MODEL_OUT) pass \
 	  $(NCACHE_MODEL_THREE_SLOTS) || status=1; \
+	$(NCACHE_MODEL_RUN) pipe_3line $(NCACHE_MODEL_PIPE) $(NCACHE_MODEL_OUT) pass \
+	  's/LINE_COUNT: 2;/LINE_COUNT: 3;/' || status=1; \
 	$(NCACHE_MODEL_RUN) pipe_3slot_1way $(NCACHE_MODEL_PIPE) $(NCACHE_MODEL_OUT) pass \
 	  $(NCACHE_MODEL_THREE_SLOTS) $(NCACHE_MODEL_ONE_WAY) || status=1; \
 	$(NCACHE_MODEL_RUN) pipe_3slot_1mshr $(NCACHE_MODEL_PIPE) $(NCACHE_MODEL_OUT) pass \

@@ -97,7 +97,7 @@ var
   compare_stage: compare_stage_t;
   data_stage: data_stage_t;
   ways: array [way_t] of way_rec_t;
-  victim: way_t;
+  plru: array [way_t] of boolean;
   mshrs: array [mshr_t] of mshr_rec_t;
   reads: array [mshr_t] of read_rec_t;
   slots: array [slot_t] of slot_rec_t;
@@ -283,6 +283,28 @@ begin
   end;
 end;
 
+-- Tree pseudo-LRU with the ways as leaves of a heap: node n has children 2n and 2n+1, way w is
+-- leaf WAY_COUNT+w, and a set node bit points at the upper child. Entry 0 is unused.
+function plru_victim(): way_t;
+var n: 1..2*WAY_COUNT;
+begin
+  n := 1;
+  while n < WAY_COUNT do
+    n := 2 * n + (plru[n] ? 1 : 0);
+  end;
+  return n - WAY_COUNT;
+end;
+
+procedure plru_touch(w: way_t);
+var n: 1..2*WAY_COUNT;
+begin
+  n := WAY_COUNT + w;
+  while n > 1 do
+    plru[n / 2] := (n % 2 = 0);
+    n := n / 2;
+  end;
+end;
+
 -- Take a new lookup only when no install, held miss or replay is waiting
 function bank_takes_new(): boolean;
 begin
@@ -310,7 +332,7 @@ begin
     undefine ways[w].data_line;
     undefine ways[w].data_version;
   end;
-  victim := 0;
+  for w: way_t do plru[w] := false; end;
   for m: mshr_t do
     mshr_release(m);
     reads[m].beats_left := 0;
@@ -350,6 +372,7 @@ var
   frees: mshr_count_t;
   tags: tags_t;
   present: boolean;
+  empty: boolean;
   target: way_t;
   write: boolean;
   fault_was_active: boolean;
@@ -478,7 +501,8 @@ begin
       tags := compare_stage.tags;
     end;
     if compare_stage.op.kind = K_INSTALL then
-      -- Reuse the way that holds the line for any context, else take the victim
+      -- Reuse the way that holds the line for any context, else take the lowest empty way, else
+      -- the pseudo-LRU way
       m := compare_stage.op.mshr;
       present := false;
       for w: way_t do
@@ -488,7 +512,16 @@ begin
           target := w;
         end;
       end;
-      if !present then target := victim; end;
+      if !present then
+        empty := false;
+        for w: way_t do
+          if !empty & !way_present(w) then
+            empty := true;
+            target := w;
+          end;
+        end;
+        if !empty then target := plru_victim(); end;
+      end;
       write := exists c: ctx_t do !mshrs[m].blocked[c] end;
       next_data.write := write;
       next_data.hit := false;
@@ -498,7 +531,7 @@ begin
         next_data.tags := tags;
         ways[target].tag := mshrs[m].line;
         for c: ctx_t do ways[target].valid[c] := !mshrs[m].blocked[c]; end;
-        if !present then victim := (victim + 1) % WAY_COUNT; end;
+        plru_touch(target);
       end;
     else
       s := compare_stage.op.slot;
@@ -509,6 +542,7 @@ begin
           next_data.way := w;
         end;
       end;
+      if next_data.hit then plru_touch(next_data.way); end;
     end;
   end;
 
