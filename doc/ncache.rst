@@ -371,10 +371,11 @@ TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, whic
    * - ``ncache_hold``
      - 80 lines missing at once through 32 MSHRs, each looked up twice, fetch each line once
    * - ``ncache_box_pair``
-     - both banks look up resident box lines in every cycle while the box tester pops nothing. Both banks
-       must deliver in the same cycle at least 8 times, the box tester must receive exactly 16 lines, and the
-       box queue must hold lines while the queue and the tester hold all 16 credits. The queue peaks at 8
-       lines.
+     - with the box tester stopped, bank 0 looks up one resident box line, and then both banks look up
+       resident box lines in every cycle. Both banks must deliver in the same cycle exactly 7 times, because
+       with one credit left only one bank issues. The box tester must receive exactly 16 lines, and the box
+       queue must hold lines while it and the tester hold all 16 credits. The queue peaks at 7 lines. A copy
+       of the cache that let both banks issue with one credit failed this test on its credit checks.
    * - ``ncache_plru``
      - lines A to D fill ways 0 to 3 of a set one at a time, A hits, and a fifth line E must replace C, the
        way that the tree points at (round robin would replace A), in both banks

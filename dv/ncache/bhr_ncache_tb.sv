@@ -766,15 +766,18 @@ module bhr_ncache_tb;
     end
     wait_idle();
 
-    $display("box_pair: twelve box lookups in each bank, box tester stopped");
+    // Start bank 0 one lookup ahead, so that both banks offer a box step with one credit left
+    $display("box_pair: one box lookup in bank 0, then twelve in each bank, box tester stopped");
     pop_percent[0] = 0;
     answered_start = answered;
-    for (int round = 0; round < 12; round++) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) want(bank, lines[bank][round%8]);
-    end
     pairs = 0;
     peak_queue = 0;
     bound_cycles = 0;
+    want(0, lines[0][7]);
+    repeat (2) @(posedge clk);
+    for (int round = 0; round < 12; round++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) want(bank, lines[bank][round%8]);
+    end
     repeat (120) begin
       @(negedge clk);
       if (u_dut.to_box == 2'b11) pairs++;
@@ -788,7 +791,7 @@ module bhr_ncache_tb;
     end
     $display("box_pair: %0d cycles with two box hits, box queue peak %0d, %0d cycles at the bound",
              pairs, peak_queue, bound_cycles);
-    if (pairs < 8) fail($sformatf("only %0d cycles with box hits from both banks", pairs));
+    if (pairs != 7) fail($sformatf("%0d cycles with box hits from both banks, expected 7", pairs));
     if (bound_cycles == 0) fail("the box queue never held entries while every credit was taken");
     if (queue_count[0] != QUEUE_DEPTH) begin
       fail($sformatf("stopped box tester holds %0d entries, not %0d", queue_count[0],
