@@ -781,8 +781,10 @@ Box tester workload
 
 ``full_perf_box`` sends the team scene three times over on four contexts and counts the nodes that the box
 tester takes (PERF_5) over 20,000 cycles, from 500 cycles after more rays are open than there are slots. Over
-the same window it reads these figures from inside the design. The probes are a few assignments at the top of
-one block of ``dv/top/tb_full_perf.svh``, so you can move them when the cache or the scheduler changes.
+the same window it reads these figures from inside the design. The per-bank cache figures come from the
+cache's statistics module (``u_ncache_stats``), which the test clears at the start of the window and reads at
+its end. The other probes are a few assignments at the top of one block of ``dv/top/tb_full_perf.svh``, so you
+can move them when the cache or the scheduler changes.
 
 .. list-table::
    :header-rows: 1
@@ -790,27 +792,31 @@ one block of ``dv/top/tb_full_perf.svh``, so you can move them when the cache or
    * - Figure
      - Meaning
    * - Lookup ready low, per bank
-     - Cycles in which the bank's lookup port takes nothing, and of those the cycles with a lookup waiting
+     - Cycles in which the bank's lookup port takes nothing (``ready_low_fraction``)
    * - Hit rate, per bank
-     - Lookups and replays that hit, of those that reach the search stage
+     - New lookups that hit, of those that reach the search stage (``hit_rate``)
    * - MSHRs busy, per bank
-     - Mean number of busy MSHRs whose line maps to the bank
+     - Mean number of busy MSHRs whose line maps to the bank (``mshr_occupancy``)
    * - Issue stage, per bank
-     - What the bank's issue stage did each cycle: a box or leaf step, the tag write or issue of an install, a
-       held miss, a box step that lost the box tester's slot to the other bank or had no credit, or nothing
+     - What the bank's issue stage did each cycle: a box or leaf step, an install, a held miss, a box step
+       that lost to the other bank or had no credit, or nothing
+   * - Box pairs and box queue
+     - Cycles in which both banks delivered a box node, and the mean number of lines in the box queue
    * - Box lookups and their misses
-     - Cycles in which either bank issued a box lookup or replay, and the share of those that missed
+     - Cycles in which either bank issued a box lookup or replay, and the share of box searches that missed
    * - Box tester idle cycles
      - The first reason that holds: no box step in the scheduler's ready queues, a box step waiting at a full
-       lookup port, a box step in the cache without a credit or slot, a bank busy with an install or held
-       miss, box lookups in the cache pipeline or missed
+       lookup port, a box step in the cache without a credit or lost to the other bank, a bank busy with an
+       install or held miss, box lookups in the cache pipeline or missed
    * - Credits and queues
      - Mean box tester credits left, and the mean length of the four ready queues
+
+The statistics module also prints its own three lines per bank at the end of the window.
 
 Box tester results
 ~~~~~~~~~~~~~~~~~~
 
-These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,000 cycles with at least 823 rays
+These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,003 cycles with at least 823 rays
 open.
 
 .. list-table::
@@ -820,41 +826,42 @@ open.
      - Bank 0
      - Bank 1
    * - Box tester busy (target at least 75%)
-     - 70.5%, both banks
+     - 84.6%, both banks
      -
-   * - Lookup ready low, of it with a lookup waiting
-     - 49.2%, 45.3%
-     - 46.9%, 42.0%
-   * - Hit rate of lookups and replays
-     - 76.7%
-     - 75.9%
+   * - Lookup ready low
+     - 23.7%
+     - 21.8%
+   * - Hit rate of new lookups
+     - 75.1% of 10,812
+     - 73.4% of 10,013
    * - MSHRs busy on average
-     - 7.68
-     - 7.53
+     - 9.07
+     - 9.21
    * - Issue stage: box step, leaf step
-     - 44.3%, 13.9%
-     - 41.1%, 14.2%
-   * - Issue stage: install tag write, install issue, held miss
-     - 6.3%, 6.3%, 1.0%
-     - 6.2%, 6.2%, 1.1%
+     - 51.2%, 16.8%
+     - 47.0%, 17.1%
+   * - Issue stage: install, held miss
+     - 7.5%, 2.5%
+     - 7.5%, 2.5%
    * - Issue stage: box step lost to the other bank, without a credit
-     - 22.9%, 0.0%
-     - 23.0%, 0.0%
+     - 3.1%, 0.0%
+     - 2.7%, 0.0%
    * - Issue stage: nothing offered
-     - 5.3%
-     - 8.3%
+     - 18.9%
+     - 23.1%
    * - Box steps in the scheduler's ready queue, leaf steps
-     - 138.6, 2.5
-     - 41.7, 1.3
+     - 144.0, 1.0
+     - 31.8, 1.1
 
-Either bank issued a box lookup or replay on 85.4% of the cycles, and 17.4% of those missed, which leaves
-70.5% for the box tester. All 32 MSHRs were busy on 1.5% of the cycles, 12.2 of the 16 box tester credits
-were free on average, and the box ready queues were never empty, so neither the MSHRs, the credits nor the
-scheduler's supply limit the box tester. On the tester's idle cycles a box step was waiting at a full lookup
-port on 20.9% of all cycles.
+Both banks delivered a box node in the same cycle on 11.7% of the cycles, and the box queue held 2.55 lines on
+average. 13.8% of the box searches missed. All 32 MSHRs were busy on 3.7% of the cycles and 8.9 of the 16 box
+credits were free on average. The box tester was idle on 15.4% of the cycles: on 8.2% a box step waited at a
+full lookup port, on 5.9% box lookups were in the cache pipeline or had missed, and on 1.1% a bank was busy
+with an install or a held miss. Every one of the 6,144 closest hits matched the model.
 
-The limit is the cache's issue stage. It sends at most one operation a cycle to each tester, so the two banks
-share one box slot, and the box steps at both banks' heads (both banks hold box steps on about two cycles in
-three) take turns. A box lookup that misses takes the slot and gives the tester nothing. Every install also
-takes two issue cycles of its bank, 12.5% of each bank's cycles. The leaf queues are nearly empty, so the
-scheduler's pairing of a box step with a leaf step of the other bank rarely applies.
+Before the cache let both banks deliver box nodes, the two banks shared one box slot a cycle, and a box lookup
+that missed used the slot while giving the tester nothing. That cache measured 70.5% on this test. Now a bank
+waits for the box tester only when a single box credit is free, and box hits of both banks meet in the box
+queue, so a miss in one bank no longer costs the tester a node when the other bank hits. The largest part of
+the remaining idle cycles is a box step waiting at a full lookup port. The probe does not tell which bank's
+port, but bank 0's box ready queue is the longer one (144.0 against 31.8 steps on average).
