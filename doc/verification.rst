@@ -701,8 +701,8 @@ For each run the test prints:
    * - Cycles and rays a cycle
      - The testbench
 
-The full measurement runs for about 600,000 cycles, which took 215 to 337 seconds of wall-clock time on a
-shared machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``.
+The full measurement runs for 500,000 to 600,000 cycles, which took 215 to 337 seconds of wall-clock time on
+a shared machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``.
 ``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two bounce rays a
 hit, checks every result, the counters and the release accounting, and prints the same figures, but does not
 check the target.
@@ -710,8 +710,9 @@ check the target.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1). Both runs read 6,462 distinct lines, 12.0%
-of the bypassed reads, so the compulsory reads are a small part of the total.
+These figures come from ``make perf`` (test ``perf_sort``, seed 1), with the cache's tree pseudo-LRU
+replacement. Both runs read 6,462 distinct lines, 13.3% of the bypassed reads, so the compulsory reads are a
+small part of the total.
 
 .. list-table::
    :header-rows: 1
@@ -720,26 +721,26 @@ of the bypassed reads, so the compulsory reads are a small part of the total.
      - Sorted
      - Bypassed
    * - Node-line reads
-     - 53,827
-     - 53,781
+     - 48,839
+     - 48,695
    * - Cut against bypass (target at least 30%)
-     - -0.1%
+     - -0.3%
      -
    * - Distinct lines read
      - 6,462
      - 6,462
    * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
-     - 285, 23,929, 23,151
-     - 277, 23,762, 23,280
-   * - Reads of the 628 (630) lines read 20 or more times
-     - 21,917
-     - 21,897
+     - 546, 20,052, 21,779
+     - 528, 19,700, 22,005
+   * - Reads of the 594 (580) lines read 20 or more times
+     - 16,808
+     - 16,435
    * - Reads of the TLAS root line
-     - 135
-     - 135
+     - 1
+     - 5
    * - Cache hit rate of new lookups
-     - 72.3%
-     - 72.3%
+     - 77.5%
+     - 77.6%
    * - Packets, mean rays a packet
      - 14,962, 1.10
      - 5,781, 2.83
@@ -750,16 +751,16 @@ of the bypassed reads, so the compulsory reads are a small part of the total.
      - 14,905, 1.04
      - 5,721, 2.70
    * - Root lookups after one of the same line on their bank
-     - 2,021 of 16,384
-     - 6,674 of 16,384
+     - 1,630 of 16,384
+     - 6,272 of 16,384
    * - Other lookups after one of the same line on their bank
-     - 20,565 of 222,209
-     - 28,271 of 222,209
+     - 13,013 of 222,209
+     - 23,390 of 222,209
    * - Rays a cycle
-     - 0.056
-     - 0.055
+     - 0.065
+     - 0.064
 
-Bins do not fill before they are released. Traversal takes a ray every 18 cycles, so the released packets
+Bins do not fill before they are released. Traversal takes a ray every 15 cycles, so the released packets
 wait in the release chains, and the chains soon hold most of the store. The high watermark compares the whole
 store occupancy, chains included, with STORE_HWM. Every ray accepted above 896 therefore releases the oldest
 open list, which is most often the list that the previous ray opened. In the sorted run 99.6% of the releases
@@ -768,13 +769,16 @@ why both runs read the same lines. No list reaches its age limit with the limit 
 
 A packet's rays do not stay together. Admission pushes a packet's rays into the ready queue of the root's bank
 while box results of other rays are pushed into the same queue, so even the 16-ray threshold packets are
-interleaved at the root, and below the root only 9.3% (sorted) and 12.7% (bypassed) of the lookups follow one
+interleaved at the root, and below the root only 5.9% (sorted) and 10.5% (bypassed) of the lookups follow one
 of the same line.
 
-The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
-reads come within 1,000 cycles of the previous read of the line. It does evict the lines that every ray
-reads. Round-robin replacement takes no account of hits, so the TLAS root line was fetched 135 times, and the
-628 lines read 20 or more times take 41% of all reads.
+The replacement does not lose the lines that a packet shares while it uses them: only 1.3% of the repeated
+reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that every
+ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read once in
+the sorted run and 5 times in the bypassed one. With round-robin replacement, which takes no account of hits,
+the same measurement read 53,827 and 53,781 lines and the TLAS root line 135 times in each run. Pseudo-LRU
+cuts the node-line reads by 9.3% (sorted) and 9.5% (bypassed), but it does not change the comparison of the
+two orders, because the releases still follow the arrival order.
 
 Box tester workload
 ~~~~~~~~~~~~~~~~~~~
