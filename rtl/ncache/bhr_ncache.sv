@@ -417,6 +417,7 @@ module bhr_ncache
     end
   end
 
+  // Read the head a cycle before it leaves
   for (genvar half = 0; half < 2; half++) begin : g_box_ram
     bhr_ram_1r1w #(
         .WIDTH($bits(box_in_t)),
@@ -432,6 +433,7 @@ module bhr_ncache
     );
   end
 
+  // Advance the pointers and the count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       box_head  <= '0;
@@ -444,6 +446,7 @@ module bhr_ncache
     end
   end
 
+  // Remember which register holds the next box line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       box_from_ram <= 1'b0;
@@ -454,12 +457,15 @@ module bhr_ncache
     end
   end
 
+  // Hold the hit that passes the queue
   always_ff @(posedge clk) begin
     if (!box_queued && (to_box != '0)) begin
       box_bypass <= to_box[0] ? box_hit[0] : box_hit[1];
     end
   end
 
+  // Drive the box line from the RAM's read register or the bypass register, with no flop behind the
+  // select, so that a hit that passes the empty queue keeps the five-cycle latency
   assign box_out.data = !box_from_ram ? box_bypass : box_read_odd ? box_rdata[1] : box_rdata[0];
 
   always_ff @(posedge clk) begin
