@@ -37,23 +37,29 @@ Ports
 APB access
 ----------
 
-An access takes two cycles. Read data and the error response are decided in the cycles before the access
-completes (the setup cycle, or the last waiting cycle during initialization) and come from flops, so no path
-runs from ``psel`` or ``penable`` to an output. A read therefore returns the register state of the setup
-cycle, and a write takes effect at the end of the access cycle. ``pready`` is low while ``rst_n`` is low and
-rises one cycle after ``evt.store_init_done``, in the same cycle as every bit of ``cfg.init_done``, so the
-ray intake and the APB port open together. An address whose bits 1:0 are not zero counts as unmapped.
+An access takes two cycles. The request is captured in every cycle in which ``psel`` is high and the access
+does not complete (the setup cycle, or each waiting cycle during initialization), with its decoded read data,
+its error response, ``pwdata`` and ``pstrb``. The access completes in the next cycle in which ``pready`` is
+high, and everything that acts then comes from those flops, so no path runs from an APB input to a register
+write, a counter or an output. A read therefore returns the register state of the last capture cycle, and a
+write takes effect at the end of the access cycle. ``pready`` is low while ``rst_n`` is low and rises one
+cycle after ``evt.store_init_done``, in the same cycle as every bit of ``cfg.init_done``, so the ray intake
+and the APB port open together. An address whose bits 1:0 are not zero counts as unmapped.
 
-The write to RING_RPTR is checked against the read pointer and RING_WPTR of the setup cycle. With the
-step ``d`` = new minus old and the gap ``g`` = RING_WPTR minus old, both modulo 2^32, the write is refused
-when ``d`` is greater than ``g``. A write with partial byte strobes is checked on the merged value. A write
-to FAULT_INFO clears the record whatever its data and strobes.
+The write to RING_RPTR is checked against the read pointer and the RING_WPTR of the cycle before completion.
+The merged new pointer is captured with the request, and the write is refused unless the new pointer lies
+from the old pointer to RING_WPTR in ring order. Two 32-bit compares decide that, which is the same as
+refusing a step ``d`` = new minus old greater than the gap ``g`` = RING_WPTR minus old, both modulo 2^32. A
+write to FAULT_INFO clears the record whatever its data and strobes.
 
 Commit, retire and abort
 ------------------------
 
 A write of CMD.COMMIT that completes in cycle *T* sets COMMIT_PENDING from *T* + 1. The fire condition of
-the specification is evaluated from registered state, so the commit fires in *T* + 1 at the earliest. In the
+the specification is evaluated from registered state, so the commit fires in *T* + 1 at the earliest. The ring
+state that a commit with a new ring waits for (RING_WPTR equal to RING_RPTR and to the issue pointer) is
+registered as well, so ``cfg.commit`` depends on no input of the unit. While both in-flight counts are zero no
+entry can be issued or completed, so the ring state of the cycle before is exact when it matters. In the
 fire cycle ``cfg.commit`` pulses, and at its end the shadow set is copied into the bank of the other epoch,
 the ring registers into the active ring, EPOCH flips and EPOCH_SEQ increments, so all of them are visible
 from *T* + 2. Each bank carries the sequence number of the commit that filled it (bank 1 starts at 0xFFFF).
@@ -65,7 +71,8 @@ from *T* + 2. Each bank carries the sequence number of the commit that filled it
      - Takes effect
    * - Retire of the old epoch
      - At the clock edge where its in-flight count becomes zero, counting the events of that cycle, so
-       RETIRED_SEQ and the retire bit change in the same cycle as the count reads zero. A commit whose old
+       RETIRED_SEQ and the retire bit change in the same cycle as the count reads zero. The hit unit sends
+       a retire in the cycle after the handshake on the hit port, so a count falls one cycle after it. A commit whose old
        epoch is empty, with no ray of it accepted in the fire cycle, retires at the end of the fire cycle.
    * - A second commit
      - In the cycle after the retire of the first, since it waits for the same count
@@ -85,8 +92,12 @@ Fault records and counters
 Each context keeps the address, kind and response of its first fault since the record was cleared, and a
 16-bit count that saturates at 0xFFFF. When the memory port and the scheduler report a fault of one context
 in the same cycle, the memory port's fault is taken as the first and the count grows by two. An OVERFLOW
-fault records a zero response. The twelve performance counters wrap at 32 bits, hold while PERF_CTRL.FREEZE
-is set and read zero after a clear, even when an event arrives in the clearing cycle.
+fault records a zero response. The response is stored as the event carries it, so the record shows SLVERR or
+DECERR as the memory port, the node cache or the scheduler received it. The twelve performance counters wrap
+at 32 bits, hold while PERF_CTRL.FREEZE is set and read zero after a clear, even when an event arrives in the
+clearing cycle. Events are registered before they are counted, which keeps the intake's handshake off the
+counters, so a counter shows an event one cycle after it occurred. An event of a cycle with a clear or a
+freeze is dropped at the register.
 
 Interrupt
 ---------
@@ -123,7 +134,8 @@ register's reset value and access type against a table typed from the specificat
 unmapped and misaligned addresses, the shadow write refused while a commit is pending, RING_RPTR steps
 backward, forward past RING_WPTR and across the 32-bit wrap, commit timing (*T* + 1 and *T* + 2), a commit
 held by rays, by an abort and by a ring change, the retire sequence, the abort and flush status, the fault
-rules including saturation, the counters with freeze and clear, the interrupt levels, the sequence numbers
+rules including saturation and the stored response of each memory fault kind with SLVERR and DECERR
+(literal FAULT_INFO values), the counters with freeze and clear, the interrupt levels, the sequence numbers
 across the 16-bit wrap, random traffic, and a reset in mid-traffic followed by an access in the first cycle
 after it. A C program built from ``include/bhr_regs.h`` dumps the header, and the testbench checks every
 offset, field and reset value in it against its own table. Checker modules ``bhr_ctx_chk`` and

@@ -140,15 +140,45 @@ AXI read channels stay idle.
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-While ``rst_n`` is low, and after it rises until initialization has finished, no port accepts a transfer:
-``ray_ready``, ``verdict_ready`` and ``pready`` are low, ``hit_valid``, ``cand_valid``, ``irq`` and every AXI
-valid are low, and ``m_axi_rready`` and ``m_axi_bready`` are low. Initialization walks the free lists of the
-ray store and takes at most 1,100 cycles in the full build and 2,100 in the sort-only build. It ends when
-``ray_ready`` first rises, and APB accesses are accepted from the same cycle.
+``rst_n`` resets the whole block at once, and you hold it low for at least 10 cycles. From the first cycle in
+which ``rst_n`` is low until initialization has finished, no port accepts a transfer and no output offers
+one. Initialization walks the free lists of the ray store and takes at most 1,100 cycles in the full build
+and 2,100 in the sort-only build. It ends in the cycle in which ``ray_ready`` first rises.
 
-A reset discards every ray in the block. You must treat every tag outstanding at the reset as cancelled.
-AXI transactions outstanding across a reset belong to the memory system, which must be reset with the block.
-Registers return to their reset values.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - While ``rst_n`` is low and during initialization
+     - When initialization ends
+   * - ``ray_ready``
+     - low, so a ray held on the port waits
+     - rises, and a ray held through the reset is taken in that cycle
+   * - ``pready``, ``pslverr``, ``prdata``
+     - ``pready`` low, so an APB access held on the port waits
+     - ``pready`` rises in the same cycle, and a held access completes then
+   * - ``verdict_ready``
+     - low, so a verdict held on the port waits
+     - rises at most one cycle later; a held verdict is taken and discarded, because no candidate is
+       outstanding
+   * - ``hit_valid``, ``cand_valid``
+     - low; ``hit_ready`` and ``cand_ready`` are ignored
+     - stay low until a ray accepted after the reset has a result or a candidate
+   * - ``irq``
+     - low
+     - follows IRQ_STATUS and IRQ_ENABLE, both at their reset values
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``
+     - low
+     - stay low until a ray accepted after the reset needs memory
+   * - ``m_axi_rready``, ``m_axi_bready``
+     - low, so a response on the port is not taken
+     - rise one cycle later
+
+A reset discards every ray in the block, with its candidate, its stack, its lines in flight and its
+in-flight count. No result, candidate or memory request of a ray accepted before the reset leaves the block
+afterwards, so you must treat every tag outstanding at the reset as cancelled. AXI transactions outstanding
+across a reset belong to the memory system, which must be reset with the block and must not answer them
+afterwards. Registers return to their reset values.
 
 Ray format
 ~~~~~~~~~~
@@ -693,7 +723,8 @@ and takes effect at a commit. The other registers act at once.
      - STATUS
      - RO
      - 0x10
-     - Bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY, bit 2 FLUSH_BUSY, bit 3 EPOCH, bit 4 RING_EMPTY
+     - Bit 0 COMMIT_PENDING, bit 1 ABORT_BUSY, bit 2 FLUSH_BUSY, bit 3 EPOCH, bit 4 RING_EMPTY (as of the
+       cycle before)
    * - 0x68
      - EPOCH_SEQ
      - RO
@@ -751,8 +782,8 @@ Commit
 
 Writing CMD.COMMIT sets COMMIT_PENDING. The commit fires in the first cycle in which the bank of the other
 epoch has no ray in flight, no abort of the context is busy and, when the shadow RING_BASE or RING_SIZE differs
-from the active ring, the context is idle: both in-flight counts are zero and the ring is empty (RING_WPTR
-equals RING_RPTR and no entry is being written). When it fires, in one cycle:
+from the active ring, the context is idle: both in-flight counts are zero and the ring was empty in the cycle
+before (RING_WPTR equalled RING_RPTR and no entry was being written). When it fires, in one cycle:
 
 - the shadow set is copied into the bank of the other epoch, and the ring registers into the active ring;
 - EPOCH flips, EPOCH_SEQ increments and COMMIT_PENDING clears;
@@ -775,10 +806,13 @@ Abort
 Writing CMD.ABORT sets ABORT_BUSY. While it is set, every ray of the context that has not yet returned ends
 with status ABORTED, including rays accepted while it is set, except that a ray whose result is already on its
 way to the hit port may still return HIT, MISS, INVALID or FAULT. Rays in bins return without traversal and,
-in the sort-only build, without a packet. A ray waiting for a verdict returns at once, and the verdict that
-later comes back for its slot is discarded. A candidate already queued for the candidate port may still be
-presented, and its verdict is discarded too. ABORT_BUSY clears when both in-flight counts of the context are
-zero. Packets of the context already being written to its ring complete normally.
+in the sort-only build, without a packet. A ray waiting for a verdict stops waiting no later than 776 cycles
+after the write of CMD.ABORT completes, however many leaf results the other rays keep producing. The
+scheduler then ends it within 280 cycles, unless spill write responses arrive in every one of them, and its
+result takes its turn at the hit port like any other. The verdict that later comes back for its slot is discarded. A candidate already
+queued for the candidate port may still be presented, and its verdict is discarded too. ABORT_BUSY clears
+when both in-flight counts of the context are zero. Packets of the context already being written to its ring
+complete normally.
 
 Flush
 ~~~~~
@@ -825,7 +859,10 @@ contexts or epochs. A list is released for the first of these reasons that holds
 - a flush of its context;
 - a commit of its context, for lists of the old epoch.
 
-A list released by age leaves the bin no later than AGE_LIMIT + 40 cycles after its first ray arrived. A
+A list released by age leaves the bin no later than AGE_LIMIT + 40 cycles after its first ray arrived,
+however the drain is stalled. A ray arrives in its bin when the bin manager takes it from the key generator,
+which it does only while the store has a free entry for it. While the store is full, rays wait in the key
+generator's intake queue and then behind ``ray_ready``, and that wait is not part of their age. A
 released list leaves as packets of at most 16 rays, in arrival order, the full packets first. The packets of one
 context leave in the order in which their lists were released. When only threshold releases and flushes occur,
 the packets of a (context, epoch, bin) are therefore the consecutive groups of threshold rays of that bin's
@@ -889,15 +926,26 @@ distance so far (``tmax`` before any hit). For each child *c* whose kind is BOX,
 PROCEDURAL, and each axis *a*:
 
 1. ``e`` is ``exp_a`` limited to -126 to 127 and ``P = 2^e`` (a normal FP32 value). ``lo = add_rd(org_a,
-   mul(float(lo_a), P))`` and ``hi = add_ru(org_a, mul(float(hi_a), P))``, where ``float(q)`` is the exact
-   FP32 value of the 8-bit plane.
-2. For each plane value ``p`` of ``lo`` and ``hi``: ``t1 = mul(add(p, -o_a), r_a)``. If ``ovf_a`` is set,
-   also ``t2 = mul(add(p, -o_a), R)`` with ``R`` the largest finite FP32 value with the sign of ``d_a``,
-   otherwise ``t2 = t1``. The plane's interval is [``min(t1, t2)``, ``max(t1, t2)``], or [-infinity,
-   +infinity] if ``t1`` or ``t2`` is a NaN (zero times infinity).
-3. ``near_a = min(lo_near, hi_near)`` and ``far_a = max(lo_far, hi_far)``, then ``near_a`` is moved four ulps
-   toward minus infinity and ``far_a`` four ulps toward plus infinity (``widen`` below).
-4. ``entry = max(max(max(near_x, near_y), near_z), tmin)`` and ``exit = min(min(min(far_x, far_y), far_z),
+   mul_rd(float(lo_a), P))`` and ``hi = add_ru(org_a, mul_ru(float(hi_a), P))``, where ``float(q)`` is the
+   exact FP32 value of the 8-bit plane and ``mul_rd`` and ``mul_ru`` round toward minus and plus infinity.
+   The product is exact unless it overflows, which gives the largest finite value for ``lo`` and +infinity
+   for ``hi``.
+2. For each plane value ``p`` of ``lo`` and ``hi``, ``D = add(p, -o_a)``. The plane is far if ``D`` is an
+   infinity while ``p`` and ``o_a`` are finite, and ``D`` is then replaced by the largest finite value with
+   the sign of ``D``. ``t1 = mul(D, r_a)``. If ``ovf_a`` is set, also ``t2 = mul(D, R)`` with ``R`` the
+   largest finite FP32 value with the sign of ``d_a``, otherwise ``t2 = t1``.
+3. Each product ``t`` of ``t1`` and ``t2`` gives bounds [``t_lo``, ``t_hi``]:
+
+   - [-infinity, +infinity] if ``t`` is a NaN (zero times infinity);
+   - otherwise [``t``, ``t``], with two exceptions. If ``t`` is an infinity although both of its operands
+     are finite, its bound toward zero is the largest finite value with the sign of ``t``. On a far plane,
+     the bound away from zero is the infinity with the sign of ``t``.
+
+   The plane's interval is [``min(t1_lo, t2_lo)``, ``max(t1_hi, t2_hi)``].
+4. ``near_a = min(lo_near, hi_near)`` and ``far_a = max(lo_far, hi_far)``. Then ``near_a`` is moved ``k``
+   ulps toward minus infinity and ``far_a`` ``k`` ulps toward plus infinity (``widen`` below), with ``k`` 16
+   if ``r_a`` is a denormal and 4 otherwise.
+5. ``entry = max(max(max(near_x, near_y), near_z), tmin)`` and ``exit = min(min(min(far_x, far_y), far_z),
    tc)``.
 
 The child is hit when ``entry <= exit``. The hit children are returned sorted by ``entry``, the lower child
@@ -908,17 +956,18 @@ index first among equal entries.
 integer is mapped back (0 is +0, a magnitude of 0x7F800000 or more is an infinity). Infinities and NaNs pass
 unchanged.
 
-The widening covers the rounding of the subtraction (half an ulp), the multiplication (half an ulp) and the
-reciprocal (one ulp), a relative error below 2^-22, which is at most four ulps of the result at any
-magnitude. Where ``|d_a|`` is at least 2^126 the reciprocal is denormal and its error can reach 2^-21
-relative. That range is covered only by the slack of rounding ``tc`` and the planes, not by this bound, and is
-listed as a known weakness. The guarantee also needs every scaled plane offset and every slab distance to stay
-within the finite FP32 range. A lower plane whose offset rounds to infinity, or a near distance that rounds to
-infinity, can cull a child that float64 hits, and this too is a known weakness. The planes are exact for a correctly built node and the outward rounding of ``lo`` and ``hi`` keeps
-the box containing the float64 box otherwise. A zero direction component gives an infinite reciprocal, so the
-slab is either everything or nothing, and a zero times infinity on a plane counts as inside. A denormal
-component whose reciprocal overflows is bracketed by the largest finite value and infinity. So a child that a
-float64 slab test hits is never culled.
+A child that a float64 slab test hits is never culled, over the whole range of finite origins, directions,
+nodes and ``tmin`` and any ``tc``. The widening covers the rounding of the subtraction (half an ulp), the
+multiplication (half an ulp) and the reciprocal (one ulp), a relative error below 2^-22, which is at most four
+ulps of the result at any magnitude. Where ``|d_a|`` is 2^126 or more, the reciprocal is a denormal whose ulp
+can reach 2^-21 of its value, and the 16 ulps cover the resulting error below 14 x 2^-24. The planes are exact
+for a correctly built node, and otherwise the directed rounding of the offsets and of ``lo`` and ``hi`` keeps
+the box containing the float64 box, also where an offset or a plane overflows. A product that overflows lies
+beyond the largest finite value, so that value bounds it from the side of zero. A far plane lies at least the
+largest finite value from the origin, so its distance is at least the product taken with that value and
+unbounded the other way. A zero direction component gives an infinite reciprocal, so the slab is either
+everything or nothing, and a zero times infinity on a plane counts as inside. A denormal component whose
+reciprocal overflows is bracketed by the largest finite value and infinity.
 
 Triangle test
 ~~~~~~~~~~~~~
@@ -1022,8 +1071,10 @@ beats are all sent before the next burst's first beat.
      - sort-only ring entries, one ID per context
      - 1 + 3 *n* beats
 
-An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record
-(the first fault's address and kind are kept, the count increments):
+An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record.
+The record keeps the first fault's address, kind and response, and the count increments. The response in
+FAULT_INFO is the one that came back, 2 for SLVERR and 3 for DECERR, for FILL, REFILL, SPILL and PACKET faults
+alike. For a line read it is the response of the first beat with an error.
 
 - On any beat of a line read: every ray waiting on the read ends with FAULT, the record's AXI response is that
   of the first failing beat, and the line is not cached. A ray that looks the line up after the read has

@@ -7,7 +7,7 @@ module bhr_fifo_tb;
     logic [43:0] payload;
   } item_t;
 
-  localparam int NUM_BENCHES = 4;
+  localparam int NUM_BENCHES = 8;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   logic clk;
@@ -15,16 +15,16 @@ module bhr_fifo_tb;
   logic [NUM_BENCHES-1:0] done;
   int errors[NUM_BENCHES];
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    if (!$value$plusargs("cycles=%d", cycles)) begin
-      cycles = 20_000;
-    end
-  end
+  bhr_bench_runner #(
+      .NUM_BENCHES    (NUM_BENCHES),
+      .WATCHDOG_CYCLES(WATCHDOG_CYCLES),
+      .NAME           ("bhr_fifo_tb")
+  ) u_runner (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done),
+      .errors(errors)
+  );
 
   bhr_fifo_bench #(
       .T(item_t),
@@ -70,24 +70,50 @@ module bhr_fifo_tb;
       .errors(errors[3])
   );
 
-  // Wait for every bench, or stop at the watchdog
-  initial begin
-    int total;
-    fork
-      wait (&done);
-      begin
-        repeat (WATCHDOG_CYCLES) @(posedge clk);
-        $error("watchdog expired after %0d cycles", WATCHDOG_CYCLES);
-      end
-    join_any
-    total = 0;
-    foreach (errors[bench]) total += errors[bench];
-    if (&done && total == 0) begin
-      $display("PASS bhr_fifo_tb");
-    end else begin
-      $display("FAIL bhr_fifo_tb: %0d errors, done %b", total, done);
-    end
-    $finish;
-  end
+  // Sizes over 4,096 bits, which keep their entries in a RAM
+
+  bhr_fifo_bench #(
+      .T(logic [299:0]),
+      .DEPTH(16),
+      .NAME("ram fifo depth 16")
+  ) u_ram_depth16 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [1100:0]),
+      .DEPTH(4),
+      .NAME("ram fifo depth 4")
+  ) u_ram_depth4 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[5]),
+      .errors(errors[5])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [400:0]),
+      .DEPTH(13),
+      .NAME("ram fifo depth 13")
+  ) u_ram_depth13 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  bhr_fifo_bench #(
+      .T(logic [69:0]),
+      .DEPTH(130),
+      .NAME("ram fifo depth 130")
+  ) u_ram_depth130 (
+      .clk   (clk),
+      .cycles(cycles),
+      .done  (done[7]),
+      .errors(errors[7])
+  );
 
 endmodule

@@ -97,10 +97,25 @@ module bhr_hit
   assign hit_valid = rst_n && port_valid;
   assign hit_data = port_result;
 
-  // Count the ray out
-  assign evt.retire_valid = rst_n && taken;
-  assign evt.retire_ctx = port_result.ctx;
-  assign evt.retire_epoch = port_result.epoch;
+  // Count the ray out a cycle after the handshake, which keeps hit_ready off the counters
+  logic retire_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_q <= 1'b0;
+    end else begin
+      retire_q <= taken;
+    end
+  end
+
+  assign evt.retire_valid = rst_n && retire_q;
+
+  always_ff @(posedge clk) begin
+    if (taken) begin
+      evt.retire_ctx   <= port_result.ctx;
+      evt.retire_epoch <= port_result.epoch;
+    end
+  end
 
   if (TRAVERSAL) begin : g_traversal
     logic                          open;
@@ -115,7 +130,6 @@ module bhr_hit
     fp32_t                         cand_tmin;
     logic                          queue_valid;
     logic          [   SLOT_W-1:0] queue_slot;
-    logic                          abort_ready;
     logic                          abort_valid;
     logic          [   SLOT_W-1:0] abort_slot;
     logic                          read_valid;
@@ -187,7 +201,6 @@ module bhr_hit
         .cand_tmin       (cand_tmin),
         .queue_valid     (queue_valid),
         .queue_slot      (queue_slot),
-        .abort_ready     (abort_ready),
         .abort_valid     (abort_valid),
         .abort_slot      (abort_slot),
         .result_read     (read_valid),
@@ -226,7 +239,6 @@ module bhr_hit
         .cand_tri     (cand_tri),
         .cand_proc    (cand_proc),
         .cand_tmin    (cand_tmin),
-        .abort_ready  (abort_ready),
         .abort_valid  (abort_valid),
         .abort_slot   (abort_slot),
         .taken_valid  (trav_taken),

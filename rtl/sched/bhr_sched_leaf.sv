@@ -7,6 +7,7 @@ module bhr_sched_leaf
     input  logic                      rst_n,
     input  logic                      event_filled,
     input  logic        [ SLOT_W-1:0] event_head,
+    input  logic                      event_fault,
     output logic                      event_pop,
     input  logic                      spill_fault_pending,
     input  slot_state_t               state              [NUM_SLOTS],
@@ -40,9 +41,7 @@ module bhr_sched_leaf
   logic              read_valid;
   logic [SLOT_W-1:0] read_slot;
 
-  assign event_pop = event_filled && !(spill_fault_pending && fault_event(
-      state[event_head].event_kind, state[event_head].event_arg
-  ));
+  assign event_pop = event_filled && !(spill_fault_pending && event_fault);
   assign stack_re = event_pop && rst_n;
   assign stack_raddr = event_head;
   assign note_re = event_pop && rst_n;
@@ -71,6 +70,7 @@ module bhr_sched_leaf
     logic               spill_error;
     logic [DEPTH_W-1:0] depth;
     logic [GROUP_W-1:0] groups;
+    logic [AREA_W-1:0]  area;
     step_t              step;
     event_e             event_kind;
     logic [1:0]         event_arg;
@@ -99,6 +99,7 @@ module bhr_sched_leaf
       gather.spill_error <= state[read_slot].spill_error;
       gather.depth       <= state[read_slot].depth;
       gather.groups      <= state[read_slot].groups;
+      gather.area        <= area_of(spill_stride, read_slot);
       gather.step        <= state[read_slot].step;
       gather.event_kind  <= state[read_slot].event_kind;
       gather.event_arg   <= state[read_slot].event_arg;
@@ -174,7 +175,7 @@ module bhr_sched_leaf
       EVENT_FILL_FAULT: begin
         decide.record     = 1'b1;
         decide.fault_kind = FAULT_FILL;
-        decide.resp       = AXI_SLVERR;
+        decide.resp       = axi_resp_e'(gather.event_arg);
       end
       EVENT_REFILL_ERROR: begin
         decide.record     = 1'b1;
@@ -195,7 +196,7 @@ module bhr_sched_leaf
     if (gather.event_kind == EVENT_FILL_FAULT) begin
       decide.fault_addr = {gather.step.line, {LINE_OFFSET_W{1'b0}}};
     end else begin
-      decide.fault_addr = group_address(spill_base, spill_stride, gather.slot, fault_group);
+      decide.fault_addr = area_address(spill_base, gather.area, fault_group);
     end
 
     if (gather.aborting) begin
@@ -309,7 +310,12 @@ module bhr_sched_leaf
     slot_write.cursor     = 1'b1;
   end
 
-  assign push = '{valid: act_valid && act.enqueue, target: act.target, slot: act.slot};
+  assign push = '{
+          valid: act_valid && act.enqueue,
+          target: act.target,
+          slot: act.slot,
+          fault: 1'b0
+      };
 
   assign finish.valid = act_valid && act.end_ray;
   assign finish.data = '{slot: act.slot, status: act.status};
