@@ -150,8 +150,8 @@ under:
      - A ray of another context arrives
      - Intake
    * - 5
-     - The store holds more than STORE_HWM rays, oldest list first
-     - Opening-order queue
+     - The open lists hold more than STORE_HWM rays together, oldest list first
+     - Open-ray count and opening-order queue
    * - 6
      - Flush of the owning context, both epochs
      - Flush pending bit, set for the lists open in the pulse cycle
@@ -176,6 +176,16 @@ entry per list plus the holes of one cycle, and it has 133 entries of 7 bits in 
 of 8 bits in the sort-only build, each with a used and a live bit. The watermark takes the oldest
 requesting list among the first four entries. A list ahead of it that does not request is due, under
 abort or already being released, so it leaves first for that reason and the order holds.
+
+The watermark counts only the rays in open lists. Released rays wait in the chains for the consumer
+whatever the lists do, and releasing a list frees no store entry, so counting them would release young
+lists without making room (a slow consumer would then turn every new ray into a one-ray packet). The
+count rises with every ray the intake writes and falls by the count of every release, over all release
+slots. The intake bit and the slot counts are registered first, then summed into the count, and the
+compare with STORE_HWM is registered again, so the watermark class sees a release four cycles after it
+was picked. The class is therefore held for those four cycles after it offers a list, and one ray over
+the watermark releases one list. The rest of the store, above the open rays, is what the chains can
+hold before the intake stalls on a full store (see Intake).
 
 A release is registered and, in the next cycle, links the list behind the last entry of its context's
 chain with one pointer write, or starts the chain. It never waits for the consumer. Several releases of
@@ -245,8 +255,8 @@ that no adder sits behind ``ray_in``.
 A picked release takes three stages. In cycle *d* a list's deadline equals the cycle counter (a 17-bit
 equality compare in every list) and the list becomes due. In *d* + 1 the release classes are formed
 from registered state: per list compares of the deadline's low byte with the oldest queued due
-cycles, the abort levels of the cycle before, and the oldest requesting list from the opening-order
-queue. In *d* + 2 the picker selects
+cycles, the abort levels of the cycle before, the registered watermark compare and the oldest
+requesting list from the opening-order queue. In *d* + 2 the picker selects
 up to ``releases_per_cycle`` lists with a Kogge-Stone prefix of saturating request counts, kept as
 thermometer bit planes. In *d* + 3 the lists are read by index, checked and linked. A pick whose list
 closed or was reopened in the two cycles before is dropped, and the picker masks the lists being
@@ -332,6 +342,7 @@ being read) and replays each cycle's writes, releases and drain decisions. It as
 
 - the free counts of both banks, the open lists, the chains and the entry being read add up to the
   store size, and ``used`` matches;
+- the watermark's open-ray count equals the rays in open lists of the cycle before;
 - an entry is allocated only while free, and an append extends its list's tail;
 - a release hands over exactly its list's entries, count, head and tail, and no list is released twice
   in one cycle;
@@ -368,15 +379,19 @@ packet a second time. Configuration and commands are driven directly.
    * - ``flush``, ``commit``, ``abort``, ``conflict``
      - Random traffic with each command, and with overlapping bin ranges
    * - ``hwm``
-     - Drain stopped above the watermark: no list leaves after a younger list released by the watermark
+     - With the drain stopped and the open rays above the watermark, no list leaves after a younger list
+       released by the watermark or stays open, and the open rays end at or below the watermark
+   * - ``hwm_chained``
+     - With the drain stopped, a store filled with released rays and 24 rays in open lists under a
+       watermark of 32 gives no watermark release, and 16 more one-ray lists release exactly the 8 oldest
    * - ``isolation``
      - A context whose packets the consumer never takes shares bins with another and commits: the
        other sees no intake stall
    * - ``age_aligned``, ``age_worst``
      - The age bound with aligned deadlines (figures above)
    * - ``age_load``
-     - The age bound with short limits on every context, the store past its watermark and full, the
-       intake stalled and the drain stopped, then slow
+     - The age bound with short limits on every context, the open rays past the watermark, the store
+       full, the intake stalled and the drain stopped, then slow
    * - ``abort_age``
      - The age bound while another context's abort releases its lists
    * - ``reset``

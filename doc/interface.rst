@@ -585,7 +585,7 @@ Global registers
      - STORE_HWM
      - RW
      - 7/8 of the store
-     - Store high watermark in rays, bits 11:0
+     - High watermark of the rays in open lists, bits 11:0
    * - 0x020
      - IRQ_STATUS
      - RO / W1C
@@ -855,7 +855,8 @@ contexts or epochs. A list is released for the first of these reasons that holds
 - it reaches the threshold (8 or 16 rays) of its (context, epoch); the ray that reaches the threshold is its
   last, and the next ray of that bin and epoch opens a new list;
 - a ray of another context arrives for it;
-- the store holds more than STORE_HWM rays, oldest list first;
+- the open lists together hold more than STORE_HWM rays, oldest list first (released rays that wait for the
+  consumer are not counted);
 - a flush of its context;
 - a commit of its context, for lists of the old epoch.
 

@@ -68,8 +68,7 @@ module bhr_bin_sb
 
   // Recent history for the release checks
   longint                          cycle;
-  longint                          occupancy;
-  longint                          occupancy_history  [HISTORY];
+  longint                          open_history       [HISTORY];
   logic              [NUM_CTX-1:0] abort_history      [HISTORY];
   longint                          flush_cycle        [NUM_CTX];
   longint                          commit_cycle       [NUM_CTX];
@@ -98,6 +97,14 @@ module bhr_bin_sb
 
   function automatic int list_bin(keyed_ray_t ray);
     return int'(ray.bin) % BINS;
+  endfunction
+
+  // Rays in open lists, which the high watermark counts
+  function automatic int open_count();
+    int total;
+    total = 0;
+    for (int e = 0; e < 2; e++) for (int b = 0; b < BINS; b++) total += waiting[e][b].size();
+    return total;
   endfunction
 
   // Rays in the unit, waiting or released and not yet out
@@ -145,9 +152,8 @@ module bhr_bin_sb
       commit_cycle[c] = -1;
     end
     packet_left = 0;
-    occupancy   = 0;
     for (int h = 0; h < HISTORY; h++) begin
-      occupancy_history[h] = 0;
+      open_history[h]  = 0;
       abort_history[h] = '0;
     end
   endfunction
@@ -245,8 +251,10 @@ module bhr_bin_sb
       REASON_HWM: begin
         logic over;
         over = 1'b0;
-        for (int h = 1; h < 6; h++) over |= occupancy_history[h] > longint'(store_hwm);
-        if (!over) fail($sformatf("list %0d released by the watermark below it", l));
+        for (int h = 1; h < HISTORY; h++) over |= open_history[h] > longint'(store_hwm);
+        if (!over) begin
+          fail($sformatf("list %0d released by the watermark with the open lists below it", l));
+        end
       end
       REASON_FLUSH: begin
         if (flush_cycle[c] < 0 || first.arrival >= flush_cycle[c]) begin
@@ -287,7 +295,6 @@ module bhr_bin_sb
            expect_ray.ray.ray.tag
            ));
     end
-    occupancy--;
   endfunction
 
   always @(posedge clk) begin
@@ -301,7 +308,6 @@ module bhr_bin_sb
         entry.ray = ray_data;
         entry.arrival = cycle;
         waiting[ray_data.epoch][list_bin(ray_data)].push_back(entry);
-        occupancy++;
         accepted++;
         if (reference.arrive(
                 ray_data.ray, ray_data.epoch, bypass_cfg(list_bin(ray_data))
@@ -421,10 +427,10 @@ module bhr_bin_sb
         if (!abort[c]) aborted_seen[c] = 1'b0;
       end
       for (int h = HISTORY - 1; h > 0; h--) begin
-        occupancy_history[h] = occupancy_history[h-1];
+        open_history[h]  = open_history[h-1];
         abort_history[h] = abort_history[h-1];
       end
-      occupancy_history[0] = occupancy;
+      open_history[0]  = open_count();
       abort_history[0] = abort;
 
       // Offers only for contexts with a packet, never while in reset

@@ -600,16 +600,8 @@ module bhr_bin_tb
     end_test();
   endtask
 
-  // With the drain stopped the watermark releases the lists oldest first
-  task automatic test_hwm();
-    begin_test("hwm");
-    drain_on <= 1'b0;
-    store_hwm <= (STORE_IDX_W + 1)'(BINS / 2);
-    send_percent <= 60;
-    for (int i = 0; i < 2 * BINS; i++) send(0, (i * 5) % (BINS / 4));
-    for (int i = 0; i < 2 * BINS; i++) send(1, BINS / 2 + (i * 3) % (BINS / 2));
-    while (source.size() != 0) @(posedge clk);
-    repeat (200) @(posedge clk);
+  // Watermark releases take the oldest lists: no list released later and no list still open is older
+  task automatic check_oldest_first();
     for (int i = 0; i < u_sb.release_log_reason.size(); i++) begin
       if (u_sb.release_log_reason[i] != REASON_HWM) continue;
       for (int j = i + 1; j < u_sb.release_log_reason.size(); j++) begin
@@ -620,8 +612,85 @@ module bhr_bin_tb
           break;
         end
       end
+      for (int e = 0; e < 2; e++) begin
+        for (int b = 0; b < BINS; b++) begin
+          if (u_sb.waiting[e][b].size() != 0 &&
+              u_sb.waiting[e][b][0].arrival < u_sb.release_log_arrival[i]) begin
+            expect_that(
+                1'b0, $sformatf(
+                "list of bin %0d epoch %0d, older than watermark release %0d, still open", b, e, i
+                ));
+          end
+        end
+      end
     end
+  endtask
+
+  // With the drain stopped the watermark releases the lists oldest first
+  task automatic test_hwm();
+    begin_test("hwm");
+    drain_on <= 1'b0;
+    store_hwm <= (STORE_IDX_W + 1)'(BINS / 2);
+    send_percent <= 60;
+    for (int i = 0; i < 2 * BINS; i++) send(0, (i * 5) % (BINS / 4));
+    for (int i = 0; i < 2 * BINS; i++) send(1, BINS / 2 + (i * 3) % (BINS / 2));
+    while (source.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    check_oldest_first();
     expect_that(u_sb.reason_count[REASON_HWM] > BINS / 2, "too few watermark releases");
+    expect_that(u_sb.open_count() <= BINS / 2, $sformatf(
+                "%0d rays in open lists, watermark %0d", u_sb.open_count(), BINS / 2));
+    drain_all();
+    end_test();
+  endtask
+
+  // Released rays do not count against the watermark: a store nearly full of released rays and a
+  // few open lists release nothing, and open rays past the watermark release exactly the excess,
+  // oldest lists first
+  localparam int CHAINED_HWM = 32;
+  localparam int CHAINED_FEW = 24;
+  localparam int CHAINED_MORE = 16;
+
+  task automatic test_hwm_chained();
+    int chained;
+    begin_test("hwm_chained");
+    drain_on  <= 1'b0;
+    store_hwm <= (STORE_IDX_W + 1)'(CHAINED_HWM);
+    chained = DEPTH - 64;
+    for (int i = 0; i < chained; i++) send(0, (i / THRESHOLD_LARGE) % BINS);
+    for (int b = 0; b < CHAINED_FEW; b++) send(0, b);
+    while (source.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("[%0d] %s build, hwm_chained: %0d rays stored, %0d in open lists, watermark %0d",
+             cycle, BUILD_NAME, u_sb.held(), u_sb.open_count(), CHAINED_HWM);
+    expect_that(u_sb.held() == chained + CHAINED_FEW, "rays missing with the drain stopped");
+    expect_that(u_sb.open_count() == CHAINED_FEW, "open lists released");
+    expect_that(
+        u_sb.reason_count[REASON_HWM] == 0, $sformatf(
+        "%0d watermark releases with %0d open rays", u_sb.reason_count[REASON_HWM], CHAINED_FEW));
+
+    // One ray each to more bins, so that the open rays pass the watermark
+    for (int b = 0; b < CHAINED_MORE; b++) send(0, CHAINED_FEW + b);
+    while (source.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    $display("[%0d] %s build, hwm_chained: %0d watermark releases, %0d rays in open lists", cycle,
+             BUILD_NAME, u_sb.reason_count[REASON_HWM], u_sb.open_count());
+    expect_that(u_sb.reason_count[REASON_HWM] == CHAINED_FEW + CHAINED_MORE - CHAINED_HWM,
+                $sformatf(
+                "%0d watermark releases, expected %0d",
+                u_sb.reason_count[REASON_HWM],
+                CHAINED_FEW + CHAINED_MORE - CHAINED_HWM
+                ));
+    expect_that(u_sb.open_count() == CHAINED_HWM, "open rays not at the watermark");
+    for (int i = 0; i < u_sb.release_log_reason.size(); i++) begin
+      if (u_sb.release_log_reason[i] == REASON_HWM && u_sb.release_log_list[i] >=
+          longint'(CHAINED_FEW + CHAINED_MORE - CHAINED_HWM)) begin
+        expect_that(1'b0, $sformatf(
+                    "watermark release of list %0d, not among the oldest", u_sb.release_log_list[i]
+                    ));
+      end
+    end
+    check_oldest_first();
     drain_all();
     end_test();
   endtask
@@ -687,8 +756,8 @@ module bhr_bin_tb
     end_test();
   endtask
 
-  // Short age limits on every context while the drain is stopped, then slow: the store passes its
-  // watermark, fills and stalls the intake, and every list must still leave in time
+  // Short age limits on every context while the drain is stopped, then slow: the open lists pass the
+  // watermark, the store fills and stalls the intake, and every list must still leave in time
   task automatic test_age_load();
     int stalls;
     int limit  [NUM_CTX];
@@ -698,7 +767,7 @@ module bhr_bin_tb
       bank[c][0] <= make_cfg(c % 2 == 1, limit[c]);
       bank[c][1] <= make_cfg(c % 2 == 1, limit[c]);
     end
-    store_hwm <= (STORE_IDX_W + 1)'(DEPTH - DEPTH / 16);
+    store_hwm <= (STORE_IDX_W + 1)'(BINS / 4);
     drain_on  <= 1'b0;
     @(posedge clk);
     stalls = stall_cycles;
@@ -868,6 +937,7 @@ module bhr_bin_tb
         if (which == "all" || which == "commit") test_commit();
         if (which == "all" || which == "abort") test_abort();
         if (which == "all" || which == "hwm") test_hwm();
+        if (which == "all" || which == "hwm_chained") test_hwm_chained();
         if (which == "all" || which == "isolation") test_isolation();
         if (which == "all" || which == "age") test_age("age_aligned", 16, 16);
         if (which == "all" || which == "age") test_age("age_worst", 4 * LISTS / 16, LISTS / 4);

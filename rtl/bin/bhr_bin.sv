@@ -34,6 +34,7 @@ module bhr_bin
   word_t                                             write_word;
   logic    [        1:0][    INDEX_W-1:0]            free_count;
   logic    [  INDEX_W:0]                             used;
+  logic    [  INDEX_W:0]                             open_rays;
 
   // Link array writes and releases
   logic                                              append_valid;
@@ -108,7 +109,7 @@ module bhr_bin
       .alloc_entry   (alloc_entry),
       .write_valid   (write_valid),
       .write_word    (write_word),
-      .used          (used),
+      .open_rays     (open_rays),
       .entry_freed   (read_valid),
       .intake_wait   (intake_wait),
       .append_valid  (append_valid),

@@ -49,6 +49,7 @@ module bhr_bin_chk
 
     input logic [      1:0][INDEX_W-1:0] free_count,
     input logic [INDEX_W:0]              used,
+    input logic [INDEX_W:0]              open_rays,
 
     input logic     pkt_valid,
     input logic     pkt_ready,
@@ -85,6 +86,7 @@ module bhr_bin_chk
   // Mirrors sampled by the properties
   int           free_shadow        [      2];
   int           listed_total;
+  int           listed_last;
   int           chained_total;
   int           draining_total;
   int           chain_front        [NUM_CTX];
@@ -190,6 +192,7 @@ module bhr_bin_chk
     packet_ok = 1'b1;
     read_ok = 1'b1;
     age_ok = 1'b1;
+    listed_last = listed_total;
     if (!rst_n) begin
       cycle = 0;
       reset_shadow();
@@ -299,6 +302,12 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       store_ready |-> int'(used) == listed_total + chained_total + draining_total)
   else $error("used %0d does not match the shadow", used);
+
+  // The watermark's count is the listed rays, a cycle late
+  a_open_rays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_ready |-> int'(open_rays) == listed_last)
+  else $error("open ray count %0d, shadow %0d", open_rays, listed_last);
 
   // Exclusive ownership of entries, list lengths, order and packets
   a_alloc_free :
@@ -450,6 +459,7 @@ bind bhr_bin bhr_bin_chk #(
     .read_entry    (read_entry),
     .free_count    (free_count),
     .used          (used),
+    .open_rays     (open_rays),
     .pkt_valid     (pkt.valid),
     .pkt_ready     (pkt.ready),
     .pkt_data      (pkt.data),

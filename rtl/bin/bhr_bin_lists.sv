@@ -35,7 +35,7 @@ module bhr_bin_lists
     input  logic  [INDEX_W-1:0] alloc_entry,
     output logic                write_valid,
     output word_t               write_word,
-    input  logic  [  INDEX_W:0] used,
+    output logic  [  INDEX_W:0] open_rays,
     input  logic                entry_freed,
     output logic                intake_wait,
 
@@ -75,6 +75,9 @@ module bhr_bin_lists
   localparam int DUE_DEPTH = 64;
   localparam int DUE_PTR_W = $clog2(DUE_DEPTH);
   localparam int BACKLOG_W = LIST_W + 2;
+
+  // Cycles from a watermark class to the compare that sees its release
+  localparam int HWM_HOLD = 4;
 
   typedef logic [LIST_W-1:0] list_t;
   typedef logic [INDEX_W-1:0] entry_t;
@@ -388,6 +391,7 @@ module bhr_bin_lists
   logic [    LISTS-1:0]            aborting;
   logic [    LISTS-1:0]            oldest;
   logic                            over_hwm_q;
+  logic [ HWM_HOLD-1:0]            hwm_hold;
 
   // Take the abort levels into the classes one cycle late, so that they pass no port path
   logic [  NUM_CTX-1:0]            abort_q;
@@ -417,20 +421,54 @@ module bhr_bin_lists
     end
     class_d[CLASS_LATE] = waiting & ~grouped;
     class_d[CLASS_ABORT] = calm & aborting;
-    class_d[CLASS_HWM] = over_hwm_q ? oldest : '0;
+    class_d[CLASS_HWM] = (over_hwm_q && hwm_hold == '0) ? oldest : '0;
     rest = calm & ~aborting & ~class_d[CLASS_HWM];
     class_d[CLASS_FLUSH] = rest & list_flush;
     class_d[CLASS_COMMIT] = rest & ~list_flush & list_commit;
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) class_q <= '0;
+    else class_q <= class_d;
+  end
+
+  // Count the rays in open lists for the high watermark. Released rays wait for the drain whatever
+  // the lists do, so they are left out. The intake and the release counts are registered before the
+  // sum, and the sum before the compare, to keep the adders apart.
+  logic               opened_ray_q;
+  count_t [SLOTS-1:0] released_q;
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      class_q    <= '0;
-      over_hwm_q <= 1'b0;
+      opened_ray_q <= 1'b0;
+      released_q   <= '0;
     end else begin
-      class_q    <= class_d;
-      over_hwm_q <= (STORE_IDX_W + 1)'(used) > store_hwm;
+      opened_ray_q <= intake_go;
+      for (int s = 0; s < SLOTS; s++) released_q[s] <= release_valid[s] ? release_count[s] : '0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_rays <= '0;
+    end else begin
+      logic [INDEX_W:0] released;
+      released = '0;
+      for (int s = 0; s < SLOTS; s++) released += (INDEX_W + 1)'(released_q[s]);
+      open_rays <= open_rays + (INDEX_W + 1)'(opened_ray_q) - released;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) over_hwm_q <= 1'b0;
+    else over_hwm_q <= (STORE_IDX_W + 1)'(open_rays) > store_hwm;
+  end
+
+  // Hold the watermark class from a watermark pick until its release count reaches the compare, so
+  // that one excess ray releases one list rather than one per cycle of the count's latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) hwm_hold <= '0;
+    else hwm_hold <= {hwm_hold[HWM_HOLD-2:0], class_d[CLASS_HWM] != '0};
   end
 
   always_ff @(posedge clk) begin
