@@ -822,9 +822,10 @@ check the target.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1), with the cache's tree pseudo-LRU
-replacement. Both runs read 6,462 distinct lines, 13.3% of the bypassed reads, so the compulsory reads are a
-small part of the total.
+These figures come from ``make perf`` (test ``perf_sort``, seed 1). They are the second design measured
+against the target, in which the high watermark counts only the rays in open lists, with the cache's tree
+pseudo-LRU replacement. Both runs read 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory
+reads are a small part of the total.
 
 .. list-table::
    :header-rows: 1
@@ -833,64 +834,78 @@ small part of the total.
      - Sorted
      - Bypassed
    * - Node-line reads
-     - 48,839
-     - 48,695
+     - 51,138
+     - 48,970
    * - Cut against bypass (target at least 30%)
-     - -0.3%
+     - -4.4%
      -
    * - Distinct lines read
      - 6,462
      - 6,462
    * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
-     - 546, 20,052, 21,779
-     - 528, 19,700, 22,005
-   * - Reads of the 594 (580) lines read 20 or more times
-     - 16,808
-     - 16,435
+     - 271, 19,985, 24,420
+     - 351, 18,369, 23,788
+   * - Reads of the 634 (599) lines read 20 or more times
+     - 18,416
+     - 17,000
    * - Reads of the TLAS root line
-     - 1
-     - 5
+     - 21
+     - 17
    * - Cache hit rate of new lookups
-     - 77.5%
-     - 77.6%
+     - 74.9%
+     - 77.4%
    * - Packets, mean rays a packet
-     - 14,962, 1.10
-     - 5,781, 2.83
+     - 1,049, 15.62
+     - 1,024, 16.00
    * - Releases by threshold, rays each
-     - 57, 16.00
-     - 60, 16.00
-   * - Releases by high watermark, rays each
-     - 14,905, 1.04
-     - 5,721, 2.70
+     - 999, 16.00
+     - 1,024, 16.00
+   * - Releases by age, rays each
+     - 33, 8.64
+     - 0
+   * - Releases by flush, rays each
+     - 17, 6.76
+     - 0
+   * - Releases by high watermark
+     - 0
+     - 0
    * - Root lookups after one of the same line on their bank
-     - 1,630 of 16,384
-     - 6,272 of 16,384
+     - 10,130 of 16,384
+     - 10,142 of 16,384
    * - Other lookups after one of the same line on their bank
-     - 13,013 of 222,209
-     - 23,390 of 222,209
+     - 47,491 of 222,209
+     - 43,605 of 222,209
    * - Rays a cycle
-     - 0.065
-     - 0.064
+     - 0.054
+     - 0.057
 
-Bins do not fill before they are released. Traversal takes a ray every 15 cycles, so the released packets
-wait in the release chains, and the chains soon hold most of the store. The high watermark compares the whole
-store occupancy, chains included, with STORE_HWM. Every ray accepted above 896 therefore releases the oldest
-open list, which is most often the list that the previous ray opened. In the sorted run 99.6% of the releases
-are watermark releases of about one ray, and the order of the packets is the arrival order again, which is
-why both runs read the same lines. No list reaches its age limit with the limit at 65,535 cycles.
+Bins fill before they are released. In the sorted run 999 of the 1,049 releases are threshold releases of 16
+rays, the lists of the rarest bins leave by age, and the flush at the end of the pass takes the rest. The
+watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray goes to one bin, so its packets are the arrival order in groups
+of 16.
 
-A packet's rays do not stay together. Admission pushes a packet's rays into the ready queue of the root's bank
-while box results of other rays are pushed into the same queue, so even the 16-ray threshold packets are
-interleaved at the root, and below the root only 5.9% (sorted) and 10.5% (bypassed) of the lookups follow one
-of the same line.
+Sorting still reads 4.4% more lines than the arrival order, because the arrival order is already coherent and
+the bins are coarse. A shader core issues the four samples of a tile one warp after another, so consecutive
+warps start at the same 32 neighbouring hit points and traverse the same instances. With the 64 keys of the
+driver's setting, a bin of average share gathers its 16 rays of one octant from an eighth of the room over
+about 1,000 arrivals (some 30 warps), so a packet's rays share a direction but not a neighbourhood, and their paths part below the top
+levels of the tree. Packets stay together a little more than warps do (21.4% of the lookups below the root
+follow one of the same line on their bank, against 19.6% bypassed), but more lines are read again after 1,000
+to 10,000 cycles and the hit rate falls from 77.4% to 74.9%. A finer origin key within the 64 bins of the
+context would have to give up octant bits. This account is drawn from the figures above and the key's
+geometry. No run with another key or bin count was made, because the workload and its settings are fixed.
 
-The replacement does not lose the lines that a packet shares while it uses them: only 1.3% of the repeated
-reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that every
-ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read once in
-the sorted run and 5 times in the bypassed one. With round-robin replacement, which takes no account of hits,
-the same measurement read 53,827 and 53,781 lines and the TLAS root line 135 times in each run. Pseudo-LRU
-cuts the node-line reads by 9.3% (sorted) and 9.5% (bypassed), but it does not change the comparison of the
-two orders, because the releases still follow the arrival order.
+The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
+reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that
+every ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read 21
+times in the sorted run and 17 times in the bypassed one.
+
+The first design counted every ray in the store against STORE_HWM, the rays waiting in the release chains
+included. Traversal takes a ray every 15 to 18 cycles, so the chains soon held most of the store, every ray
+accepted above 896 released the oldest open list, and 99.6% of the sorted releases were watermark releases of
+about one ray. The sorted order was then the arrival order again, and the same measurement gave -0.1% with
+round-robin replacement (53,827 against 53,781 reads, the TLAS root line read 135 times in each run) and -0.3%
+with the tree pseudo-LRU (48,839 against 48,695 reads).
 
 Box tester workload
 ~~~~~~~~~~~~~~~~~~~
