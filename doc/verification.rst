@@ -1471,7 +1471,9 @@ Results
 These figures come from one run of ``make coverage`` with ``JOBS=2`` on a machine that other jobs kept
 loaded. It took 47 minutes, almost all of it in Verilator and the C++ compiles of 30 models (the two
 top levels took 10 and 11 minutes each), and the 70 runs took 68 seconds together. It was not timed with
-more jobs.
+more jobs. The run predates the scheduler's queue module, the node cache's box delivery from both banks
+and the bin manager's high-water count of open rays, and has not been repeated since, so the figures do
+not cover those changes.
 
 .. list-table::
    :header-rows: 1
