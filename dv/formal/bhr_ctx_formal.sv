@@ -45,7 +45,6 @@ module bhr_ctx_formal
   ctx_cfg_t [1:0] bank;
   logic [QUOTA_W-1:0] quota;
   logic flush;
-  logic [RING_PTR_W-1:0] ring_gap;
   logic ring_level;
   logic fault_pending;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -82,7 +81,6 @@ module bhr_ctx_formal
       .commit          (commit),
       .ring_rptr       (ring_rptr),
       .commit_pending  (commit_pending),
-      .ring_gap        (ring_gap),
       .ring_level      (ring_level),
       .fault_pending   (fault_pending),
       .retire_now      (retire_now)

@@ -2,6 +2,7 @@
 module bhr_fifo_formal #(
     parameter  int DEPTH   = 4,
     parameter  int WIDTH   = 4,
+    parameter  bit RAM     = 1'b0,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic             clk,
@@ -24,21 +25,40 @@ module bhr_fifo_formal #(
   logic               started = 1'b0;
   // verilator lint_on PROCASSINIT
 
-  bhr_fifo #(
-      .T    (logic [WIDTH-1:0]),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
-      .in_data  (in_data),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_data),
-      .count    (count),
-      .free     (free)
-  );
+  // The RAM-backed variant, which the FIFO takes above 4,096 bits, is proved on its own at small sizes
+  if (RAM) begin : g_ram
+    bhr_fifo_ram #(
+        .T    (logic [WIDTH-1:0]),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (count),
+        .free     (free)
+    );
+  end else begin : g_flops
+    bhr_fifo #(
+        .T    (logic [WIDTH-1:0]),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (count),
+        .free     (free)
+    );
+  end
 
   bhr_ref_queue #(
       .WIDTH(WIDTH),

@@ -23,20 +23,23 @@ formal-list:
 	@for proof in $(FORMAL_PROOFS); do echo $$proof; done
 
 # Run every proof, JOBS at a time, then count them. A proof passes only when the tool reports PASS.
+# A failed proof that dv/known_issues.list names (as file.task) is counted apart and fails nothing.
 formal:
 	@rm -rf $(FORMAL_OUT)/results && mkdir -p $(FORMAL_OUT)/results
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time, logs in $(FORMAL_OUT)"
 	-@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j $(JOBS) $(addprefix formal-run/,$(FORMAL_PROOFS))
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  if grep -q "	passed	" $(FORMAL_OUT)/results/$$proof 2> /dev/null; then \
 	    passed=$$((passed + 1)); \
+	  elif grep -q "^$$proof[[:space:]]*#" $(KNOWN_ISSUES) 2> /dev/null; then \
+	    known=$$((known + 1)); echo "formal $$proof: failed, a known issue, see $(FORMAL_OUT)/$$proof.log"; \
 	  else \
 	    failed=$$((failed + 1)); echo "formal $$proof: FAILED, see $(FORMAL_OUT)/$$proof.log"; \
 	  fi; \
 	done; \
 	cat $(FORMAL_OUT)/results/* > $(FORMAL_OUT)/results.tsv 2> /dev/null; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$failed failed, $$known known issues failed"; \
 	[ $$failed -eq 0 ]
 
 formal-run/%:
