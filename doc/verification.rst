@@ -1082,6 +1082,13 @@ Results
      - Unbounded
      - Pass
      - 5 s, 8 s
+   * - The same properties of the RAM-backed variant that the FIFO takes above 4,096 bits
+       (``bhr_fifo.ram4``)
+     - ``bhr_fifo_ram``
+     - 4 entries, 4-bit data
+     - Unbounded
+     - Pass
+     - 9 s
    * - Output in the order taken with nothing lost or duplicated, and ``in_ready`` low only with two
        entries held (``bhr_skid.prove``)
      - ``bhr_skid``
@@ -1129,8 +1136,8 @@ Results
      - ``bhr_ctx_context``
      - One context at full size
      - Unbounded
-     - Pass
-     - 42 s
+     - Fail (``a_commit_rule``, ``a_retire``)
+     - Under 1 s
    * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
        in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
      - ``bhr_bin_free``
@@ -1163,8 +1170,15 @@ Results
 
 The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
 formal`` with ``JOBS=2`` on a machine that other jobs kept loaded, 7 minutes for all 26 tasks, in which
-every task passed. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
+every task passed. After that run the context manager changed, and ``bhr_ctx.prove`` and
+``bhr_ctx.cover`` were run again on their own, as described below. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
 same tasks took 2 to 83 seconds each in the loaded run.
+
+``bhr_ctx.prove`` passed in 42 seconds until the commit rule started to read the ring's empty state from
+a register of the cycle before. The proof now finds a commit that the specified rule does not allow,
+and a retire that follows from it, in the first cycles after reset, and the ``formal_ctx`` test fails on
+both seeds with the same two checks. The rule of the reference model is the specification's and is
+left as it is.
 
 The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, the earlier
 ones in 3 to 12 seconds each, ``bhr_bin.cover`` in 21 seconds and ``bhr_ncache_mshr.cover`` in 57

@@ -6,7 +6,7 @@ FORMAL_TIMEOUT ?= 600
 
 # Each proof is a task of one .sby file in dv/formal, named file.task
 FORMAL_PROOFS := \
-  bhr_fifo.depth3 bhr_fifo.depth4 bhr_fifo.cover \
+  bhr_fifo.depth3 bhr_fifo.depth4 bhr_fifo.ram4 bhr_fifo.cover \
   bhr_skid.prove bhr_skid.cover \
   bhr_rr_arb.n3 bhr_rr_arb.n4 bhr_rr_arb.cover \
   bhr_age_matrix.n4 bhr_age_matrix.n5 bhr_age_matrix.cover \
