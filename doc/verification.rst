@@ -1176,7 +1176,7 @@ same tasks took 2 to 83 seconds each in the loaded run.
 
 ``bhr_ctx.prove`` passed in 42 seconds until the commit rule started to read the ring's empty state from
 a register of the cycle before. The proof now finds a commit that the specified rule does not allow,
-and a retire that follows from it, in the first cycles after reset, and the ``formal_ctx`` test fails on
+and a retire that follows from it, in a trace of eight cycles, and the ``formal_ctx`` test fails on
 both seeds with the same two checks. The rule of the reference model is the specification's and is
 left as it is.
 
