@@ -902,19 +902,24 @@ reads are a small part of the total.
 
 Bins fill before they are released. In the sorted run 999 of the 1,049 releases are threshold releases of 16
 rays, the lists of the rarest bins leave by age, and the flush at the end of the pass takes the rest. The
-watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray goes to one bin, so its packets are the arrival order in groups
-of 16.
+watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray
+goes to one bin, so its packets are the arrival order in groups of 16.
 
 Sorting still reads 4.4% more lines than the arrival order, because the arrival order is already coherent and
 the bins are coarse. A shader core issues the four samples of a tile one warp after another, so consecutive
 warps start at the same 32 neighbouring hit points and traverse the same instances. With the 64 keys of the
 driver's setting, a bin of average share gathers its 16 rays of one octant from an eighth of the room over
-about 1,000 arrivals (some 30 warps), so a packet's rays share a direction but not a neighbourhood, and their paths part below the top
-levels of the tree. Packets stay together a little more than warps do (21.4% of the lookups below the root
+about 1,000 arrivals (some 30 warps), so a packet's rays share a direction but not a neighbourhood, and their
+paths part below the top levels of the tree. Packets stay together a little more than warps do (21.4% of the lookups below the root
 follow one of the same line on their bank, against 19.6% bypassed), but more lines are read again after 1,000
-to 10,000 cycles and the hit rate falls from 77.4% to 74.9%. A finer origin key within the 64 bins of the
-context would have to give up octant bits. This account is drawn from the figures above and the key's
-geometry. No run with another key or bin count was made, because the workload and its settings are fixed.
+to 10,000 cycles and the hit rate falls from 77.4% to 74.9%.
+
+A finer origin key within the 64 bins of the context has to give up the octant bits. As a diagnostic, not as
+the measurement, ``make perf`` was run once with PERF_HASH_MASK in ``dv/top/tb_full_perf.svh`` set to
+0x00FC0 (the top two grid bits of each axis, no octant bits). It read 49,529 lines sorted against 48,958
+bypassed, a cut of -1.2%, with 1,012 of the 1,035 sorted releases at the threshold. Origin locality narrows
+the loss, but a bin of that key still spans a 20 x 7.5 x 20 unit cell of the room, far more than the patch
+that a tile's warps start from, so 64 bins do not reach the reuse of the tile order on this workload.
 
 The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
 reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that
