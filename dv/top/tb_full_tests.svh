@@ -561,6 +561,8 @@
           u_apb.access(1'b0, REG_ID, 32'h0, 4'h0, data, slverr);
         end
         begin
+          // a verdict taken in the cycle before the reset starts is not held through it
+          while (rst_n) @(posedge clk);
           while (!(rst_n && verdict_valid && verdict_ready)) @(posedge clk);
           verdict_taken = cycle;
         end
@@ -1152,8 +1154,10 @@
     abort_latency_max = 0;
     abort_watched = 0;
 
-    // rays of every context; those of context 1 stop at their first candidate
-    queue_scene(0, scene.rays.size() / 2 - 1);
+    // rays of every context, a quarter of the scene on context 1 alone so that its rays wait whatever
+    // the draw of warp contexts; those of context 1 stop at their first candidate
+    queue_scene(0, scene.rays.size() / 4 - 1, 0, 4'b0010);
+    queue_scene(scene.rays.size() / 4, scene.rays.size() / 2 - 1);
     wait_sent();
     fork
       queue_scene(scene.rays.size() / 2, -1, 0, 4'b1101);
