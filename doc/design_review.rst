@@ -82,10 +82,10 @@ not exist yet says so.
      - Both banks' oldest ready steps are box steps, so one bank idles and box issue falls below 0.75 per
        cycle. Two fills replaying together send 32 box lines in 16 cycles to a tester that takes 16.
      - high
-     - Per bank a box and a leaf ready queue; one box and one leaf step per cycle from different banks.
-       Tester input queues with credits taken by lookups and replays.
-     - ``full_perf_box`` (measures 71%, below the 75% target; see the README's known issues) and
-       ``ncache_siblings``.
+     - Per bank a box and a leaf ready queue. Both banks may deliver a box node in one cycle, through a
+       box queue in front of the tester, and the leaf testers take one step per cycle. Tester input queues
+       with credits taken by lookups and replays, two box credits at a time.
+     - ``full_perf_box`` (box tester busy on 84.6% of cycles), ``ncache_siblings`` and ``ncache_box_pair``.
    * - 10
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high
@@ -136,11 +136,13 @@ not exist yet says so.
      - Age releases rank above abort releases.
      - ``bin_full`` and ``bin_sort`` (``abort_age``: a context with a list in each of its bins is aborted in
        the cycle before eight lists of another context reach their limit, worst overshoot 3 cycles in
-       both builds). No top-level test yet.
+       both builds) and the top-level ``full_abort_age`` (at most 19 cycles over the limit over 13
+       alignments).
    * - 17
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.
      - high
      - One valid bit per context in every line and MSHR. A commit clears only its own context's bits.
      - ``ncache_ctx_lines`` (a commit of context 0 leaves the lines of contexts 1 to 3, reads open at the commit
-       serve the other context's merges). The top-level test is not written yet.
+       serve the other context's merges) and the top-level ``full_cache_ctx`` (context 1 fetches none of its
+       lines again while context 0 commits twice, and its intake never stalls).
