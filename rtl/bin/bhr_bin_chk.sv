@@ -93,6 +93,7 @@ module bhr_bin_chk
   int           packet_key;
   int           packet_left;
   logic         age_ok;
+  longint       worst_over;
   logic         alloc_free_ok;
   logic         append_ok;
   logic         release_ok;
@@ -195,6 +196,7 @@ module bhr_bin_chk
     listed_last = listed_total;
     if (!rst_n) begin
       cycle = 0;
+      worst_over = -1;
       reset_shadow();
     end else begin
       cycle++;
@@ -262,6 +264,9 @@ module bhr_bin_chk
 
       // Open lists are within their age bound
       for (int l = 0; l < LISTS; l++) begin
+        if (list_entries[l].size() != 0 && cycle + 1 - list_arrival[l] - list_limit[l] > worst_over) begin
+          worst_over = cycle + 1 - list_arrival[l] - list_limit[l];
+        end
         if (list_entries[l].size() != 0 &&
             cycle + 1 - list_arrival[l] > list_limit[l] + longint'(AGE_MARGIN)) begin
           age_ok = 1'b0;
@@ -333,6 +338,16 @@ module bhr_bin_chk
   a_read :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 read_ok)
   else $error("a store read was not the last decision");
+
+  // Report the oldest any list grew past its age limit since the last reset, for the age-bound tests
+  final begin
+    if (worst_over >= 0) begin
+      $display("bin checker: worst age overshoot %0d cycles (bound %0d)", worst_over, AGE_MARGIN);
+    end
+    else begin
+      $display("bin checker: no list reached its age limit");
+    end
+  end
 
   a_age_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 age_ok)
