@@ -138,9 +138,39 @@ module bhr_ctx_formal
   always_comb begin
     if (rst_n) begin
       if (write_en) assume (write_offset[1:0] == 2'b00);
+      // The register block refuses a RING_RPTR write that moves it backward or past RING_WPTR
+      if (write_en && write_offset == CREG_RING_RPTR) begin
+        assume (write_data - ring_rptr <= ring_wptr - ring_rptr);
+      end
       assume (!count_next[0][INFLIGHT_W] && !count_next[1][INFLIGHT_W]);
+      // A ray leaves only after it was counted in, never in the cycle of its own acceptance
+      for (int e = 0; e < 2; e++) begin
+        assume (RAYS_W'(retire && retire_epoch == e) +
+                RAYS_W'((publish && publish_epoch == e) ? publish_count : '0) <= count[e]);
+      end
     end
   end
+
+  // The memory port moves the ring's issue and completion pointers only for rays in flight, so both stay
+  // put in a cycle after one in which the context had none
+  logic                  was_idle;
+  logic [RING_PTR_W-1:0] last_iptr;
+  logic [RING_PTR_W-1:0] last_wptr;
+
+  always_ff @(posedge clk) begin
+    was_idle  <= rst_n && count[0] == '0 && count[1] == '0;
+    last_iptr <= ring_iptr;
+    last_wptr <= ring_wptr;
+  end
+
+  always_comb begin
+    if (rst_n && was_idle) assume (ring_iptr == last_iptr && ring_wptr == last_wptr);
+  end
+
+  // A commit that moves the ring finds it empty in the cycle of the commit
+  a_commit_ring_empty :
+  assert property (@(posedge clk) !rst_n || !commit || !u_dut.ring_change ||
+                   (ring_wptr == ring_rptr && ring_iptr == ring_wptr));
 
   // In-flight counts
   a_count0 :

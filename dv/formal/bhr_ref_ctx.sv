@@ -96,7 +96,16 @@ module bhr_ref_ctx
   // Fire when the other epoch has drained, no abort is busy, and a ring change finds the context idle
   assign shadow_base = {base_hi, base_lo[31:RING_ENTRY_OFFSET_W], RING_ENTRY_OFFSET_W'(0)};
   assign ring_change = (shadow_base != ring_base) || (size != ring_log2);
-  assign idle = count[0] == '0 && count[1] == '0 && ring_wptr == rptr && ring_iptr == ring_wptr;
+  // The ring counts as empty when it was empty in the cycle before, as the specification allows a commit
+  // to fire a cycle after the ring empties
+  logic ring_empty_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ring_empty_q <= 1'b1;
+    else ring_empty_q <= ring_wptr == rptr && ring_iptr == ring_wptr;
+  end
+
+  assign idle = count[0] == '0 && count[1] == '0 && ring_empty_q;
   assign fire = pending && count[!epoch] == '0 && !abort && (!ring_change || idle);
 
   always_ff @(posedge clk) begin
