@@ -129,33 +129,33 @@
   // The cache's statistics module, which only the full build has; the sort-only build elaborates the
   // same names, never called, so that the performance tasks build in both
   if (BUILD == BUILD_FULL) begin : g_stats
-    function automatic void clear();
-      g_stats.clear();
+    function automatic void stats_clear();
+      u_dut.g_traversal.u_ncache.u_ncache_stats.clear();
     endfunction
-    function automatic void report(string label);
+    function automatic void stats_report(string label);
       u_dut.g_traversal.u_ncache.u_ncache_stats.report(label);
     endfunction
-    function automatic real ready_low_fraction(int bank);
+    function automatic real stats_ready_low(int bank);
       return u_dut.g_traversal.u_ncache.u_ncache_stats.ready_low_fraction(bank);
     endfunction
-    function automatic real hit_rate(int bank);
+    function automatic real stats_hit_rate(int bank);
       return u_dut.g_traversal.u_ncache.u_ncache_stats.hit_rate(bank);
     endfunction
-    function automatic real mshr_occupancy(int bank);
+    function automatic real stats_mshr_busy(int bank);
       return u_dut.g_traversal.u_ncache.u_ncache_stats.mshr_occupancy(bank);
     endfunction
   end else begin : g_stats
-    function automatic void clear();
+    function automatic void stats_clear();
     endfunction
-    function automatic void report(string label);
+    function automatic void stats_report(string label);
     endfunction
-    function automatic real ready_low_fraction(int bank);
+    function automatic real stats_ready_low(int bank);
       return 0.0;
     endfunction
-    function automatic real hit_rate(int bank);
+    function automatic real stats_hit_rate(int bank);
       return 0.0;
     endfunction
-    function automatic real mshr_occupancy(int bank);
+    function automatic real stats_mshr_busy(int bank);
       return 0.0;
     endfunction
   end
@@ -540,7 +540,7 @@
         repeat (500) @(posedge clk);
         read_perf(PERF_BOX_NODES, boxes_start, start_cycle);
         probe_clear();
-        g_stats.clear();
+        g_stats.stats_clear();
         probe_on = 1'b1;
         min_open = live.size();
         while (cycle < start_cycle + BOX_WINDOW) begin
@@ -549,11 +549,11 @@
         end
         probe_on = 1'b0;
         read_perf(PERF_BOX_NODES, boxes_end, end_cycle);
-        g_stats.report("full_perf_box");
+        g_stats.stats_report("full_perf_box");
         for (int b = 0; b < 2; b++) begin
-          probe_ready_low[b] = g_stats.ready_low_fraction(b);
-          probe_hit_rate[b] = g_stats.hit_rate(b);
-          probe_mshr_busy[b] = g_stats.mshr_occupancy(b);
+          probe_ready_low[b] = g_stats.stats_ready_low(b);
+          probe_hit_rate[b] = g_stats.stats_hit_rate(b);
+          probe_mshr_busy[b] = g_stats.stats_mshr_busy(b);
         end
       end
     join

@@ -406,10 +406,14 @@
              first_addr[c]
              ));
       end
+      // the record keeps the response of the first error, and a rewound entry may fail again with another
       foreach (u_mem.injected[i]) begin
         if ((int'(u_mem.injected[i].id) == AXI_WID_PACKET_BASE + c) &&
-              (u_mem.injected[i].addr == first_addr[c]) && (info[4:3] != u_mem.injected[i].resp)) begin
-          fail($sformatf("context %0d fault response %0d", c, info[4:3]));
+            (u_mem.injected[i].addr == first_addr[c])) begin
+          if (info[4:3] != u_mem.injected[i].resp) begin
+            fail($sformatf("context %0d fault response %0d, first error answered %0d", c, info[4:3],
+                           u_mem.injected[i].resp));
+          end
           break;
         end
       end

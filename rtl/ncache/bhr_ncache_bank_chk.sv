@@ -33,6 +33,7 @@ module bhr_ncache_bank_chk
   cache_tag_t [         NUM_WAYS-1:0] shadow_tags     [         NUM_SETS];
   line_ptr_t                          shadow_line     [NUM_SETS*NUM_WAYS];
   logic       [NUM_SETS*NUM_WAYS-1:0] shadow_written;
+  logic       [         NUM_SETS-1:0] shadow_set_written;
   logic                               checked_install;
   logic       [            SET_W-1:0] checked_set;
   logic                               duplicate;
@@ -40,10 +41,14 @@ module bhr_ncache_bank_chk
 
   initial begin
     shadow_written = '0;
+    shadow_set_written = '0;
   end
 
   always @(posedge clk) begin
-    if (tag_we) shadow_tags[tag_waddr] <= tag_wdata;
+    if (tag_we) begin
+      shadow_tags[tag_waddr] <= tag_wdata;
+      shadow_set_written[tag_waddr] <= 1'b1;
+    end
     if (data_we) begin
       shadow_line[data_addr] <= data_line;
       shadow_written[data_addr] <= 1'b1;
@@ -91,10 +96,12 @@ module bhr_ncache_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) compare_install |-> $onehot0(present_ways))
   else $error("installed line present in more than one way");
 
-  // The compare stage sees every tag written before it, through the array or the forward
+  // The compare stage sees every tag written before it, through the array or the forward. A set that
+  // was never written holds whatever the array started with, under valid bits that are all clear.
   a_compare_current_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      compare_valid |-> compare_tags === shadow_tags[set_of(compare_line)])
+      compare_valid && shadow_set_written[set_of(compare_line)] |->
+      compare_tags === shadow_tags[set_of(compare_line)])
   else $error("compare of set %0d used stale tags", set_of(compare_line));
 
   a_install_target_known :
