@@ -827,26 +827,44 @@ def read_tests(out):
     return tests
 
 
-def unit_tests(unit):
+def unit_tests(unit, chosen=None):
+    """A unit's own tests, or the tests chosen for it on the command line."""
+    if chosen and unit in chosen:
+        return chosen[unit]
     fragment = Path("dv") / unit / "tests.mk"
     if not fragment.exists():
         return []
     return re.findall(r"^TESTS\s*\+=\s*(\S+)", fragment.read_text(), re.M)
 
 
-def check_unit(unit, out):
+def parse_choices(items, declared):
+    """UNIT=TEST[,TEST...] pairs; every test must be declared."""
+    chosen = {}
+    for item in items or []:
+        unit, _, names = item.partition("=")
+        tests = [name for name in names.split(",") if name]
+        if not unit or not tests:
+            fail(f"--tests takes UNIT=TEST[,TEST...], not '{item}'")
+        unknown = [name for name in tests if name not in declared]
+        if unknown:
+            fail(f"--tests {unit}: {' '.join(unknown)} not declared by any dv/*/tests.mk")
+        chosen[unit] = tests
+    return chosen
+
+
+def check_unit(unit, out, chosen, jobs):
     files = run(["git", "ls-files", f"rtl/{unit}"]).stdout.split()
     if not files:
         fail(f"unit {unit} has no committed RTL")
     status = run(["git", "status", "--porcelain", "--", f"rtl/{unit}"]).stdout.strip()
     if status:
         fail(f"unit {unit} has uncommitted RTL changes:\n{status}")
-    tests = unit_tests(unit)
+    tests = unit_tests(unit, chosen)
     if not tests:
-        fail(f"unit {unit} declares no tests in dv/{unit}/tests.mk")
+        fail(f"unit {unit} declares no tests in dv/{unit}/tests.mk and none were chosen with --tests")
     note(f"unit {unit}: running its tests {' '.join(tests)}")
     result = run(["make", "--no-print-directory", "test", f"TESTS={' '.join(tests)}",
-                  f"BUILD={out / unit}"])
+                  f"BUILD={out / unit}", f"JOBS={jobs}"])
     summary = [text for text in result.stdout.split("\n") if re.match(r"\d+ passed, \d+ failed", text)]
     if result.returncode != 0 or not summary or not summary[-1].endswith(" 0 failed"):
         fail(f"unit {unit}: its tests do not pass, so it cannot be drawn from\n{result.stdout[-3000:]}")
@@ -905,11 +923,19 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--out", default="build/mutants/draw")
     parser.add_argument("--seed", help="seed text of the shuffle (default from the first new id)")
+    parser.add_argument("--tests", nargs="*", metavar="UNIT=TEST,...",
+                        help="tests a unit's rows name, in place of every test of dv/UNIT/tests.mk")
+    parser.add_argument("--each", type=int,
+                        help="rows for every unit, in place of shares in proportion to size")
+    parser.add_argument("--jobs", type=int, default=2, help="parallel runs of the unit tests")
     options = parser.parse_args()
 
     table = Path(options.table)
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
+    if options.each is not None:
+        if options.count != options.each * len(options.units):
+            fail(f"--count must be --each times the {len(options.units)} units")
     if options.count < 2 or options.count % 2:
         fail("the count must be even, so that half the rows are control logic")
 
@@ -923,9 +949,10 @@ def main():
 
     # Units: committed, clean and passing their own tests
     declared = read_tests(out)
+    chosen = parse_choices(options.tests, declared)
     unit_paths = {}
     for unit in options.units:
-        unit_paths[unit] = unit_files(check_unit(unit, out / "check"))
+        unit_paths[unit] = unit_files(check_unit(unit, out / "check", chosen, options.jobs))
 
     # Candidate lines
     candidates = []
@@ -943,7 +970,7 @@ def main():
                 fault = first_fault(line, types)
                 if fault is None or (path, line.text.strip()) in taken:
                     continue
-                tests = tests_for(unit, path, line, unit_tests(unit), declared)
+                tests = tests_for(unit, path, line, unit_tests(unit, chosen), declared)
                 if not tests:
                     continue
                 candidates.append({"unit": unit, "file": path, "line": line.number, "kind": line.kind,
@@ -956,8 +983,11 @@ def main():
         note(f"unit {unit}: {sizes[unit]} logic lines, {pools[(unit, 'control')]} control and "
              f"{pools[(unit, 'datapath')]} datapath lines to draw from")
 
-    # Shares: by size, then half of each unit's share in control logic
-    share = largest_remainder(options.count, {unit: sizes[unit] for unit in unit_paths})
+    # Shares: equal or by size, then half of each unit's share in control logic
+    if options.each is not None:
+        share = {unit: options.each for unit in unit_paths}
+    else:
+        share = largest_remainder(options.count, {unit: sizes[unit] for unit in unit_paths})
     control = {unit: share[unit] // 2 for unit in unit_paths}
     odd = [unit for unit in unit_paths if share[unit] % 2]
     odd.sort(key=lambda unit: -pools[(unit, "control")] / max(1, sizes[unit]))
