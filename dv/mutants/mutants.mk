@@ -6,6 +6,8 @@ MUTANTS_MK := 1
 MUTANT_OUT := $(BUILD)/mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 300
+# Rows to run, every row when empty
+MUTANT_IDS ?=
 
 # One line per test: name, file list, top, parameters and seeds
 mutant_tests = $(foreach test,$(TESTS),$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$(strip \
@@ -26,6 +28,7 @@ mutants: mutants-tests
 	  echo "0 passed, 1 failed"; exit 1; fi
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
 	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) \
 	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})'
 
 endif
