@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Equivalence proofs of waived mutants"""
+"""Equivalence proofs of mutants"""
 
 import argparse
+import re
 import shutil
 import subprocess
 import sys
@@ -11,15 +12,20 @@ TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests"
 PACKAGE = Path("rtl/common/bhr_pkg.sv")
 
 # Registers of the two designs are matched by name, so a partition between matched registers is
-# combinational and a proof of depth 1 covers every cycle
+# combinational and a proof of depth 1 covers every cycle. Modules of other units are black boxes,
+# the same in both designs, whose inputs are proved equal. All partitions of a module are proved as
+# one, because a solver run for every bit of a large unit takes hours.
 CONFIG = """\
 [gold]
-read_slang {gold} --top {top}
+read_slang {gold} --top {top} {blackboxes}
 prep -top {top}
 
 [gate]
-read_slang {gate} --top {top}
+read_slang {gate} --top {top} {blackboxes}
 prep -top {top}
+
+[collect *]
+group *
 
 [strategy sat]
 use sat
@@ -38,16 +44,39 @@ def read_table(path):
     return rows
 
 
-def unit_sources(path):
-    """The package and the design files of the mutated file's unit, in file list order."""
-    unit = Path(path).parts[1]
-    file_list = Path("rtl") / unit / f"{unit}.f"
-    sources = [PACKAGE]
-    for text in file_list.read_text().split("\n"):
+def expand(file_list):
+    """Source files of a file list, following its -f lines."""
+    sources = []
+    for text in Path(file_list).read_text().split("\n"):
         entry = text.strip()
-        if entry.endswith(".sv") and not entry.endswith("_chk.sv") and Path(entry) != PACKAGE:
+        if entry.startswith("-f "):
+            sources += [source for source in expand(entry[3:].strip()) if source not in sources]
+        elif entry.endswith(".sv") and Path(entry) not in sources:
             sources.append(Path(entry))
     return sources
+
+
+def unit_sources(path):
+    """The design files that the mutated file's unit needs, in file list order, and the top.
+
+    The unit's lint file list brings in the units below it. A module with interface ports cannot be
+    the top of the proof, so the unit's lint harness, which flattens them into ports, stands in.
+    """
+    unit = Path(path).parts[1]
+    lint_list = Path("dv") / unit / f"{unit}_lint.f"
+    file_list = lint_list if lint_list.exists() else Path("rtl") / unit / f"{unit}.f"
+    sources = [PACKAGE]
+    for source in expand(file_list):
+        if not source.name.endswith("_chk.sv") and source != PACKAGE:
+            sources.append(source)
+    top = Path(path).stem
+    header = Path(path).read_text().split(");", 1)[0]
+    if re.search(r"\bbhr_\w+_if\.\w+", header):
+        harness = [source for source in sources if source.parts[0] == "dv"]
+        if not harness:
+            return sources, None
+        top = harness[0].stem
+    return sources, top
 
 
 def prove(row, out):
@@ -56,7 +85,10 @@ def prove(row, out):
         shutil.rmtree(folder)
     (folder / "gold").mkdir(parents=True)
     (folder / "gate").mkdir()
-    sources = unit_sources(row["file"])
+    sources, top = unit_sources(row["file"])
+    if top is None:
+        print(f"prove {row['id']}: {row['file']} has interface ports and its unit no lint harness")
+        return False
     for source in sources:
         shutil.copy2(source, folder / "gold" / source.name)
         shutil.copy2(source, folder / "gate" / source.name)
@@ -65,16 +97,31 @@ def prove(row, out):
     target = folder / "gate" / Path(row["file"]).name
     lines = target.read_text().split("\n")
     number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        print(f"prove {row['id']}: line {number} of {row['file']} no longer reads as in the table")
-        return False
+    # Follow a drawn line that edits above it have moved, as long as its text is unique
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            print(f"prove {row['id']}: line {number} of {row['file']} no longer reads as in the table")
+            return False
+        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
 
-    top = Path(row["file"]).stem
+    # Keep the unit and the harness, black-box the other units. The front end cannot black-box a
+    # module with a type parameter, so the small generic pipes and queues stay elaborated.
+    unit_folder = Path(row["file"]).parent
+    modules = []
+    for source in sources:
+        if source.parent == unit_folder or source.parts[0] == "dv":
+            continue
+        for match in re.finditer(r"^\s*module\s+(\w+)(.*?)\);", source.read_text(), re.M | re.S):
+            if not re.search(r"\bparameter\s+type\b", match.group(2)):
+                modules.append(match.group(1))
+    blackboxes = " ".join(f"--blackboxed-module {name}" for name in modules)
     config = CONFIG.format(gold=" ".join(f"gold/{source.name}" for source in sources),
-                           gate=" ".join(f"gate/{source.name}" for source in sources), top=top)
+                           gate=" ".join(f"gate/{source.name}" for source in sources), top=top,
+                           blackboxes=blackboxes)
     (folder / f"{row['id']}.eqy").write_text(config)
     print(f"prove {row['id']}: {top} against its mutant, {row['file']}:{number}", flush=True)
     result = subprocess.run(["eqy", "-f", f"{row['id']}.eqy", "-d", "work"], cwd=folder, text=True,
@@ -90,16 +137,16 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--out", default="build/mutants/prove")
-    parser.add_argument("--ids", nargs="*", help="rows to prove (default every waived row)")
+    parser.add_argument("--ids", nargs="*", help="rows to prove (default every equivalent row)")
     options = parser.parse_args()
 
     rows = read_table(options.table)
     if options.ids:
         rows = [row for row in rows if row["id"] in options.ids]
     else:
-        rows = [row for row in rows if row["status"].startswith("waived")]
+        rows = [row for row in rows if row["status"].startswith("equivalent")]
     if not rows:
-        print("prove: no waived rows")
+        print("prove: no equivalent rows")
         print("0 passed, 0 failed")
         return 0
     out = Path(options.out)

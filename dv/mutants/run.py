@@ -199,12 +199,13 @@ def main():
 
     # Check the table before running anything
     problems = []
-    waived = [row for row in rows if row["status"].startswith("waived")]
+    waived = [row for row in read_table(options.table) if row["status"].startswith("waived")]
     if len(waived) > MAX_WAIVERS:
         problems.append(f"{len(waived)} rows are waived, more than {MAX_WAIVERS}")
     for row in rows:
-        if row["status"] != "live" and not re.match(r"waived: \S", row["status"]):
-            problems.append(f"{row['id']}: status '{row['status']}' is neither live nor waived with a reason")
+        if row["status"] != "live" and not re.match(r"(waived|equivalent): \S", row["status"]):
+            problems.append(f"{row['id']}: status '{row['status']}' is not live, or waived or "
+                            f"equivalent with a reason")
         for name, seeds in row["runs"]:
             if name not in tests:
                 problems.append(f"{row['id']}: test {name} is not declared")
@@ -255,12 +256,14 @@ def main():
         begin = time.monotonic()
         try:
             outcome = run_mutant(row, tests, options)
-            # A waiver holds only while its equivalence proof passes
-            if outcome[0] == "survived" and row["status"].startswith("waived"):
+            # An equivalent row holds only while its proof passes, a waived one on its reason
+            if outcome[0] == "survived" and row["status"].startswith("equivalent"):
                 if prove.prove(row, out / "prove"):
-                    outcome = ("waived", "", "", outcome[3] + ", proved equivalent")
+                    outcome = ("equivalent", "", "", outcome[3] + ", proved equivalent")
                 else:
                     outcome = ("survived", "", "", outcome[3] + ", equivalence proof failed")
+            elif outcome[0] == "survived" and row["status"].startswith("waived"):
+                outcome = ("waived", "", "", outcome[3] + ", " + row["status"])
         except Exception as error:  # a crash of the runner is a row that cannot run
             outcome = ("error", "", "", f"runner crashed: {error!r}")
         with lock:
@@ -291,7 +294,7 @@ def main():
         result = outcomes[row["id"]][0]
         per_unit[row["unit"]][result] += 1
         totals[result] += 1
-        if result in ("killed", "waived"):
+        if result in ("killed", "equivalent", "waived"):
             passed += 1
         else:
             failed += 1
@@ -302,9 +305,11 @@ def main():
     for unit, counts in per_unit.items():
         others = ", ".join(f"{counts[name]} {name}" for name in NOT_RUN if counts[name])
         print(f"mutants {unit}: {counts['killed']} killed, {counts['survived']} survived, "
-              f"{counts['waived']} waived" + (f", {others}" if others else ""))
+              f"{counts['equivalent']} equivalent, {counts['waived']} waived"
+              + (f", {others}" if others else ""))
     not_run = sum(totals[name] for name in NOT_RUN)
-    print(f"mutants: {totals['killed']} killed, {totals['survived']} survived, {totals['waived']} waived, "
+    print(f"mutants: {totals['killed']} killed, {totals['survived']} survived, "
+          f"{totals['equivalent']} equivalent, {totals['waived']} waived, "
           f"{not_run} could not run, {time.monotonic() - started:.0f} s, results in {out / 'results.tsv'}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
