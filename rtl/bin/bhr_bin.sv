@@ -3,7 +3,10 @@ module bhr_bin
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL
+    parameter build_e BUILD = BUILD_FULL,
+    parameter int DEPTH = store_depth(BUILD),
+    parameter int BINS = num_bins(BUILD),
+    parameter int RELEASES = releases_per_cycle(BUILD)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,51 +18,49 @@ module bhr_bin
     bhr_evt_if.bin  evt
 );
 
-  localparam int DEPTH = store_depth(BUILD);
   localparam int INDEX_W = $clog2(DEPTH);
-  localparam int LISTS = 2 * num_bins(BUILD);
+  localparam int LISTS = 2 * BINS;
   localparam int LIST_W = $clog2(LISTS);
-  localparam int SLOTS = releases_per_cycle(BUILD) + 1;
+  localparam int SLOTS = RELEASES + 1;
 
   // Store
-  logic                                                  store_ready;
-  logic                                                  read_valid;
-  logic    [    INDEX_W-1:0]                             read_entry;
-  word_t                                                 read_word;
-  logic                                                  alloc_ready;
-  logic    [    INDEX_W-1:0]                             alloc_entry;
-  logic                                                  write_valid;
-  word_t                                                 write_word;
-  logic    [            1:0][    INDEX_W-1:0]            free_count;
-  logic    [      INDEX_W:0]                             used;
+  logic                                              store_ready;
+  logic                                              read_valid;
+  logic    [INDEX_W-1:0]                             read_entry;
+  word_t                                             read_word;
+  logic                                              alloc_ready;
+  logic    [INDEX_W-1:0]                             alloc_entry;
+  logic                                              write_valid;
+  word_t                                             write_word;
+  logic    [        1:0][    INDEX_W-1:0]            free_count;
+  logic    [  INDEX_W:0]                             used;
 
   // Link array writes and releases
-  logic                                                  append_valid;
-  logic    [    INDEX_W-1:0]                             append_entry;
-  logic    [    INDEX_W-1:0]                             append_next;
-  logic                                                  count_valid;
-  logic    [    INDEX_W-1:0]                             count_entry;
-  logic    [PKT_COUNT_W-1:0]                             count_value;
-  logic                                                  list_opened;
-  logic    [     LIST_W-1:0]                             intake_list;
-  logic    [      SLOTS-1:0]                             release_valid;
-  logic    [      SLOTS-1:0][      CTX_W-1:0]            release_ctx;
-  logic    [      SLOTS-1:0][    INDEX_W-1:0]            release_head;
-  logic    [      SLOTS-1:0][    INDEX_W-1:0]            release_tail;
-  logic    [      SLOTS-1:0][PKT_COUNT_W-1:0]            release_count;
-  logic    [      SLOTS-1:0][     LIST_W-1:0]            release_list;
-  reason_e [      SLOTS-1:0]                             release_reason;
-  logic                                                  due_overflow;
+  logic                                              append_valid;
+  logic    [INDEX_W-1:0]                             append_entry;
+  logic    [INDEX_W-1:0]                             append_next;
+  logic                                              list_opened;
+  logic    [ LIST_W-1:0]                             intake_list;
+  logic    [  SLOTS-1:0]                             release_valid;
+  logic    [  SLOTS-1:0][      CTX_W-1:0]            release_ctx;
+  logic    [  SLOTS-1:0][    INDEX_W-1:0]            release_head;
+  logic    [  SLOTS-1:0][    INDEX_W-1:0]            release_tail;
+  logic    [  SLOTS-1:0][PKT_COUNT_W-1:0]            release_count;
+  logic    [  SLOTS-1:0][     LIST_W-1:0]            release_list;
+  reason_e [  SLOTS-1:0]                             release_reason;
+  logic                                              due_overflow;
+  logic                                              order_overflow;
+  logic                                              intake_wait;
 
   // Drain decisions
-  logic                                                  decide;
-  logic    [      CTX_W-1:0]                             decide_ctx;
-  logic    [    INDEX_W-1:0]                             decide_entry;
-  logic                                                  decide_sop;
+  logic                                              decide;
+  logic    [  CTX_W-1:0]                             decide_ctx;
+  logic    [INDEX_W-1:0]                             decide_entry;
+  logic                                              decide_sop;
 
   // Release settings of each (context, epoch) bank
-  logic    [    NUM_CTX-1:0][            1:0]            threshold16;
-  logic    [    NUM_CTX-1:0][            1:0][AGE_W-1:0] age_limit;
+  logic    [NUM_CTX-1:0][            1:0]            threshold16;
+  logic    [NUM_CTX-1:0][            1:0][AGE_W-1:0] age_limit;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     for (genvar e = 0; e < 2; e++) begin : g_epoch
@@ -69,7 +70,7 @@ module bhr_bin
   end
 
   bhr_bin_store #(
-      .BUILD(BUILD)
+      .DEPTH(DEPTH)
   ) u_store (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -86,7 +87,9 @@ module bhr_bin
   );
 
   bhr_bin_lists #(
-      .BUILD(BUILD)
+      .DEPTH   (DEPTH),
+      .BINS    (BINS),
+      .RELEASES(RELEASES)
   ) u_lists (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -106,12 +109,11 @@ module bhr_bin
       .write_valid   (write_valid),
       .write_word    (write_word),
       .used          (used),
+      .entry_freed   (read_valid),
+      .intake_wait   (intake_wait),
       .append_valid  (append_valid),
       .append_entry  (append_entry),
       .append_next   (append_next),
-      .count_valid   (count_valid),
-      .count_entry   (count_entry),
-      .count_value   (count_value),
       .list_opened   (list_opened),
       .intake_list   (intake_list),
       .release_valid (release_valid),
@@ -123,26 +125,26 @@ module bhr_bin
       .release_reason(release_reason),
       .flush_busy    (evt.flush_busy),
       .age_release   (evt.perf_age_release),
-      .due_overflow  (due_overflow)
+      .due_overflow  (due_overflow),
+      .order_overflow(order_overflow)
   );
 
   bhr_bin_chain #(
-      .BUILD(BUILD)
+      .DEPTH   (DEPTH),
+      .RELEASES(RELEASES)
   ) u_chain (
       .clk          (clk),
       .rst_n        (rst_n),
       .append_valid (append_valid),
       .append_entry (append_entry),
       .append_next  (append_next),
-      .count_valid  (count_valid),
-      .count_entry  (count_entry),
-      .count_value  (count_value),
       .release_valid(release_valid),
       .release_ctx  (release_ctx),
       .release_head (release_head),
       .release_tail (release_tail),
       .release_count(release_count),
       .abort        (cfg.abort),
+      .intake_wait  (intake_wait),
       .read_valid   (read_valid),
       .read_entry   (read_entry),
       .read_word    (read_word),
