@@ -385,6 +385,24 @@ def limit_cases(rng):
     for _ in range(200):
         ray, node = extreme_case(rng)
         cases.append((ray, node, rng.choice([rm.POS_INF, rm.FP_MAX, f32(1.0e10)])))
+
+    # An upper plane whose scaled offset overflows to infinity, on each axis, for a ray far above
+    # the node origin that only the infinite plane keeps inside the box
+    for axis in range(3):
+        node_org = [f32(-2.0)] * 3
+        node_org[axis] = rm.FP_MAX | rm.SIGN_BIT
+        exps = [0, 0, 0]
+        exps[axis] = 127
+        axes = [(0, 4)] * 3
+        axes[axis] = (0, 3)
+        node = make_node(rng, node_org, exps, [axes] * 4)
+        org = [f32(0.5), f32(-0.5), f32(0.25)]
+        org[axis] = f32(1.0e30)
+        direction = [zero, zero, zero]
+        direction[axis] = f32(1.0)
+        ray = {"org": org, "direction": direction, "tmin": zero}
+        for tc in (rm.FP_MAX, rm.POS_INF):
+            cases.append((ray, node, tc))
     return cases
 
 
