@@ -9,9 +9,9 @@ MUTANT_TIMEOUT ?= 300
 # Rows to run, every row when empty
 MUTANT_IDS ?=
 
-# One line per test: name, file list, top, parameters and seeds
+# One line per test: name, file list, top, parameters (-G NAME=VALUE joined up) and seeds
 mutant_tests = $(foreach test,$(TESTS),$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$(strip \
-  $(filter -G%,$($(test)_ARGS)))$(TAB)$(strip $($(test)_SEEDS))$(NEWLINE))
+  $(filter -G%,$(subst -G ,-G,$($(test)_ARGS))))$(TAB)$(strip $($(test)_SEEDS))$(NEWLINE))
 
 .PHONY: mutants mutants-tests
 
