@@ -10,6 +10,7 @@ from pathlib import Path
 
 TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
 PACKAGE = Path("rtl/common/bhr_pkg.sv")
+HARNESSES = Path("dv/mutants/harness")
 
 # Registers of the two designs are matched by name, so a partition between matched registers is
 # combinational and a proof of depth 1 covers every cycle. Modules of other units are black boxes,
@@ -67,14 +68,18 @@ def unit_sources(path):
     file_list = lint_list if lint_list.exists() else Path("rtl") / unit / f"{unit}.f"
     sources = [PACKAGE]
     for source in expand(file_list):
-        if not source.name.endswith("_chk.sv") and source != PACKAGE:
+        if not source.name.endswith("_chk.sv") and source != PACKAGE and source.parts[0] != "dv":
             sources.append(source)
     top = Path(path).stem
     header = Path(path).read_text().split(");", 1)[0]
     if re.search(r"\bbhr_\w+_if\.\w+", header):
-        harness = [source for source in sources if source.parts[0] == "dv"]
+        # A harness of the module itself keeps the proof small; the unit's lint harness will do
+        own = HARNESSES / f"{top}_proof.sv"
+        harness = [own] if own.exists() else [source for source in expand(file_list)
+                                               if source.parts[0] == "dv"]
         if not harness:
             return sources, None
+        sources.append(harness[0])
         top = harness[0].stem
     return sources, top
 
@@ -108,15 +113,16 @@ def prove(row, out):
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
 
-    # Keep the unit and the harness, black-box the other units. The front end cannot black-box a
-    # module with a type parameter, so the small generic pipes and queues stay elaborated.
+    # Keep the unit and the harness, black-box the other units. A black box takes the port widths of
+    # its default parameters, which would cut off the ports of a wider instance, so only modules
+    # without parameters (the FP32 library among them) become black boxes.
     unit_folder = Path(row["file"]).parent
     modules = []
     for source in sources:
         if source.parent == unit_folder or source.parts[0] == "dv":
             continue
         for match in re.finditer(r"^\s*module\s+(\w+)(.*?)\);", source.read_text(), re.M | re.S):
-            if not re.search(r"\bparameter\s+type\b", match.group(2)):
+            if not re.search(r"(?<!local)parameter\b", match.group(2)):
                 modules.append(match.group(1))
     blackboxes = " ".join(f"--blackboxed-module {name}" for name in modules)
     config = CONFIG.format(gold=" ".join(f"gold/{source.name}" for source in sources),
@@ -128,6 +134,9 @@ def prove(row, out):
                             capture_output=True)
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    if "Resizing cell port" in result.stdout:
+        print(f"prove {row['id']}: a black box resized the ports of an instance, so the proof does not count")
+        proved = False
     print(f"prove {row['id']}: {'equivalent' if proved else 'NOT proved equivalent'}, "
           f"log {folder / 'eqy.log'}", flush=True)
     return proved
