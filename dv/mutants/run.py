@@ -57,10 +57,19 @@ def read_tests(path):
     return tests
 
 
+# File list of every declared test, filled in by main
+FILE_LISTS = {}
+
+
 def fragment_of(test):
-    """The tests.mk that declares a test."""
+    """The tests.mk that declares a test, or else the one beside the test's file list, for tests
+    that a make template declares."""
     for fragment in Path("dv").glob("*/tests.mk"):
         if re.search(rf"^TESTS\s*\+=\s*{re.escape(test)}\s*$", fragment.read_text(), re.M):
+            return fragment
+    if test in FILE_LISTS:
+        fragment = Path(FILE_LISTS[test]).parent / "tests.mk"
+        if fragment.exists():
             return fragment
     return None
 
@@ -192,6 +201,7 @@ def main():
 
     rows = read_table(options.table)
     tests = read_tests(options.tests)
+    FILE_LISTS.update({name: test["file_list"] for name, test in tests.items()})
     if options.ids:
         rows = [row for row in rows if row["id"] in options.ids]
     out = Path(options.out)
