@@ -11,11 +11,13 @@ from pathlib import Path
 TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
 PACKAGE = Path("rtl/common/bhr_pkg.sv")
 HARNESSES = Path("dv/mutants/harness")
+# Partitions proved at a time
+JOBS = 2
 
 # Registers of the two designs are matched by name, so a partition between matched registers is
 # combinational and a proof of depth 1 covers every cycle. Modules of other units are black boxes,
-# the same in both designs, whose inputs are proved equal. All partitions of a module are proved as
-# one, because a solver run for every bit of a large unit takes hours.
+# the same in both designs, whose inputs are proved equal. The partitions of a module are proved
+# together, because a solver run for each bit takes hours on a large unit.
 CONFIG = """\
 [gold]
 read_slang {gold} --top {top} {blackboxes}
@@ -31,6 +33,13 @@ group *
 [strategy sat]
 use sat
 depth 1
+timeout 120
+
+[strategy abc]
+use sby
+engine abc pdr
+xprop off
+timeout 300
 """
 
 
@@ -130,8 +139,8 @@ def prove(row, out):
                            blackboxes=blackboxes)
     (folder / f"{row['id']}.eqy").write_text(config)
     print(f"prove {row['id']}: {top} against its mutant, {row['file']}:{number}", flush=True)
-    result = subprocess.run(["eqy", "-f", f"{row['id']}.eqy", "-d", "work"], cwd=folder, text=True,
-                            capture_output=True)
+    result = subprocess.run(["eqy", "-j", str(JOBS), "-f", f"{row['id']}.eqy", "-d", "work"], cwd=folder,
+                            text=True, capture_output=True)
     (folder / "eqy.log").write_text(result.stdout + result.stderr)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     if "Resizing cell port" in result.stdout:
