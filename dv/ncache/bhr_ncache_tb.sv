@@ -172,6 +172,8 @@ module bhr_ncache_tb;
     return version.exists(line) ? version[line] : 0;
   endfunction
 
+  longint waiting_first = 0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= SHOW_ERRORS) $display("ERROR cycle %0d: %s", cycle, message);
@@ -181,6 +183,22 @@ module bhr_ncache_tb;
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
+  end
+
+  // Check that waiting work goes ahead of a new lookup when both banks want one tester
+  always @(negedge clk) begin
+    if (rst_n && u_dut.tester_clash) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if ((u_dut.candidate[bank].kind == bhr_ncache_pkg::OP_REPLAY ||
+             u_dut.candidate[bank].kind == bhr_ncache_pkg::OP_REISSUE) &&
+            u_dut.candidate[1-bank].kind == bhr_ncache_pkg::OP_LOOKUP) begin
+          waiting_first++;
+          if (!u_dut.tester_win[bank]) begin
+            fail($sformatf("bank %0d: a waiting step lost its tester to a lookup", bank));
+          end
+        end
+      end
+    end
   end
 
   // Present requests and record the accepted ones. In the last cycle of a reset the first request
@@ -1206,6 +1224,8 @@ module bhr_ncache_tb;
     $display(
         "bhr_ncache_tb: %0d answers, %0d faults, %0d line reads, %0d hits and %0d misses counted",
         answered, faults, total_fetches(), hit_pulses, miss_pulses);
+    $display("bhr_ncache_tb: %0d cycles with a waiting step and a lookup asking for one tester",
+             waiting_first);
     if (errors == 0) begin
       $display("bhr_ncache_tb: PASS");
     end else begin
