@@ -17,7 +17,8 @@ JOBS = 2
 # Registers of the two designs are matched by name, so a partition between matched registers is
 # combinational and a proof of depth 1 covers every cycle. Modules of other units are black boxes,
 # the same in both designs, whose inputs are proved equal. The partitions of a module are proved
-# together, because a solver run for each bit takes hours on a large unit.
+# together, because a solver run for each bit takes hours on a large unit, and by SMT induction,
+# which finishes on the scheduler's step issue where the SAT strategy does not.
 CONFIG = """\
 [gold]
 read_slang {gold} --top {top} {blackboxes}
@@ -30,16 +31,11 @@ prep -top {top}
 [collect *]
 group *
 
-[strategy sat]
-use sat
-depth 1
-timeout 120
-
-[strategy abc]
+[strategy smt]
 use sby
-engine abc pdr
-xprop off
-timeout 300
+engine smtbmc yices
+depth 1
+timeout 600
 """
 
 
