@@ -225,7 +225,7 @@ Mutation testing shows whether the unit tests notice a wrong line of RTL. Every 
 bug, a one-line change that is applied to a copy of the sources in ``build/mutants/<id>/`` and never to the
 design itself. The mutants are listed in ``dv/mutants/mutants.tsv``, one row each, with the file and line, the
 old and the new text, the kind (control or datapath), the operator, the tests that must catch the mutant with
-their seeds, and a status of ``live`` or ``waived:`` followed by the reason.
+their seeds, and a status of ``live``, ``equivalent:`` or ``waived:``, the last two followed by the reason.
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
@@ -238,13 +238,24 @@ simulator's elaboration command from the tool include (``sim_elab_cmd``). It run
 test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test
 runner. A mutant is killed when a run fails after a clean build, whether a check of the testbench, a bound
 checker or the cycle watchdog fires. A build error, a wall-clock time-out, a line that is gone and a surviving
-mutant that is not waived all fail the target. The closing line counts killed and waived mutants as passed.
-The results of the last run are in ``build/mutants/results.tsv``.
+mutant that is neither proved equivalent nor waived all fail the target. The closing line counts killed,
+equivalent and waived mutants as passed. The results of the last run are in ``build/mutants/results.tsv``.
+You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="m055 m056"``.
 
-At most two rows may be waived, and only for a mutant that is equivalent to the design. The runner proves
-each waived survivor equivalent again on every run with eqy (``dv/mutants/prove.py``), which matches the
-registers of the two designs by name and proves every partition between them, so the proof is not bounded.
-A waiver whose proof fails counts as a survivor.
+A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
+no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
+runner proves it again with eqy on every run (``dv/mutants/prove.py``). The proof reads the unit and the
+units below it from the unit's lint file list. Modules of other units that take no parameters, such as the
+FP32 library, are black boxes, the same in both designs, and a proof in which a black box changed the width
+of a port does not count. A module with interface ports is proved inside its own harness in
+``dv/mutants/harness/`` where there is one, and inside the unit's lint harness otherwise. The registers of
+the two designs are matched by name, and the logic between them is proved by SMT induction of depth 1
+(600 s at most), so the proof is not bounded. A proof that fails, errs or runs out of time fails the row. A
+non-equivalent change of an output field of ``bhr_ray_setup`` was checked to fail it.
+
+Because the matched registers may start from any value, a mutant that differs from the design only in states
+that the design never reaches cannot be proved this way. At most two such survivors in the whole table may be
+``waived:``, with the argument written out in the status. A waived row is not proved.
 
 Drawing rows
 ~~~~~~~~~~~~
@@ -254,7 +265,8 @@ is committed without local changes and its own tests pass. The candidates are th
 design files: assignments, conditions, case-item statements and port connections that carry an expression.
 Checkers, interfaces, the shared package, declarations, constants, functions that only constants call,
 structure such as ``begin`` and ``end``, and tie-offs of a bare constant are left out. The rows are shared out
-over the units in proportion to their logic lines, and half of each share is control logic. A line is control
+over the units in proportion to their logic lines, or equally with ``--each``, and half of each share is
+control logic. A line is control
 when it is a condition, a reset branch, a counter stepped by one, or an assignment to a handshake, strobe,
 pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
 from the seed text, picks the lines, so a draw from the same commit always gives the same rows.
@@ -286,14 +298,21 @@ Each line gets the first operator of this list that applies to it.
      - Swaps the two arms of ``?:``
 
 When a unit's tests first pass, you draw its rows with, for example, ``python3 dv/mutants/draw.py --units box
-tri --count 4`` and commit the table before the first run. A row leaves the table only when its line is gone
-or the mutant does not build.
+tri --count 4`` and commit the table before the first run. A row names every test of its unit's
+``tests.mk``. ``--tests`` names other tests for a unit, for example ``--tests setup=box,tri`` for the ray
+setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2 by default).
+A row leaves the table only when its line is gone or the mutant does not build.
 
 Results
 ~~~~~~~
 
 The first draw took 30 rows from the primitives, the FP32 library, the context manager, the key generator and
-the memory port, 15 of them control logic.
+the memory port, 15 of them control logic. Later draws took four rows, two of them control logic, from each
+unit whose tests passed: the scheduler, the box and triangle testers, the instance transformer, the hit unit
+and the ray setup (``m031`` to ``m054``, one draw with ``--each 4``), then the bin manager (``m055`` to
+``m058``) and the node cache (``m059`` to ``m062``). The rows of the ray setup name the box and triangle
+tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Three rows of the
+first draw have left the table because their lines are gone (``m013``, ``m017`` and ``m021``).
 
 .. list-table::
    :header-rows: 1
@@ -301,30 +320,119 @@ the memory port, 15 of them control logic.
    * - Unit (``make mutants``)
      - Rows
      - Killed
+     - Equivalent
      - Waived
+     - Survived
    * - Primitives, ``rtl/common``
      - 3
      - 3
      - 0
+     - 0
+     - 0
    * - FP32 library, ``rtl/fp``
-     - 8
-     - 7
+     - 6
+     - 5
      - 1
+     - 0
+     - 0
    * - Context manager, ``rtl/ctx``
      - 8
      - 8
+     - 0
+     - 0
      - 0
    * - Key generator, ``rtl/key``
      - 3
      - 3
      - 0
+     - 0
+     - 0
    * - Memory port, ``rtl/mem``
-     - 8
-     - 8
+     - 7
+     - 7
+     - 0
+     - 0
+     - 0
+   * - Scheduler, ``rtl/sched``
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - Box tester, ``rtl/box``
+     - 4
+     - 1
+     - 0
+     - 2
+     - 1
+   * - Triangle tester, ``rtl/tri``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - Instance transformer, ``rtl/inst``
+     - 4
+     - 3
+     - 0
+     - 0
+     - 1
+   * - Hit unit, ``rtl/hit``
+     - 4
+     - 4
+     - 0
+     - 0
+     - 0
+   * - Ray setup, ``rtl/setup``
+     - 4
+     - 3
+     - 1
+     - 0
+     - 0
+   * - Bin manager, ``rtl/bin``
+     - 4
+     - 3
+     - 0
+     - 0
+     - 1
+   * - Node cache, ``rtl/ncache``
+     - 4
+     - 4
+     - 0
+     - 0
      - 0
 
-The waived row ``m012`` changes ``s1_exp < 1 - SHIFT_MAX`` to ``<=`` in ``bhr_fp_mul``. At the boundary both
-arms of the select give a right shift of ``SHIFT_MAX``, so the mutant is equivalent, and eqy proves it.
+The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHIFT_MAX`` to ``<=`` in
+``bhr_fp_mul``, where both arms of the select give a right shift of ``SHIFT_MAX`` at the boundary. ``m045``
+changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
+``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
+
+Two kills needed new checks. ``m035`` gives the upper y plane of a box node the rounding of a lower plane,
+which matters only when the scaled plane overflows. The ``box_limits`` vectors now contain an upper plane that
+overflows to infinity on each axis, for a ray that only the infinite plane keeps inside the box
+(``dv/box/gen_box_vectors.py``). ``m061`` stops marking a replay as waiting work in ``bhr_ncache``, so that a
+replay no longer goes ahead of a new lookup for the same tester. The node cache testbench now checks that
+rule in every cycle in which the two banks want one tester, and it counts those cycles in its summary.
+
+The two waived rows are in ``bhr_box``. Both mutants are equivalent at the ports but not register for
+register, and the status of each gives the argument. ``m040`` lets a widened distance run past the infinities
+into NaN patterns, which the following four-way minimum and maximum rank beyond the infinities. ``m047``
+changes a tie in ``max_of_four`` between two widened near distances, which are equal whenever their keys are.
+
+Three survivors are open, and ``make mutants`` fails on them. ``m046`` (``exp <= -126`` in ``scale_plane``
+of ``bhr_box``) and ``m049`` (the default of ``result.data`` in ``bhr_inst``, whose every field is assigned
+below it) are equivalent, but neither proof finishes. In both units Yosys stops on an internal assertion
+(``count_id(cell->name) == 0``) while it builds the model of the partition that holds the input queue
+(``u_queue``), and the SAT strategy was stopped on that partition after several minutes without a result.
+``m058`` resets ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read
+only for an open list, so the mutant is equivalent from reset on. It is not equivalent register for
+register, and both waivers are taken.
+
+On two jobs of the shared eight-core machine, ``make mutants`` took 17 min 11 s over the table before
+``m021`` left it and before ``m045`` was marked equivalent: 3 min 25 s for the baseline runs of the 38 named
+tests and 13 min 45 s for the 60 mutants, the SAT proofs of ``m012`` and ``m054`` included. The SMT proofs now
+in use take 75 s for ``m012``, 48 s for ``m054`` and 4 min 34 s for ``m045``, run on their own.
+
 Two kills are narrow. The bound checker of ``bhr_key``, not the testbench's own scoreboard, caught ``m023``
 (one more invalid ray admitted than the queue holds), and only with seed 3 of ``key_full``. The mutant
 ``m011`` reads past the single row of a macro tiling. Slang refuses that select, but the simulator builds it,
