@@ -266,9 +266,8 @@ design files: assignments, conditions, case-item statements and port connections
 Checkers, interfaces, the shared package, declarations, constants, functions that only constants call,
 structure such as ``begin`` and ``end``, and tie-offs of a bare constant are left out. The rows are shared out
 over the units in proportion to their logic lines, or equally with ``--each``, and half of each share is
-control logic. A line is control
-when it is a condition, a reset branch, a counter stepped by one, or an assignment to a handshake, strobe,
-pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
+control logic. A line is control when it is a condition, a reset branch, a counter stepped by one, or an
+assignment to a handshake, strobe, pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
 from the seed text, picks the lines, so a draw from the same commit always gives the same rows.
 
 Each line gets the first operator of this list that applies to it.
