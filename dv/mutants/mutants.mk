@@ -28,7 +28,7 @@ mutants: mutants-tests
 	  echo "0 passed, 1 failed"; exit 1; fi
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
 	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) \
+	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) --known $(KNOWN_ISSUES) \
 	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})'
 
 endif

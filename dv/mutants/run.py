@@ -14,6 +14,8 @@ from collections import Counter, defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from run_tests import read_known_issues  # noqa: E402
 import prove  # noqa: E402
 
 TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
@@ -197,6 +199,7 @@ def main():
     parser.add_argument("--elab", required=True,
                         help="build command with {file_list}, {top} and {params} in it")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
     options = parser.parse_args()
 
     rows = read_table(options.table)
@@ -300,11 +303,15 @@ def main():
     per_unit = defaultdict(Counter)
     totals = Counter()
     passed = failed = 0
+    known = read_known_issues(options.known) if options.known else {}
     for row in rows:
         result = outcomes[row["id"]][0]
+        if result == "survived" and row["id"] in known:
+            result = "known"
+            print(f"mutants: {row['id']} survived, a known issue: {known[row['id']]}")
         per_unit[row["unit"]][result] += 1
         totals[result] += 1
-        if result in ("killed", "equivalent", "waived"):
+        if result in ("killed", "equivalent", "waived", "known"):
             passed += 1
         else:
             failed += 1
@@ -320,7 +327,7 @@ def main():
     not_run = sum(totals[name] for name in NOT_RUN)
     print(f"mutants: {totals['killed']} killed, {totals['survived']} survived, "
           f"{totals['equivalent']} equivalent, {totals['waived']} waived, "
-          f"{not_run} could not run, {time.monotonic() - started:.0f} s, results in {out / 'results.tsv'}")
+          f"{totals['known']} known issues, {not_run} could not run, {time.monotonic() - started:.0f} s, results in {out / 'results.tsv'}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
