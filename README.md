@@ -27,77 +27,84 @@ the full build (0) or the sort-only build (1).
 
 - APB4 registers and four dispatch contexts, each with a shadow set and two active banks. A commit takes effect
   at the context's next ray, rays in flight finish on their own bank, and a retired-epoch register tells the
-  driver when the old structure may be freed. Aborts, flushes, fault records, twelve performance counters and
-  a level interrupt.
+  driver when the old structure may be freed. Aborts, flushes, fault records with the AXI response as
+  received, twelve performance counters and a level interrupt.
 - A 384-bit valid/ready ray intake at one ray per cycle, with input checks and a sort key of quantized origin,
   octant and dominant axis, Morton-interleaved and XOR-folded into the context's bin range.
 - A ray store of 1,024 rays (2,048 sort-only) in two banks with 64 bins (128 sort-only). Lists release by
-  age, abort, threshold, context conflict, high watermark, flush and commit, and never wait for downstream
-  space.
-- 256 traversal slots with per-context quotas, split box and leaf ready queues, and an 8-entry short stack per
-  slot that spills and refills four entries at a time.
-- A 32 KB 4-way node cache in two banks with 32 shared MSHRs that merge waiting rays.
-- A box tester (one 4-wide node per cycle, exact dequantization, outward-widened slab test), a watertight FP32
-  triangle tester (one triangle per cycle) and an instance transformer.
+  age, abort, threshold, context conflict, high watermark over the rays of open lists (oldest first, from a
+  queue of lists in opening order), flush and commit, and never wait for downstream space.
+- 256 traversal slots with per-context quotas, a free-slot queue, split box and leaf ready queues kept as
+  queues of slot numbers in RAM, and an 8-entry short stack per slot that spills and refills four entries at
+  a time.
+- A 32 KB 4-way node cache in two banks with 32 shared MSHRs that merge waiting rays. Each bank takes a
+  lookup in every cycle while fills are installed, both banks can deliver a box node in one cycle through a
+  box queue, replacement is tree pseudo-LRU, and every line has a valid bit per context, so a commit drops
+  only its own context's lines.
+- A box tester (one 4-wide node per cycle, exact dequantization, a slab test rounded outward so that no
+  child that float64 hits is culled over the whole FP32 range), a watertight FP32 triangle tester (one
+  triangle per cycle, 40 cycles deep) and an instance transformer.
 - Closest hit per slot with a fixed tie rule, candidate and verdict ports for non-opaque triangles and
-  procedural leaves, and results out of order by tag.
+  procedural leaves, a fixed bound on the end of an aborted ray that waits for a verdict, and results out of
+  order by tag.
 - One AXI4 128-bit master with 6-bit IDs. Errors end the affected rays with FAULT and never hang.
 - The sort-only build's packet writer, with one descriptor ring per context.
+- FIFOs over 4,096 bits keep their entries in the RAM wrapper, which maps them onto the PDK's macros.
 
 The ports, registers, formats and arithmetic are specified in `doc/interface.rst`. Each unit has its own page
-in `doc/`. The design review and the tests that cover it are in `doc/design_review.rst`, and the
-verification environment is described in `doc/verification.rst`.
+in `doc/`. The design review and the tests that cover it are in `doc/design_review.rst`, the verification
+environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`.
 
 ## Using it
 
-The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
-and runs the same targets, lint and elab as parallel jobs. `make help` lists the other targets, among them
-`make model` (protocol models of the node cache), `make synth` and `make pnr`, which run outside CI. Line
-and branch coverage and formal proofs are not set up yet. Everything that names a particular simulator, synthesis or layout tool is
-in `tools/` (see `tools/README.rst`). The register header for software is `include/bhr_regs.h`.
+The test command is `make lint test elab mutants`. `.ci/run` installs the packages the tests import and runs
+`make lint test elab` as a first stage, then `make coverage formal mutants perf` as a second stage, and
+fails if any of them fails. `make help` lists every target, among them `make model` (protocol models of the
+node cache), `make synth` and `make pnr`, which run outside CI. Everything that names a particular
+simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
+software is `include/bhr_regs.h`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 71.0% | `make test TESTS=full_perf_box` |
-| Node-line fetches cut by sorting, team scene, one-bounce rays | at least 30% | 0.1% | `make test TESTS=full_perf_sort` |
-| Intake stall of other contexts during a commit, sort-only | 0 cycles | 0 cycles over 8 commits | `make test TESTS=sort_commit` |
-| Commit to first new-epoch ray, sort-only | at most 8 cycles | at most 3 cycles | `make test TESTS=sort_commit` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.1% | `make test TESTS=full_perf_box` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -4.4% (sorting reads more) | `make perf` |
+| Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
+| Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
+| Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
+| Age overshoot with another context aborted, full build | at most 40 cycles | at most 22 cycles | `make test TESTS=full_abort_age` |
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 21 cycles | `make test TESTS=sort_age` |
-| Worst age overshoot, aligned deadlines, full / sort-only | at most 40 cycles | 19 / 9 cycles | `make test TESTS="bin_full bin_sort"` |
-| Worst age overshoot, every list due at once, full / sort-only | at most 40 cycles | 35 / 25 cycles | `make test TESTS="bin_full bin_sort"` |
-| Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.98 | `make test TESTS=ncache_perf` |
-| Mutants killed | 30 drawn, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
+| Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
+| Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.4% | `make coverage` |
+| Formal proofs | every proof passes | 25 of 26 tasks pass, `bhr_ctx.prove` open | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 59 rows: MUTANT_SUMMARY | `make mutants` |
 
-Synthesis results per unit at the slow ASAP7 corner are in `doc/timing.rst` (`make synth`). Two small units
-were placed and routed with no violations (`make pnr`). The block as a whole does not yet close timing at
-400 MHz.
+SYNTH_SUMMARY
 
 ## Known issues
 
-- A reset in mid-traffic of the full build is not clean: checkers in the key generator and the context
-  manager fire, and the hit port later returns results for tags that are not open, some more than once
-  (`full_reset`). The sort-only build passes the same sequence. This is data corruption and blocks a release.
-- Under a saturated traversal drain the bin manager's checker reports lists far past their age limit (2,874
-  cycles against a limit of 1,024 in `full_perf_box`), so the age bound does not hold in the full build at
-  full load. The bin manager's own tests meet it.
-- `full_perf_sort` measures a 0.1% cut in node-line fetches from sorting, against the 30% target. The team
-  scene's rays read nearly every line of the image either way, so this workload may be dominated by first
-  reads; it has not been diagnosed further.
-- `full_perf_box` measures the box tester busy on 71.0% of cycles, below the 75% target. The cache banks hold
-  their lookup ready low on 40 to 45% of cycles in that test, which appears to be the limit.
-- Lookups carry no context, so a commit clears the cached lines of every context, not only its own.
-- The node cache RTL sends each install through the bank pipeline as an operation of its own and frees an
-  MSHR at once after an error. The protocol models check a different pipeline (`doc/ncache.rst`), so the
-  RTL's variant rests on its directed tests of the models' counterexamples, not on a model.
-- A fill error's fault record reports SLVERR whatever the response was (`full_errors`).
-- `box_limits` fails: the specified box test can cull a child that float64 hits at the top of the FP32 range,
-  where a scaled plane offset or a near distance rounds to infinity. Direction components of magnitude 2^126
-  and above are covered only narrowly (`doc/interface.rst`, Box test).
-- Timing at 400 MHz is not closed. The scheduler's slot admission misses by about 0.7 ns, and the FP32
-  multiplier and adder last stages and the reciprocal miss by up to 0.35 ns on the written netlist. FIFOs in
-  the key generator and the testers and the bin manager's next-pointer array are flop arrays over the layout
-  flow's 4,096-bit memory limit (`doc/timing.rst`).
-- An abort's early end of a ray awaiting a verdict waits for a cycle without another leaf result, so it has no
-  fixed bound under continuous leaf traffic.
+- Sorting does not reach its target. With the release rules as specified (bins fill to 16 rays, the
+  watermark counts only the rays of open lists) sorting reads 4.4% more node lines than bypass on the team
+  scene's bounce rays. The shader's tile order is already coherent, and the driver's 64 keys group rays of
+  one octant from an eighth of the room, whose paths part below the top of the tree. Two designs of the
+  release rules were measured (`doc/verification.rst`, Performance).
+- The triangle tester is 40 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
+  three cycles and multiplies of four at 400 MHz, its chain of five adds, three multiplies and a reciprocal
+  cannot be shorter (`doc/tri.rst`).
+- TIMING_KNOWN
+- `bhr_ctx.prove` is open. The unbounded proof of the context manager's commit rule finds a counterexample in
+  which the ring pointers move for a packet whose rays are no longer counted. The memory port never does that,
+  but the harness does not state it yet.
+- Three mutants (m046, m049, m058) survive. Each reads as equivalent, but no proof has finished
+  (`doc/verification.rst`, Mutants).
+- A verdict that is not for an aborted ray waits for a cycle without a triangle result, so under a triangle
+  result in every cycle it has no fixed bound (`doc/hit.rst`).
+- Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
+  one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
+- The specification does not say whether a flush covers rays that the intake accepted before the flush but
+  had not yet written to the store. Such rays join a list after the flush and leave at their age limit.
+- The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
+  error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
+- Only one small unit has been placed and routed; neither build has a layout.
