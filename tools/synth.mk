@@ -84,9 +84,9 @@ synth-%: $(SYNTH_OUT)/flow.env
 pnr: synth-$(PNR_UNIT)
 	@rm -rf $(PNR_OUT)/$(PNR_UNIT) && mkdir -p $(PNR_OUT)/$(PNR_UNIT)
 	@echo "pnr $(PNR_UNIT): layout of $(call synth_top,$(PNR_UNIT)), log in $(PNR_OUT)/$(PNR_UNIT)/flow.log"
-	@$(FLOW_MAKE) WORK_HOME=$(CURDIR)/$(PNR_OUT)/$(PNR_UNIT) OPENROAD_EXE=$$(command -v laypnr) \
+	@$(FLOW_MAKE) WORK_HOME=$(abspath $(PNR_OUT)/$(PNR_UNIT)) OPENROAD_EXE=$$(command -v laypnr) \
 	  NUM_CORES=$(JOBS) DESIGN_NAME=$(call synth_top,$(PNR_UNIT)) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_OUT)/$(PNR_UNIT)/$(call synth_top,$(PNR_UNIT)).v \
+	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_OUT)/$(PNR_UNIT))/$(call synth_top,$(PNR_UNIT)).v \
 	  > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 \
 	  || { tail -30 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): failed"; exit 1; }
 	@reports=$(PNR_OUT)/$(PNR_UNIT)/reports/asap7/$(call synth_top,$(PNR_UNIT))/base; \
