@@ -2,27 +2,29 @@ Timing and area
 ===============
 
 Bharal-RTU is synthesized for ASAP7 at 400 MHz, a period of 2,500 ps, and timed for setup at the slow
-corner (SS, RVT cells). RAMs over 4,096 bits are mapped to the platform's fakeram and fakeregfile macros by
-the RAM wrappers. Every figure in this document was measured by ``make synth``, and the layout figures by
-``make pnr``. Both run outside CI, and both need the OpenROAD flow, whose folder ``FLOW_HOME`` names.
-``tools/README.rst`` says which tool runs each step and which reports it writes.
+corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every array over 4,096 bits on
+the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
+flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
+
+The block does not close 400 MHz. Synthesis's own figure misses the clock by 4 ps in the full build and
+meets it by 11 ps in the sort-only build, but the netlist as written misses it by 251 ps in the full build
+and by 148 ps in the sort-only build, and neither build has been laid out. The paths that still fail are
+listed below.
 
 Running synthesis
 -----------------
 
-``make synth`` synthesizes every unit that has a lint harness (``rtl/<unit>/lint.mk``) at full size, and the
-full and sort-only builds once ``rtl/bhr_full.f`` and ``rtl/bhr_sort.f`` exist. A unit is read through its
-lint harness in ``dv/<unit>``, because the harness gives the unit flat ports. Synthesis reads an interface
-port of the top, but a type parameter of the interface then keeps its default, so the harness is needed.
-The key and context harnesses hold both builds, so their figures are the sum of two instances. Units that
-come in two builds by a parameter (``bin``, ``hit``, ``mem``) are synthesized once per build.
+``make synth`` synthesizes both builds (``rtl/bhr_full.f`` and ``rtl/bhr_sort.f``) and every unit that has a
+lint harness, then prints one line of figures per target. You can run one target with
+``make synth-<target>``, such as ``make synth-full``, ``make synth-sort`` or ``make synth-sched``.
+``SYNTH_THREADS`` sets the threads (the figures below were measured with 4). A unit is read through its lint
+harness in ``dv/<unit>``, which gives it flat ports. The key and context harnesses hold both builds, so their
+figures are the sum of two instances. Units that come in two builds by a parameter (``bin``, ``hit``,
+``mem``) are synthesized once per build.
 
-You can synthesize one unit with ``make synth-<unit>``, such as ``make synth-setup``. Each unit's netlist,
-log and reports are placed in ``build/syn/synth/<unit>``. A unit fails if synthesis fails or a constraint is
-not applied, and ``make synth`` then fails after the other units.
-
-``SYNTH_MEMORY_MAX_BITS`` is the largest array that may be built from flops. It defaults to 4,096 bits,
-the limit of the OpenROAD flow, so an array over it that does not go through a RAM wrapper fails the unit.
+The netlist, log and reports of each target are placed in ``build/syn/synth/<target>``, and
+``tools/README.rst`` lists the reports. A target fails if synthesis fails, if a constraint is not applied,
+or if an array of more than ``SYNTH_MEMORY_MAX_BITS`` (4,096, the flow's limit) is built from flops.
 
 Constraints
 -----------
@@ -43,16 +45,18 @@ The top and every unit read the same constraints, ``syn/bhr_top.sdc``.
    * - ``rst_n``
      - arrives at 500 ps (maximum) and 50 ps (minimum)
 
-A port path therefore keeps 40% of the cycle, less the uncertainty. A unit's ports are timed as if they were
-ports of the top, so a path from a unit input straight to a unit output (a ready that depends on a valid, an
-event that copies a configuration bit) has no time at all and always fails.
+Logic outside the block takes 60% of the cycle, so a path from a top port keeps 40% of it, less the
+uncertainty. The reset is synchronous but is not buffered before placement, so it is timed as data that
+arrives a fifth into the cycle. A unit's ports are timed as if they were ports of the top, so a path from a
+unit input straight to a unit output (a ready that depends on a valid, an event that copies a configuration
+bit) has no time at all in ``make synth-<unit>`` and always fails there.
 
 Unit budgets
 ~~~~~~~~~~~~
 
-The budgets above hold at the top's ports. Between two units the cycle is split between the unit that drives
-a signal and the unit that receives it, as the table gives. A unit output that would need more than the
-feed-through budget from a unit input gets a register on one side.
+The budgets above hold at the top's ports. Between two units the cycle is split between the unit that
+drives a signal and the unit that receives it, as the table gives. A unit output that would need more than
+the feed-through budget from a unit input gets a register on one side.
 
 .. list-table::
    :header-rows: 1
@@ -69,72 +73,112 @@ feed-through budget from a unit input gets a register on one side.
 An output therefore reaches the next unit by 1,000 ps, including the wire, and a path between registers of
 two units fits the cycle less the uncertainty. A feed-through output may only feed a unit that registers it
 within 1,200 ps, and be driven by a unit output that leaves its register within 700 ps, so that the chain
-still fits. ``make synth-<unit>`` times every unit port with the top's budget, so its reports show each
-unit input to register path 500 ps later than the unit budget, and every feed-through as failing. The
-figures for the context manager, the hit unit and the memory port below are read from those reports in this
-way: the delay of a path inside the unit is its arrival at the endpoint less the 1,500 ps input delay. The
-condition on the units around a feed-through can only be checked by synthesis of a whole build.
+still fits. Because ``make synth-<unit>`` times every unit port with the top's budget, its reports show each
+unit input to register path 500 ps later than the unit budget, and every feed-through as failing. The delay
+of such a path inside the unit is its arrival at the endpoint less the 1,500 ps input delay. Whether the units
+around a feed-through keep their side of the budget is checked only by synthesis of a whole build, where
+these paths lie between registers.
+
+The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
+and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
+1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
+one path from an input to an output is ``head_count`` to ``take``: a 5-bit comparison with the offer
+registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
+163 ps with the port's buffer. The scheduler's budget for that path is 200 ps, so the bin
+manager must produce ``head_count`` from its registers and take ``take`` into its registers within the
+other 2,250 ps, less the uncertainty.
 
 Slack figures
 -------------
 
-Synthesis gives slack in three ways, and the table shows all three.
+Synthesis gives slack in three ways, and the tables show all three.
 
 - Its own worst slack is the lower of its layout estimate and a timing of the netlist without wires.
-- The layout estimate times each path with the buffers and wires that layout is expected to add. The table
-  gives its worst path between registers.
+- The layout estimate times each path with the buffers, wires and clock tree that layout is expected to
+  add. The tables give its worst path between registers.
 - The netlist timed as written, with wires by fan-out and without the buffers that layout adds, is the most
-  pessimistic of the three. The table gives its worst slack, its worst slack between registers, and the
+  pessimistic of the three. The tables give its worst slack, its worst slack between registers, and the
   number of endpoints that fail in all and between registers.
 
-The layouts of the FP32 adder and the ray setup (see Layout below) met the clock by more than either
-synthesis figure for the same netlist. The ray setup, whose netlist failed by 287 ps between registers, met
-by 331 ps after layout. So a register-to-register path that fails only on the netlist as written may well
-close in layout, but that was seen on two blocks and is no rule.
+A path counts as closed here only if it meets the clock on the netlist as written. The layouts of the FP32
+adder and an earlier ray setup met the clock by more than the netlist figure for the same netlist, so some
+of the netlist failures below may close in layout, but that was seen on two small blocks and is no rule.
 
-Results
--------
+Whole builds
+------------
 
-Slacks are in ps at the slow corner. Area is in square micrometres and counts macros. Where the estimate
-lists no path between registers among its latest paths, the table says none listed.
+Slacks are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are
+flops and do not count the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
+   * - Cells
+     - 1,001,524
+     - 481,681
+   * - Registers
+     - 193,869
+     - 68,687
+   * - Macros
+     - 205
+     - 45
+   * - Area
+     - 214,740
+     - 114,595
+   * - Worst slack, synthesis's own
+     - -4
+     - 11
+   * - Estimate, register to register
+     - 22
+     - 68
+   * - Netlist, worst slack
+     - -251
+     - -148
+   * - Netlist, register to register
+     - -251
+     - -148
+   * - Failing endpoints, in all and between registers
+     - 716, 704
+     - 36, 5
+   * - Run time with 4 threads on a shared machine
+     - 5 min 56 s
+     - 3 min 10 s
+
+In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
+flow's memory limit. The bin manager's link arrays are registers by design (see Arrays). By the layout
+estimate the latest paths of both builds end at top outputs. In the full build they are ``rst_n`` to the hit
+unit's ``verdict_ready`` (-4 ps) and ``ctx_select_q`` of the context manager through the ring-pointer check
+to ``pslverr`` (-0.5 ps). In the sort-only build the path to ``pslverr`` is the latest (11 ps).
+
+Units
+-----
+
+Each row was measured by the ``make`` target in its second column, and ``make synth`` gave the same
+figures for every unit and both builds (15 min 56 s in all with 4 threads). Slacks are in ps, and area is
+in square micrometres. A unit's worst slack is mostly that of a port path (see below).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Target
      - Cells
      - Registers
      - Macros
      - Area
-     - Worst slack
+     - Worst slack, own
      - Estimate, register to register
      - Netlist, worst
      - Netlist, register to register
-     - Failing endpoints
-     - Failing, register to register
-   * - bin, full build
-     - 165,215
-     - 27,063
-     - 16
-     - 46,636
-     - -601
-     - 182
-     - -608
-     - 60
-     - 26
-     - 0
-   * - bin, sort-only build
-     - 435,843
-     - 54,426
-     - 32
-     - 104,777
-     - -78
-     - 11
-     - -601
-     - 18
-     - 42
-     - 0
-   * - ctx (both builds)
+     - Failing endpoints, in all and between registers
+   * - Context manager, both builds
+     - ``make synth-ctx``
      - 43,776
      - 11,019
      - 0
@@ -143,20 +187,108 @@ lists no path between registers among its latest paths, the table says none list
      - 274
      - -137
      - 275
-     - 137
+     - 137, 0
+   * - Key generator, both builds
+     - ``make synth-key``
+     - 57,239
+     - 13,808
+     - 18
+     - 9,922
+     - -649
+     - 249
+     - -663
+     - 121
+     - 12, 0
+   * - Bin manager, full build
+     - ``make synth-bin_full``
+     - 165,215
+     - 27,063
+     - 16
+     - 46,636
+     - -601
+     - 182
+     - -608
+     - 60
+     - 26, 0
+   * - Bin manager, sort-only build
+     - ``make synth-bin_sort``
+     - 435,843
+     - 54,426
+     - 32
+     - 104,777
+     - -78
+     - 11
+     - -601
+     - 18
+     - 42, 0
+   * - Bin manager, small sizes of the formal harness
+     - ``make synth-bin_small``
+     - 37,276
+     - 10,521
      - 0
-   * - fp
-     - 9,075
-     - 1,273
-     - 0
-     - 1,322
-     - -767
-     - 236
-     - -789
-     - 119
-     - 148
-     - 0
-   * - hit, full build
+     - 5,541
+     - -584
+     - 431
+     - -589
+     - 777
+     - 25, 0
+   * - Traversal scheduler
+     - ``make synth-sched``
+     - 256,419
+     - 53,361
+     - 48
+     - 49,975
+     - -112
+     - 43
+     - -634
+     - -12
+     - 8, 2
+   * - Node cache
+     - ``make synth-ncache``
+     - 111,487
+     - 26,874
+     - 36
+     - 31,208
+     - 5
+     - 50
+     - 117
+     - 121
+     - 0, 0
+   * - Box tester
+     - ``make synth-box``
+     - 157,098
+     - 23,898
+     - 28
+     - 27,189
+     - 32
+     - 32
+     - -127
+     - -127
+     - 121, 121
+   * - Triangle tester
+     - ``make synth-tri``
+     - 111,045
+     - 19,561
+     - 28
+     - 22,139
+     - 11
+     - 11
+     - -73
+     - -73
+     - 4, 4
+   * - Instance transformer
+     - ``make synth-inst``
+     - 71,898
+     - 16,009
+     - 20
+     - 13,933
+     - 8
+     - 45
+     - 77
+     - 77
+     - 0, 0
+   * - Hit unit, full build
+     - ``make synth-hit_full``
      - 75,358
      - 16,029
      - 20
@@ -165,9 +297,9 @@ lists no path between registers among its latest paths, the table says none list
      - 40
      - -612
      - 323
-     - 3
-     - 0
-   * - hit, sort-only build
+     - 3, 0
+   * - Hit unit, sort-only build
+     - ``make synth-hit_sort``
      - 9,820
      - 393
      - 0
@@ -176,20 +308,20 @@ lists no path between registers among its latest paths, the table says none list
      - none listed
      - -603
      - 1,693
-     - 3
-     - 0
-   * - mem, full build
-     - 2,970
+     - 3, 0
+   * - Memory port, full build
+     - ``make synth-mem_full``
+     - 2,979
      - 710
      - 0
-     - 399
-     - -589
+     - 400
+     - -588
      - none listed
      - -592
-     - 1,305
-     - 3
-     - 0
-   * - mem, sort-only build
+     - 1,464
+     - 3, 0
+   * - Memory port, sort-only build
+     - ``make synth-mem_sort``
      - 12,696
      - 2,381
      - 4
@@ -198,75 +330,9 @@ lists no path between registers among its latest paths, the table says none list
      - 159
      - -650
      - 177
-     - 60
-     - 0
-   * - key (both builds)
-     - 53,840
-     - 12,488
-     - 18
-     - 9,329
-     - -662
-     - 97
-     - -676
-     - -150
-     - 250
-     - 238
-   * - box
-     - 145,823
-     - 21,186
-     - 28
-     - 25,508
-     - 3
-     - 3
-     - -320
-     - -320
-     - 2,394
-     - 2,394
-   * - tri
-     - 106,835
-     - 17,696
-     - 28
-     - 21,384
-     - 8
-     - 8
-     - -285
-     - -285
-     - 858
-     - 858
-   * - inst
-     - 75,729
-     - 15,980
-     - 20
-     - 14,462
-     - 7
-     - 7
-     - -285
-     - -285
-     - 430
-     - 430
-   * - ncache
-     - 109,550
-     - 26,319
-     - 16
-     - 28,485
-     - 8
-     - 41
-     - 48
-     - 48
-     - 0
-     - 0
-   * - sched
-     - 261,637
-     - 53,982
-     - 48
-     - 50,831
-     - -117
-     - 54
-     - -656
-     - -251
-     - 130
-     - 126
-   * - setup
+     - 60, 0
+   * - Ray setup
+     - ``make synth-setup``
      - 34,334
      - 7,608
      - 0
@@ -275,19 +341,233 @@ lists no path between registers among its latest paths, the table says none list
      - 153
      - 24
      - 24
+     - 0, 0
+   * - FP32 library harness
+     - ``make synth-fp``
+     - 9,075
+     - 1,273
      - 0
-     - 0
+     - 1,322
+     - -767
+     - 236
+     - -789
+     - 119
+     - 148, 0
 
-The bin manager keeps its link arrays in registers: the next pointers (10,240 bits, 22,528 in the
-sort-only build) and the packet sizes beside them (5,120 and 10,240 bits). In one cycle they take an
-append and up to three link writes (four in the sort-only build), and the drain reads a pointer and a
-size. The PDK's macros have one port (fakeram) or one read and one write port (fakeregfile), so a macro
-would hold releases back, and releases must never wait. Each entry is written by a register of its own,
-so synthesis builds the arrays as registers and the memory limit does not apply to them. Synthesized
-alone, ``bhr_bin_chain`` (the arrays with their write decoders and read multiplexers, the chains and the
-drain) gives these figures:
+Paths that miss the clock
+-------------------------
 
-.. list-table::
+The tables group the failing endpoints of the netlist as written by cause. Synthesis trades the time that
+its estimate leaves for area, so these figures move between runs of nearly equal RTL. The box tester's
+bracket stage, for example, missed by 202 ps in another run of the full build that differed only in the
+node cache, and by 251 ps in the run below.
+
+.. list-table:: Full build, ``make synth-full``
+   :header-rows: 1
+
+   * - Cause
+     - Path
+     - Worst slack
+     - Endpoints
+   * - Box tester bracket stage
+     - ``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``
+     - -251
+     - 334
+   * - Box tester clip stages
+     - ``reduce_near`` to ``clip_entry`` and ``reduce_far`` to ``clip_exit``
+     - -165
+     - 96
+   * - FP32 stages in the box tester
+     - the slab subtraction's alignment stage (``u_diff_pipe`` to ``g_diff_child[*]...u_sub.s1_aligned``),
+       the first stage of the limit and slab multipliers, and the plane placement adders
+     - -154
+     - 188
+   * - APB read
+     - ``psel`` and ``paddr`` to ``read_data_q`` of the context manager
+     - -148
+     - 12
+   * - FP32 stages in the triangle tester
+     - the determinant adder's normalize stage (``u_det``), the shear, edge and depth multipliers' first
+       stage, and the vertex subtraction stages
+     - -72
+     - 57
+   * - FP32 stages in the key generator
+     - the origin adders' alignment stage (``add_org`` to ``g_add[*].u_add.s1_aligned``) and a multiplier's
+       first stage
+     - -59
+     - 11
+   * - FP32 stages of the ray setup in the scheduler's admission
+     - the shear multipliers' first stage (``u_admit.u_setup.u_shear_x``, ``u_shear_y``)
+     - -55
+     - 4
+   * - Scheduler refill
+     - ``issue_slot`` of ``u_refill`` to the read address skid buffer ``u_ar``
+     - -49
+     - 6
+   * - FP32 stages in the instance transformer
+     - the origin multipliers' first stage and the pair adder's alignment stage
+     - -45
+     - 8
+
+.. list-table:: Sort-only build, ``make synth-sort``
+   :header-rows: 1
+
+   * - Cause
+     - Path
+     - Worst slack
+     - Endpoints
+   * - Packet writer fault record
+     - ``error_q_ctx`` of the writer to its ``fault`` record (a context select into the record)
+     - -148
+     - 4
+   * - APB read
+     - ``paddr`` to ``read_data_q`` and ``error_q`` of the context manager
+     - -132
+     - 27
+   * - Intake to the in-flight count
+     - ``ray_valid`` through the acceptance to ``inflight_q`` of context 0
+     - -116
+     - 4
+   * - Between two units
+     - ``rptr_q`` of a context to the packet writer's ``room0_q``
+     - -3
+     - 1
+
+Between registers, the unit runs fail only in the box tester (the bracket, widening and clip stages and a
+slab subtraction, -127 ps at 121 endpoints), the triangle tester (a plane subtraction into the edge
+multipliers, -73 ps at 4 endpoints) and the scheduler (the refill issue slot into its read address buffer,
+-12 ps, and the ray setup's reciprocal, -1 ps). The other failing endpoints of the unit runs are port paths,
+timed with the top's budget as Constraints explains. The table gives the worst of each and the delay inside
+the unit, which is within the unit budgets in every case. No port path fails in the node cache, box tester,
+triangle tester, instance transformer or ray setup.
+
+.. list-table:: Port paths of the unit runs
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Worst slack
+     - Inside the unit
+   * - ctx
+     - the memory port's ``publish_*`` and ``mem_fault_valid`` and the ring's ``ring_wptr`` to the in-flight
+       counts, fault counts and ring gaps (input to register)
+     - -137
+     - 1,057 ps
+   * - key
+     - ``ray_data`` and ``init_done`` to the ``accept_*`` events, ``ray_ready`` and ``perf_intake_stall``
+       (feed-through)
+     - -663
+     - 113 ps
+   * - bin
+     - ``flush`` to ``flush_busy``, ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet``
+       (feed-through)
+     - -608
+     - 58 ps
+   * - bin, sort-only build
+     - ``ray_valid`` to the intake register (input to register)
+     - -34
+     - about 955 ps
+   * - hit
+     - ``source_valid`` to ``source_ready`` (feed-through)
+     - -612
+     - 62 ps
+   * - mem
+     - the valid-to-ready feed-throughs of the fill, spill and refill ports
+     - -592
+     - 42 ps
+   * - mem, sort-only build
+     - ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready`` (feed-through), and ``ring`` and
+       ``ring_rptr`` to the writer's room, next-address and fault registers (input to register)
+     - -650, -160
+     - 100 ps, about 1,080 ps
+   * - sched
+     - ``head_count`` to ``take`` (feed-through), and ``pkt_valid`` to the admission order count (input to
+       register)
+     - -634, -87
+     - 84 ps, about 1,010 ps
+   * - fp
+     - the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
+       ``widened`` through the combinational widening. The library is meant to sit behind registers
+       where it is used, so these paths belong to the harness.
+     - -789
+     - 239 ps
+
+The delay inside the unit is the slack's distance from the budget the shared constraints leave: a
+feed-through has -550 ps before any gate, and an input-to-register path about 920 ps.
+
+Arrays
+------
+
+The RAM wrappers place an array on macros when it holds more than 4,096 bits and the build defines
+``BHR_USE_MACROS``, which ``make synth`` does. Each wrapper tiles the array with the macro whose tiling
+has the smallest footprint. Arrays of up to 4,096 bits stay in flops.
+
+.. list-table:: Macros, from the netlists of ``make synth-full`` and ``make synth-sort``
+   :header-rows: 1
+
+   * - Array
+     - Macro
+     - Full build
+     - Sort-only build
+   * - Bin manager ray store, two banks
+     - ``fakeram7_256x256``
+     - 8
+     - 16
+   * - Bin manager free lists
+     - ``fakeregfile_128x64``
+     - 8
+     - 16
+   * - Node cache data, two banks
+     - ``fakeram7_256x256``
+     - 4
+     -
+   * - Node cache tags, two banks
+     - ``fakeregfile_64x64``
+     - 4
+     -
+   * - Node cache MSHR requests
+     - ``fakeregfile_128x64``
+     - 4
+     -
+   * - Node cache box queues, two banks
+     - ``fakeregfile_32x46``
+     - 24
+     -
+   * - Scheduler stacks (box and leaf), groups, cursors and notes
+     - ``fakeregfile_128x64``
+     - 48
+     -
+   * - Ray copies in the box tester, triangle tester and instance transformer
+     - ``fakeregfile_128x64``
+     - 44
+     -
+   * - Hit unit candidate, result, hit and tie RAMs
+     - ``fakeregfile_128x64``
+     - 20
+     -
+   * - Packet writer tags
+     - ``fakeregfile_128x64``
+     -
+     - 4
+   * - Intake queues of the key generator, box tester, triangle tester and instance transformer
+     - ``fakeregfile_32x46``
+     - 41
+     - 9
+   * - Total
+     -
+     - 205
+     - 45
+
+Two arrays over the limit are flops by design, because they need more write ports than a macro has.
+The bin manager keeps its link arrays in registers: the next pointers (1,024 by 10 bits, 10,240 in all, and
+2,048 by 11 bits, 22,528, in the sort-only build) and the packet sizes beside them (5,120 and 10,240 bits).
+In one cycle they take an append and up to three link writes (four in the sort-only build), and the drain
+reads a pointer and a size. The PDK's macros have one port (fakeram) or one read and one write port
+(fakeregfile), so a macro would hold releases back, and releases must never wait. Each entry is written by
+a register of its own, so synthesis builds the arrays as registers and the memory limit does not apply to
+them.
+
+.. list-table:: The bin manager's link arrays alone (``bhr_bin_chain``, with the chains and the drain)
    :header-rows: 1
 
    * - Target
@@ -301,239 +581,66 @@ drain) gives these figures:
      - 93,540
      - 17,251
      - 13,324
-     - 4,479
+     - 4,479 (15,360 bits)
      - 32
      - 591
    * - ``make synth-bin_chain_sort``
      - 228,028
      - 34,706
      - 31,066
-     - 9,555
+     - 9,555 (32,768 bits)
      - 203
      - 327
 
 The arrays' register area is their bit count times the area of the register cell that synthesis chose
-(``DFFHQNx1``, 0.2916 square micrometres).
+(``DFFHQNx1``, 0.2916 square micrometres). They are about 2% of the area of ``make synth-full`` and
+8% of that of ``make synth-sort``.
 
-Four units and both builds do not pass ``make synth``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Reason
-   * - key, box, tri, inst
-     - The queue ``u_queue`` (``u_intake_queue`` in key) is a ``bhr_fifo`` of 6,272 to 8,336 bits in flops,
-       over the 4,096-bit limit
-   * - full build
-     - ``rtl/top/bhr_top.sv`` does not elaborate: ``bhr_inst`` has no ports ``cfg`` and ``evt``
-   * - sort-only build
-     - The key generator's intake queue is over the limit, as in that unit
-
-With the limit raised for the run (``make synth-<unit> SYNTH_MEMORY_MAX_BITS=16384``, 32768 for the
-sort-only build), these units give the figures below. They are measurements only, because layout
-refuses such arrays.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Macros
-     - Area
-     - Worst slack
-     - Estimate, register to register
-     - Netlist, worst
-     - Netlist, register to register
-     - Failing endpoints
-     - Failing, register to register
-   * - key (both builds)
-     - 91,263
-     - 23,448
-     - 0
-     - 13,471
-     - -678
-     - 7
-     - -683
-     - -245
-     - 339
-     - 327
-   * - box
-     - 162,477
-     - 27,119
-     - 16
-     - 27,073
-     - 2
-     - 2
-     - -280
-     - -280
-     - 2,263
-     - 2,263
-   * - tri
-     - 122,477
-     - 22,313
-     - 20
-     - 23,076
-     - 5
-     - 5
-     - -266
-     - -266
-     - 1,051
-     - 1,051
-   * - inst
-     - 98,221
-     - 22,608
-     - 8
-     - 16,852
-     - 12
-     - 1
-     - -352
-     - -352
-     - 525
-     - 525
-   * - sort-only build
-     - 609,084
-     - 102,949
-     - 36
-     - 130,903
-     - 35
-     - 35
-     - -288
-     - -230
-     - 708
-     - 532
-
-Paths that miss the clock
--------------------------
-
-This path between registers fails by the layout estimate, so it is expected to fail in layout too:
-
-
-These paths between registers fail on the netlist as written but meet the layout estimate:
-
-- tri: the first stage of the edge-function multipliers ``g_edge_prod[1]`` (a sheared coordinate through the
-  partial products to ``s1_part``, -91 ps in ``u_right`` and -10 ps in ``u_left``, five endpoints). This is
-  what is left of the FP32 paths in fp, setup, tri and inst after the library was rebalanced (see FP32
-  library, Pipeline stages). Synthesis spends spare time on area, so the failing stage moves between runs of
-  nearly equal RTL: earlier versions of the adder left its own first stage at -70 ps in tri, or the second
-  stage of the reciprocal at -24 ps.
-- box and key with the rebalanced library, from ``make synth-box synth-key SYNTH_MEMORY_MAX_BITS=16384``: in
-  box the first stage of the slab subtraction ``g_diff_child[1].g_diff_axis[2]`` misses by -50 ps (29
-  endpoints of FP32 stages), beside the box's own stages (``sort_items`` -204 ps, ``reduce_near``,
-  ``clip_entry``, ``widen_near_in``, ``clip_exit`` and ``reduce_far`` -149 to -1 ps, 297 endpoints in all,
-  estimate 22 ps). key meets with 127 ps between registers on the netlist. The rows of box and key above still
-  give the earlier library.
-- sched: only the FP32 stages of the ray setup inside admission (``u_admit.u_setup``), 126 endpoints, the
-  worst the reciprocal's last stage (``u_rcp_y``, ``s11_est`` to ``y``, -251 ps). The scheduler's own
-  paths between registers all meet the netlist timing.
-- hit, full build: ``pick_q_valid`` of the result stage to the priority mask of its round-robin arbiter
-  ``u_pick_arb`` over 256 slots (-198 ps, 254 endpoints), and ``present_q_slot`` to ``u_present_arb``
-  (-20 ps).
-- mem, sort-only build: ``done_ptr`` of the packet writer to ``entry_count``, ``entry_epoch``,
-  ``issue_ptr`` and the stage queue (-135 ps, 232 endpoints).
-- sort-only build: the packet read pointer of the bin manager (``u_bin.u_chain.u_out.read_ptr``) to the
-  write address of the packet writer (``u_mem.g_writer.u_writer.aw_addr``), a path between two units
-  (-221 ps), and the writer's ``issue_ptr`` to the chain's ``remaining`` and ``size`` (-33 ps). The key
-  generator's adder and multiplier stages fail here too (-230 and -147 ps).
-- box: the bracket stage (``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``, -171 and -166 ps) and
-  the widening stage (``widen_near_in`` and ``widen_fwd`` to ``reduce_near`` and ``reduce_far``, -70 and
-  -28 ps). The fold, clip and sort stages, which failed by up to 137 ps before the axes were folded with
-  side-by-side compares, do not fail. By the layout estimate every stage of the box tester's own logic meets
-  the clock, and its latest path is an adder's last stage. These netlist figures move from run to run,
-  because synthesis trades the time that its estimate leaves for area and builds the compares as slow
-  chains where the estimate allows. The widening stage gave -126 ps in the run before, with the same logic.
-
-Port paths fail in ctx, key, bin, sched, hit, mem and fp, and in none of ncache, setup, box, tri and inst.
-Most are paths from an input straight to an output, which the shared port budget cannot meet:
-
-- ctx: the memory port's ``publish_*`` and ``mem_fault*`` events to the in-flight counts, RETIRED_SEQ and
-  the fault records (-137 ps, 137 endpoints). Both come from registers of the memory port, and the longest
-  takes 1,057 ps inside the unit, within the unit budget. No top port path of the unit fails.
-- key: ``epoch``, ``init_done`` and ``ray_data`` to the ``accept_*`` events, ``ray_ready`` and
-  ``perf_intake_stall`` (-683 to -572 ps).
-- bin: ``ctx_abort`` to ``head_count``, ``flush`` to ``flush_busy`` and ``pkt_ready`` to ``perf_packet``
-  (-608 to -572 ps), and ``ray_valid`` to the intake register and its store-entry count (-34 ps).
-- sched: ``pkt_data`` to ``take`` (-1,503 ps), ``global_cfg`` to the leaf, spill and refill addresses
-  (-906 to -801 ps), ``b_id`` to ``in_use`` (-755 ps) and ``lookup_ready`` to ``next_slot`` (-635 ps).
-- hit: ``source_valid`` to ``source_ready`` (-623 ps), ``tri_valid`` to ``verdict_ready`` and
-  ``hit_ready`` to ``retire_valid``, and ``tri_valid`` to the result arbiter, the finished bits and the hit
-  RAM read address (-343 to -220 ps).
-- mem: the valid-to-ready paths of the fill, spill and refill ports (-578 ps), and in the sort-only build
-  ``ring_rptr`` to ``pkt_take`` and ``pkt_ready`` (-1,243 ps), ``pkt_data`` to ``aw_addr`` (-669 ps),
-  ``ring`` to ``fault`` (-621 ps) and ``ring_rptr`` to the writer's registers (-284 to -232 ps).
-- sort-only build: the intake's ``ray_valid`` through the acceptance event and an adder of the in-flight
-  count to the retire registers of the context manager (``retired_seq_q``, -288 ps). That figure predates
-  the context manager's change that adds the acceptance after the adders and tests for zero with it as one
-  gate, and the build has not been synthesized since.
-- fp: the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
-  ``widened`` through the combinational widening (-789 ps). The library is meant to sit behind registers, so these paths belong to the harness.
-
-Port budgets
-------------
-
-Inside the top a path between two units crosses an output of one and an input of the other, and the two
-share one cycle. Each unit states here what its ports take of it.
-
-The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
-and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
-1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
-one path from an input to an output is ``head_count`` to ``take``: a 5-bit comparison with the offer
-registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
-171 ps. The scheduler's budget for that path is 200 ps, so the bin manager must produce ``head_count`` from
-its registers and take ``take`` into its registers within the other 2,250 ps, less the uncertainty.
+The largest memories that synthesis builds from flops in the full build are the node cache's fill buffer
+(32 by 128 bits, a RAM wrapper at exactly the limit) and its MSHR next-slot links (256 by 8 bits, with 260
+write ports). ``memories.rpt`` of each target lists every memory that synthesis built from flops.
 
 Layout
 ------
 
 ``make pnr`` takes one unit, ``PNR_UNIT`` (``fp_add`` by default, the FP32 adder ``bhr_fp_add`` with its
 own ports), from its synthesized netlist through the OpenROAD flow with ``syn/config.mk`` and the same
-constraints. The flow times the slow (WC) and fast (BC) corners, and the table gives setup at the slow one
-and hold at the fast one. Its results are placed in ``build/syn/pnr/<unit>``. The ray setup was laid out by
-``make pnr PNR_UNIT=setup``. The adder's column is for the rebalanced FP32 library. The ray setup was laid
-out with the earlier library (a 3-stage multiplier and a 12-stage reciprocal) and has not been laid out since.
-Its register-to-register slack after layout, and that of the adder, were read by OpenROAD's timer from the
-routed DEF and SPEF at the slow corner.
+constraints, to a routed GDS. The flow times the slow (WC) and fast (BC) corners. Its results are placed in
+``build/syn/pnr/<unit>``. The run fails on negative setup or hold slack or on a router DRC violation.
+
+Only the adder has been laid out from the present RTL, by ``make pnr`` (1 min 16 s with ``JOBS=2``):
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - ``bhr_fp_add``
-     - ``bhr_ray_setup``
    * - Cells after synthesis
      - 1,038
-     - 39,611
    * - Area of cells after layout, utilization
      - 166 square micrometres, 50%
-     - 7,372 square micrometres, 49%
-   * - Setup slack by synthesis: own, netlist
-     - 15 ps, -40 ps
-     - 1 ps, -287 ps
-   * - Register-to-register setup slack by synthesis: estimate, netlist
-     - 400 ps, 403 ps
-     - 1 ps, -287 ps
+   * - Setup slack by synthesis: own, netlist, netlist register to register
+     - 15 ps, -40 ps, 403 ps
    * - Worst setup slack after layout, slow corner
-     - 92 ps
-     - 311 ps
-   * - Register-to-register setup slack after layout
+     - 92 ps (an input port to the alignment stage)
+   * - Register-to-register setup slack after layout, slow corner
      - 646 ps
-     - 331 ps
    * - Worst hold slack after layout, fast corner
      - 7 ps
-     - 1 ps
    * - Router DRC violations, antenna violations
-     - 0, 0
      - 0, 0
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
 therefore not fully covered.
 
+The ray setup was laid out once with an earlier FP32 library (``make pnr PNR_UNIT=setup``), and its
+figures no longer apply. No other unit and neither build has been laid out, so routing with no DRC
+violation and no negative slack at both corners is shown for the adder alone.
+
 What was not run
 ----------------
 
-- Synthesis of the full build, and of the sort-only build at the flow's memory limit, for the reasons above.
-- Layout of any unit but ``bhr_fp_add`` and ``bhr_ray_setup``, and layout of a build.
+- Layout of either build, and of any unit but the FP32 adder, at full or reduced size.
 - Equivalence of a netlist with its RTL, and simulation of a netlist.
 - Hold timing in synthesis, which times setup only.
