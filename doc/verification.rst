@@ -181,11 +181,21 @@ ray setup, box test, triangle test, instance transform and sort key, built on so
 results. ``tb_softfloat`` runs the model on every vector and compares bit for bit. It also checks the
 reciprocal of every significand against the correctly rounded value.
 
+A quarter of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
+255 x 2^127, origins up to the largest finite value, and directions from denormals to 2^127. The script also
+runs an exact slab test of each of these nodes in rational arithmetic, and it fails when its box test culls a
+child that the exact test hits.
+
 ``model_selftest`` traces every ray of the generated scenes and of the two kept scenes, and compares with the
 brute force. A ray must have the same primitive and instance, or miss in both, in at least 99% of the rays that
 are not aimed at an edge, and every ``t`` must be within a relative 1e-4 of the float64 value. Every ray
 aimed at an edge or vertex must hit. For every node that a ray reaches, no child that a float64 slab test hits
-may be culled. ``front_face`` must follow the geometric facing of the brute force in every hit, or in none.
+may be culled. This float64 slab test takes each plane as the node origin plus the plane value times the scale,
+without FP32 rounding. Four further children at the top of the FP32 range must be hit, with the model's
+interval containing the float64 one: a lower offset of 255 x 2^127, a lower plane whose distance from the
+origin overflows, a slab product that rounds past the largest finite value although its distance lies below
+it, and a denormal reciprocal whose distance lies more than four ulps from the product.
+``front_face`` must follow the geometric facing of the brute force in every hit, or in none.
 The test also checks the packet checker with legal and illegal packets, ``allows`` and ``allows_candidate``
 with exact and changed results, and ``markov_queue`` against a simulation of the same queue.
 
@@ -195,7 +205,11 @@ with exact and changed results, and ``markov_queue`` against a simulation of the
    * - Result (``make test``, targets ``model_softfloat`` and ``model_selftest``)
      - Value
    * - Vectors matching softfloatpy and the Python implementations
-     - 146,494 of 146,494
+     - 148,994 of 148,994
+   * - Children at the top of the FP32 range hit by the exact slab test and culled
+     - 0 of 844
+   * - Children at the top of the FP32 range hit in float64 and by the model
+     - 4 of 4
    * - Reciprocals of all 2^23 significands in [1, 2)
      - 8,372,050 correctly rounded, the rest within 1 ulp
    * - Rays with the brute-force primitive and instance, or a miss in both
@@ -217,6 +231,13 @@ vertices appear counter-clockwise from the ray origin in a right-handed frame.
 The edge rays caught a copy of the model that treats a zero edge function as a miss. They did not make a copy
 that computes the edge functions from the differences of the projected vertices miss, so they are a weak check
 of the antisymmetry itself, which ``model_softfloat`` checks bit for bit instead.
+
+A copy of the model with the earlier box test, which rounded the plane offsets to nearest, took an overflowed
+product or difference as an infinite distance and widened every axis by four ulps, culled the first three of
+the four children at the top of the range, and its interval for the fourth did not contain the float64
+distance. Against it, 902 of the 5,000 box vectors failed. No vector was found in which four ulps on an axis
+with a denormal reciprocal cull a child that float64 hits, so the sixteen-ulp widening is checked only
+through the interval of the fourth child and the bit-for-bit box vectors.
 
 Mutants
 -------
@@ -822,9 +843,10 @@ check the target.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1), with the cache's tree pseudo-LRU
-replacement. Both runs read 6,462 distinct lines, 13.3% of the bypassed reads, so the compulsory reads are a
-small part of the total.
+These figures come from ``make perf`` (test ``perf_sort``, seed 1). They are the second design measured
+against the target, in which the high watermark counts only the rays in open lists, with the cache's tree
+pseudo-LRU replacement. Both runs read 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory
+reads are a small part of the total.
 
 .. list-table::
    :header-rows: 1
@@ -833,64 +855,83 @@ small part of the total.
      - Sorted
      - Bypassed
    * - Node-line reads
-     - 48,839
-     - 48,695
+     - 51,138
+     - 48,970
    * - Cut against bypass (target at least 30%)
-     - -0.3%
+     - -4.4%
      -
    * - Distinct lines read
      - 6,462
      - 6,462
    * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
-     - 546, 20,052, 21,779
-     - 528, 19,700, 22,005
-   * - Reads of the 594 (580) lines read 20 or more times
-     - 16,808
-     - 16,435
+     - 271, 19,985, 24,420
+     - 351, 18,369, 23,788
+   * - Reads of the 634 (599) lines read 20 or more times
+     - 18,416
+     - 17,000
    * - Reads of the TLAS root line
-     - 1
-     - 5
+     - 21
+     - 17
    * - Cache hit rate of new lookups
-     - 77.5%
-     - 77.6%
+     - 74.9%
+     - 77.4%
    * - Packets, mean rays a packet
-     - 14,962, 1.10
-     - 5,781, 2.83
+     - 1,049, 15.62
+     - 1,024, 16.00
    * - Releases by threshold, rays each
-     - 57, 16.00
-     - 60, 16.00
-   * - Releases by high watermark, rays each
-     - 14,905, 1.04
-     - 5,721, 2.70
+     - 999, 16.00
+     - 1,024, 16.00
+   * - Releases by age, rays each
+     - 33, 8.64
+     - 0
+   * - Releases by flush, rays each
+     - 17, 6.76
+     - 0
+   * - Releases by high watermark
+     - 0
+     - 0
    * - Root lookups after one of the same line on their bank
-     - 1,630 of 16,384
-     - 6,272 of 16,384
+     - 10,130 of 16,384
+     - 10,142 of 16,384
    * - Other lookups after one of the same line on their bank
-     - 13,013 of 222,209
-     - 23,390 of 222,209
+     - 47,491 of 222,209
+     - 43,605 of 222,209
    * - Rays a cycle
-     - 0.065
-     - 0.064
+     - 0.054
+     - 0.057
 
-Bins do not fill before they are released. Traversal takes a ray every 15 cycles, so the released packets
-wait in the release chains, and the chains soon hold most of the store. The high watermark compares the whole
-store occupancy, chains included, with STORE_HWM. Every ray accepted above 896 therefore releases the oldest
-open list, which is most often the list that the previous ray opened. In the sorted run 99.6% of the releases
-are watermark releases of about one ray, and the order of the packets is the arrival order again, which is
-why both runs read the same lines. No list reaches its age limit with the limit at 65,535 cycles.
+Bins fill before they are released. In the sorted run 999 of the 1,049 releases are threshold releases of 16
+rays, the lists of the rarest bins leave by age, and the flush at the end of the pass takes the rest. The
+watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray
+goes to one bin, so its packets are the arrival order in groups of 16.
 
-A packet's rays do not stay together. Admission pushes a packet's rays into the ready queue of the root's bank
-while box results of other rays are pushed into the same queue, so even the 16-ray threshold packets are
-interleaved at the root, and below the root only 5.9% (sorted) and 10.5% (bypassed) of the lookups follow one
-of the same line.
+Sorting still reads 4.4% more lines than the arrival order, because the arrival order is already coherent and
+the bins are coarse. A shader core issues the four samples of a tile one warp after another, so consecutive
+warps start at the same 32 neighbouring hit points and traverse the same instances. With the 64 keys of the
+driver's setting, a bin of average share gathers its 16 rays of one octant from an eighth of the room over
+about 1,000 arrivals (some 30 warps), so a packet's rays share a direction but not a neighbourhood, and their
+paths part below the top levels of the tree. Packets stay together a little more than warps do (21.4% of the lookups below the root
+follow one of the same line on their bank, against 19.6% bypassed), but more lines are read again after 1,000
+to 10,000 cycles and the hit rate falls from 77.4% to 74.9%.
 
-The replacement does not lose the lines that a packet shares while it uses them: only 1.3% of the repeated
-reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that every
-ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read once in
-the sorted run and 5 times in the bypassed one. With round-robin replacement, which takes no account of hits,
-the same measurement read 53,827 and 53,781 lines and the TLAS root line 135 times in each run. Pseudo-LRU
-cuts the node-line reads by 9.3% (sorted) and 9.5% (bypassed), but it does not change the comparison of the
-two orders, because the releases still follow the arrival order.
+A finer origin key within the 64 bins of the context has to give up the octant bits. As a diagnostic, not as
+the measurement, ``make perf`` was run once with PERF_HASH_MASK in ``dv/top/tb_full_perf.svh`` set to
+0x00FC0 (the top two grid bits of each axis, no octant bits). It read 49,529 lines sorted against 48,958
+bypassed, a cut of -1.2%, with 1,012 of the 1,035 sorted releases at the threshold. Origin locality narrows
+the loss, but a bin of that key still spans a 20 x 7.5 x 20 unit cell of the room, far more than the patch
+that a tile's warps start from, so 64 bins do not reach the reuse of the tile order on this workload.
+
+The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
+reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that
+every ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read 21
+times in the sorted run and 17 times in the bypassed one.
+
+The first design counted every ray in the store against STORE_HWM, the rays waiting in the release chains
+included. Traversal takes a ray every 15 to 18 cycles, so the chains soon held most of the store, every ray
+accepted above 896 released the oldest open list, and 99.6% of the sorted releases were watermark releases of
+about one ray. The sorted order was then the arrival order again, and the same measurement gave -0.1% with
+round-robin replacement (53,827 against 53,781 reads, the TLAS root line read 135 times in each run) and -0.3%
+with the tree pseudo-LRU (48,839 against 48,695 reads).
 
 Box tester workload
 ~~~~~~~~~~~~~~~~~~~
@@ -981,3 +1022,513 @@ waits for the box tester only when a single box credit is free, and box hits of 
 queue, so a miss in one bank no longer costs the tester a node when the other bank hits. The largest part of
 the remaining idle cycles is a box step waiting at a full lookup port. The probe does not tell which bank's
 port, but bank 0's box ready queue is the longer one (144.0 against 31.8 steps on average).
+
+Formal proofs
+-------------
+
+The formal proofs check, at small sizes, the rules that random simulation reaches least often: order,
+nothing lost or duplicated, exclusive ownership of entries and progress within a bound. Each proof is a
+harness around the unchanged unit (``dv/formal/<unit>_formal.sv``). It drives the unit's inputs freely,
+restricts them only by assumptions, and compares the unit with a small reference model written from the
+unit's document (``dv/formal/bhr_ref_*.sv``). The bin manager and MSHR proofs also bind a checker into
+the unit (``bhr_bin_formal_store.sv``, ``bhr_ncache_mshr_formal_check.sv``), so that they can watch the
+store's entries and the MSHR table without a change to the RTL. Yosys reads the harness through slang, so every property is
+an immediate assumption or a clocked ``assert property`` of one expression. SymbiYosys runs each proof as a
+task of the unit's ``.sby`` file. Every harness starts in reset and leaves ``rst_n`` free afterwards, so a
+reset can come in any later cycle.
+
+An unbounded proof uses the PDR engine of ABC, which either finds an inductive invariant or a
+counterexample. Plain k-induction with the SMT engine failed on the FIFO and the context without extra
+invariants, which is why PDR is used. A bounded proof checks every cycle up to its depth from reset,
+and the depth is written in its ``.sby`` file and in the table below. Each ``.sby`` file also has a cover
+task that must reach named states, which shows that the assumptions leave the cases of the proof open.
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+``make formal`` runs every task, ``JOBS`` at a time. It prints a line when each task starts and ends, and
+closes with ``N passed, N failed``. A task passes only when SymbiYosys reports PASS. A failure, an
+undecided proof, the limit set in each ``.sby`` file (300 seconds, 480 for the bin manager), the
+wall-clock limit ``FORMAL_TIMEOUT`` (600 seconds) and a missing tool all count as failed. The log of each task is ``build/formal/<task>.log``,
+its work folder is ``build/formal/<task>/`` and the results are collected in ``build/formal/results.tsv``.
+``make formal-list`` lists the tasks.
+
+To run one task yourself:
+
+.. code-block:: sh
+
+   sby -f dv/formal/bhr_fifo.sby -d build/formal/fifo depth3
+
+A failing assertion is named in the log, and its trace is in ``engine_0/trace.vcd`` of the work folder.
+The scripts map memories to flops before the proof (``memory_map``), because this version of SymbiYosys
+cannot convert a PDR counterexample of a design that still holds a memory, and reports an error instead.
+The bounded proofs of the bin manager and the MSHRs run ABC's ``bmc3`` on the bit-level model, which
+reached in about two minutes depths that the SMT engines (Yices, Boolector) did not reach in five. Their
+scripts run no ``opt -fast`` after ``memory_map``. On the bin manager that step removed most of the
+design and seven of its assertions before SymbiYosys prepared the model, so the proof passed on what was
+left.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property (``make formal``)
+     - Unit
+     - Size
+     - Depth
+     - Result
+     - Time
+   * - Output in the order taken with nothing lost or duplicated, and ``count``, ``free``, ``out_valid``
+       and ``in_ready`` as the occupancy gives them (``bhr_fifo.depth3``, ``bhr_fifo.depth4``)
+     - ``bhr_fifo``
+     - 3 and 4 entries, 4-bit data
+     - Unbounded
+     - Pass
+     - 5 s, 8 s
+   * - The same properties of the RAM-backed variant that the FIFO takes above 4,096 bits
+       (``bhr_fifo.ram4``)
+     - ``bhr_fifo_ram``
+     - 4 entries, 4-bit data
+     - Unbounded
+     - Pass
+     - 9 s
+   * - Output in the order taken with nothing lost or duplicated, and ``in_ready`` low only with two
+       entries held (``bhr_skid.prove``)
+     - ``bhr_skid``
+     - 4-bit data
+     - Unbounded
+     - Pass
+     - 4 s
+   * - At most one grant, only to a requester and always when one requests. A requester that keeps
+       requesting loses at most N - 1 grants (``bhr_rr_arb.n3``, ``bhr_rr_arb.n4``).
+     - ``bhr_rr_arb``
+     - N = 3 and 4
+     - Unbounded
+     - Pass
+     - 4 s, 4 s
+   * - ``valid`` follows inserts and removals. ``oldest`` is one-hot when a valid entry requests, zero
+       otherwise, and is the earliest-inserted valid request (``bhr_age_matrix.n4``,
+       ``bhr_age_matrix.n5``).
+     - ``bhr_age_matrix``
+     - N = 4 and 5
+     - Unbounded
+     - Pass
+     - 6 s, 23 s
+   * - Write addresses leave in the order taken, with the specified size, burst, cache and prot, and
+       beats leave in the order taken. WLAST marks the last beat of each burst. A beat is taken only for
+       a burst already taken, in address order, and at most four bursts wait for data. Nothing moves on
+       AXI before initialization, and write responses reach the owner of their ID (``bhr_mem.full``,
+       ``bhr_mem.sort``).
+     - ``bhr_mem``
+     - Full build, and sort-only build with the packet writer's outputs free; bursts of 1 to 4 beats
+     - Unbounded
+     - Pass
+     - 36 s, 40 s
+   * - Ring entries of a context are published in the order they started, and RING_WPTR counts the
+       publications. An entry starts only with room in its ring. Each entry's burst has the right ID and
+       length, and its header beat comes in start order. A publication follows an OKAY response of its
+       context (``bhr_mem_writer.bounded``).
+     - ``bhr_mem_writer``
+     - Two contexts, rings of four entries, packets of one or two rays, OKAY responses
+     - 16 cycles
+     - Pass
+     - 47 s
+   * - The in-flight count of each epoch is exact. A commit fires in exactly the cycles that the commit
+       rule allows, so only when the other bank has no ray in flight. EPOCH, COMMIT_PENDING, ABORT_BUSY,
+       the retire, the active ring and RING_RPTR follow the specification (``bhr_ctx.prove``).
+     - ``bhr_ctx_context``
+     - One context at full size
+     - Unbounded
+     - Fail (``a_commit_rule``, ``a_retire``)
+     - Under 1 s
+   * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
+       in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
+     - ``bhr_bin_free``
+     - 4 entries
+     - Unbounded
+     - Pass
+     - 43 s
+   * - The same properties (``bhr_bin_free.depth8``)
+     - ``bhr_bin_free``
+     - 8 entries
+     - 20 cycles
+     - Pass
+     - 18 s
+   * - A store entry is written only while free, read only while it holds a ray and never both in one
+       cycle, and ``used`` equals the entries holding rays. Every ray leaves once, by a packet or the
+       abort stream, in arrival order within its (context, epoch, bin) list. A packet starts with
+       ``sop``, ends with ``eop`` and keeps one context, epoch and bin (``bhr_bin.bounded``).
+     - ``bhr_bin``
+     - 4 entries in two banks, 2 bins, one release slot
+     - 15 cycles
+     - Pass
+     - 42 s
+   * - Two busy MSHRs that have not failed hold one line only when a commit has blocked one of them.
+       Only a free MSHR opens, and the two banks never open the same one (``bhr_ncache_mshr.bounded``).
+     - ``bhr_ncache_mshr``
+     - Full size (32 MSHRs, 256 slots), lines 0 to 3
+     - 7 cycles
+     - Pass
+     - 118 s
+
+The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
+formal`` with ``JOBS=2`` on a machine that other jobs kept loaded, 7 minutes for all 26 tasks, in which
+every task passed. After that run the context manager changed, and ``bhr_ctx.prove`` and
+``bhr_ctx.cover`` were run again on their own, as described below. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
+same tasks took 2 to 83 seconds each in the loaded run.
+
+``bhr_ctx.prove`` passed in 42 seconds until the commit rule started to read the ring's empty state from
+a register of the cycle before. The specification lets a commit fire in the cycle after the ring empties,
+so the reference model now reads the ring state of the cycle before too, and ``formal_ctx`` passes again.
+A second assertion checks that a commit which moves the ring finds it empty in its own cycle. It holds only
+if the ring pointers move as the memory port moves them, and the harness states that rule only in part: it
+refuses RING_RPTR writes that move backward or past RING_WPTR, as the register block does, and keeps the
+pointers still in a cycle after one with no ray in flight. The proof still finds a counterexample in ten
+cycles, in which the pointers move for a packet whose last ray was returned a cycle before. The memory port
+never does that, but until the harness states it the proof is open, and ``bhr_ctx.prove`` is on the
+known-issues list. ``bhr_ctx.cover`` passes.
+
+The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, the earlier
+ones in 3 to 12 seconds each, ``bhr_bin.cover`` in 21 seconds and ``bhr_ncache_mshr.cover`` in 57
+seconds of the loaded run. Within 4 to 30 cycles they reach a full FIFO that takes and gives in one
+cycle, a full skid buffer that drains, the last grant a requester may lose, a full age matrix whose
+oldest request is not entry 0, four bursts waiting for their data, a commit held by rays of the other
+bank, a retire after the commit cycle, a free list emptied and refilled, two entries of each of two
+contexts in flight while one is published, a bin manager packet of two rays and one of the second
+epoch, and two open MSHRs of one line.
+
+Assumptions and reductions
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumptions
+   * - ``bhr_age_matrix``
+     - An insert uses an index below N whose entry is free or removed in the same cycle.
+   * - ``bhr_mem``
+     - A requester holds a request and its payload until it is taken. Burst lengths are below 4.
+       ``cfg.init_done`` stays set until the next reset. The read channels are idle.
+   * - ``bhr_mem_writer``
+     - Packets of one or two rays of contexts 0 and 1, the first ray with ``sop``, each ray held until
+       taken. Rings of four entries at address 0, read by a model of software one entry at a time. The
+       slave answers only a burst whose address and last beat it has taken, always with OKAY.
+   * - ``bhr_ctx_context``
+     - Register writes use aligned offsets. The in-flight counts stay within 0 to 4,095.
+   * - ``bhr_bin_free``
+     - The store frees only entries it holds, and uses the list only after the fill.
+   * - ``bhr_bin``
+     - Rays of contexts 0 and 1, each tagged with its arrival number, stamped with its context's epoch and
+       held until taken. One bank setting for every context and epoch, held from reset, with an age
+       limit of 1 to 8 cycles and a store high-water mark of 1 to 4. No abort. A commit flips the
+       epoch from the next cycle, and fires only while the bank it reopens holds no ray and no ray of
+       its context is offered. ``take``, ``ready`` and ``flush`` are free.
+   * - ``bhr_ncache_mshr``
+     - Each bank searches lines of its own parity among lines 0 to 3. An install names an MSHR whose
+       read completed without error, and carries its line. A read completes once, only for an MSHR
+       that opened it. A reissue comes only with ``reissue_ok``, from one bank at a time, and a replay
+       or install head is popped only while valid.
+
+In the ``bhr_mem`` proofs the outputs of the four-entry order queue are cut and tied by assumptions to a
+reference queue. The ``bhr_fifo`` proof shows that the FIFO behaves as that queue, and its logic does not
+depend on its data (9 bits there, 4 bits in the FIFO proof). Without the cut, PDR did not finish the WLAST
+and burst-count properties in 300 seconds. The ``bhr_mem`` harness also proves helper assertions
+(``h_*``) that tie the reference queues to the port's skid buffers and beat counter. In the sort-only
+build the packet writer's address and data outputs are cut, so the port is proved for any writer that
+holds its requests, and the writer has its own proof. That proof cuts the read data of the tag RAM, so the
+RAM drops out and FAULT results are not checked.
+
+Simulation of the properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every property of the table is also written as concurrent SVA in a checker bound to the unit
+(``dv/formal/<unit>_sva.sv``), on the same reference model. The assumptions become ``assume property``
+and so are checked against the testbench. The helper assertions and the order-queue cut of ``bhr_mem``
+are proof devices and are not in the checkers. The checkers run in the units' own testbenches, with
+their file lists extended in ``dv/formal``. The writer's checker also follows a context through a write
+error, where its open entries are dropped when the writer rewinds its issue pointer, because the
+testbench injects errors. The bin manager's checker cannot number the rays as the harness does, so it
+keeps the tags of every list in arrival order and checks each leaving ray against the head of its list.
+It judges the order at the clock edge, before the lists move, and asserts the verdict one cycle later.
+To show that these two checks can fail, a copy of the checker that never freed an entry and put each
+arrival at the front of its list was run once on ``bhr_bin_tb`` (seed 1): ``a_write_free``, ``a_used``,
+``a_packet_order`` and ``a_aborted_order`` all fired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``make test``)
+     - Testbench
+     - Seeds
+     - Result
+   * - ``formal_fifo``, ``formal_skid``, ``formal_rr_arb``, ``formal_age_matrix``
+     - ``dv/common`` testbenches, at their own sizes (up to 64 entries)
+     - 1, 2
+     - Pass
+   * - ``formal_mem_full``, ``formal_mem_sort``
+     - ``tb_mem_full``, ``tb_mem_sort`` (port and packet writer checkers)
+     - 1, 2
+     - Pass
+   * - ``formal_ctx``
+     - ``bhr_ctx_tb``, four contexts
+     - 1, 2
+     - Pass
+   * - ``formal_bin``
+     - ``bhr_bin_tb``, full build (free list, store accounting, arrival order and packet checkers)
+     - 1
+     - Pass
+   * - ``formal_ncache_mshr``
+     - ``bhr_ncache_tb``, random test with commits and fill errors
+     - 1, 2
+     - Pass
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+To show that the proofs can fail, each of these deliberate test bugs was applied by hand to a copy of the
+RTL in the build folder, never to the design, and the named task was run on the copy. Every one failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Deliberate test bug
+     - Task
+     - Assertion that failed
+   * - ``bhr_fifo``
+     - ``in_ready`` without ``out_ready``
+     - ``depth3``
+     - ``a_in_ready``
+   * - ``bhr_fifo``
+     - Read pointer not wrapped at DEPTH - 1
+     - ``depth3``
+     - ``a_order``
+   * - ``bhr_fifo``
+     - Count falls on a pop with a push
+     - ``depth4``
+     - ``a_count``
+   * - ``bhr_skid``
+     - Output loaded only on ``out_ready``
+     - ``prove``
+     - ``a_in_ready``
+   * - ``bhr_skid``
+     - Skid entry loaded without ``in_ready``
+     - ``prove``
+     - ``a_order``
+   * - ``bhr_rr_arb``
+     - Priority mask keeps the winner
+     - ``n4``
+     - ``a_fair``
+   * - ``bhr_age_matrix``
+     - Blocking bit read transposed
+     - ``n4``
+     - ``a_earliest``
+   * - ``bhr_age_matrix``
+     - Removal wins over an insert of the same entry
+     - ``n4``
+     - ``a_earliest``
+   * - ``bhr_mem``
+     - WLAST one beat early
+     - ``full``
+     - ``a_w_after_aw``
+   * - ``bhr_mem``
+     - Address taken with the order queue full
+     - ``full``
+     - ``a_four_bursts``
+   * - ``bhr_mem``
+     - Spill beat taken for a packet burst
+     - ``sort``
+     - ``a_w_after_aw``
+   * - ``bhr_mem``
+     - Wrong strobes on packet beats
+     - ``sort``
+     - ``a_w_order``
+   * - ``bhr_mem_writer``
+     - Publication reads the wrong table entry
+     - ``bounded``
+     - ``a_publish_order``
+   * - ``bhr_mem_writer``
+     - Ring room checked with ``<=``
+     - ``bounded``
+     - ``a_ring_room``
+   * - ``bhr_mem_writer``
+     - Burst length one too long
+     - ``bounded``
+     - ``a_aw``
+   * - ``bhr_mem_writer``
+     - Header count one too high
+     - ``bounded``
+     - ``a_header``
+   * - ``bhr_ctx_context``
+     - Commit waits for the current bank instead of the other
+     - ``prove``
+     - ``a_commit_drained``
+   * - ``bhr_ctx_context``
+     - ABORT_BUSY clears when epoch 0 alone is empty
+     - ``prove``
+     - ``a_abort``
+   * - ``bhr_ctx_context``
+     - A publication of 16 rays not counted
+     - ``prove``
+     - ``a_abort``
+   * - ``bhr_ctx_context``
+     - Ring empty ignores the issue pointer
+     - ``prove``
+     - ``a_commit_rule``
+   * - ``bhr_bin_free``
+     - Prefetch buffer allowed to overfill
+     - ``depth8``
+     - ``a_count``
+   * - ``bhr_bin_free``
+     - A freed entry written with its lowest bit flipped
+     - ``depth4``
+     - ``a_offer_held``
+   * - ``bhr_bin``
+     - Store entries never returned to their free list after a read
+     - ``bounded``
+     - ``a_used``
+   * - ``bhr_bin``
+     - Every packet beat marked ``sop``
+     - ``bounded``
+     - ``a_packet_frame``
+   * - ``bhr_ncache_mshr``
+     - Bank 1 takes the lowest free MSHR, as bank 0 does
+     - ``bounded``
+     - ``a_open_apart``
+   * - ``bhr_ncache_mshr``
+     - A miss never merges, and opens an MSHR of its own
+     - ``bounded``
+     - ``a_one_per_line``
+
+The prefetch overfill cannot happen with 4 entries, because the prefetch buffer then holds the whole
+list, so only the bounded 8-entry task finds it.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The bin manager is proved at 4 entries, 2 bins and one release slot, and only to 15 cycles. The
+  first packet can leave 12 cycles after reset and the first packet of two rays ends in cycle 14, so the
+  bound holds a few packets at most. Each further cycle took ABC several times as long as the one
+  before, and at 8 entries the 17th cycle did not finish in 300 seconds. Its properties are black-box: the
+  store's entries, the rays in and out and the packets. The list links themselves, the release chains'
+  internal order and the rule of ``bhr_bin_chk`` that every entry sits in exactly one list are checked
+  only in simulation. Aborts are not in the proof, and age releases need more cycles than the bound
+  (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
+  reached.
+- The MSHR table has no size parameters, so it is proved at full size and only to the depth in the
+  table. The rule that a line is never valid in two ways of a set is not proved. It is checked in
+  simulation by ``bhr_ncache_bank_chk``.
+- A progress bound is proved only for the free list (an entry is offered within two cycles). The bin
+  manager's release by age and the MSHRs' hold-back of a spare entry have bounds in their documents, but
+  they lie beyond the depths that the bounded proofs reach.
+- The 8-entry free list is bounded at 20 cycles, because PDR did not finish it in 300 seconds.
+- The packet writer is bounded at 16 cycles. Its four contexts and 32-bit ring pointers are fixed by
+  the package, and neither PDR nor a deeper bounded run finished in 300 seconds. Write errors, the rewind
+  of the issue pointer and the FAULT results are not in the proof, only in its simulation checker.
+- The read path of ``bhr_mem`` is not proved. Each build has a single write source, so the arbitration
+  between spills and ring entries never happens and is not proved either.
+- Of the context manager, only one context's count, commit, abort and retire logic is proved. The APB
+  decoding of ``bhr_ctx``, the fault records, the counters, the ring watermark and the interrupt are not.
+
+Coverage
+--------
+
+``make coverage`` builds every declared test under Verilator with line and branch coverage and runs the
+first seed of each. The other seeds and the ``formal_*`` tests are not run, to keep the target within the
+time of CI. The ``formal_*`` tests run unit testbenches again with the proof checkers bound in, so they
+reach no design code that the unit tests miss (``COVERAGE_SKIP`` in ``dv/coverage/coverage.mk``).
+
+The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
+sort-only build counts toward that build, one that selects the full build counts toward the full build,
+and every other test counts toward both. Each build is then measured over the design files of its file
+list (``rtl/bhr_full.f`` or ``rtl/bhr_sort.f``). The bound checkers (``*_chk.sv``) and the testbenches
+are not measured. A line is reached when every block that holds it ran, and a branch is an arm of an
+``if``, a ``case`` or a conditional operator.
+
+The goal is 90% of lines and 90% of branches in each build. A test that fails under Verilator fails the
+target unless it is listed in ``dv/known_issues.list``, and its data is not merged. With
+``COVERAGE_ENFORCE=1``, as CI runs it, a build below the goal also fails the target, unless
+``dv/known_issues.list`` lists it as ``coverage_full`` or ``coverage_sort`` with its figures.
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason. An entry without a reason,
+or one that matches no coverage point, fails the target.
+
+Running coverage
+~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make BUILD=build JOBS=8 coverage
+   make BUILD=build coverage-report
+
+The second command reports the data of the last run again without building anything, for instance after
+a change of the exclusions. The outputs are in ``build/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - Lines and branches per unit and build, the verdict of each build, cover points and exclusions
+   * - ``missed_full.txt``, ``missed_sort.txt``
+     - Every line and branch not reached, as ``file:line``
+   * - ``annotated/``
+     - The design sources with the count of every point
+   * - ``logs/``
+     - The Verilator, compile and run log of every build and test
+
+Cover points
+~~~~~~~~~~~~
+
+The report lists every cover property and covergroup bin of the runs as hit or missed. The test plan of
+this document names no cover points of its own. The cover properties that exist are those of the proof
+checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``), which run
+in the ``formal_*`` tests of the simulator and so are not in the coverage runs.
+
+Results
+~~~~~~~
+
+These figures come from one run of ``make coverage`` with ``JOBS=2`` on a machine that other jobs kept
+loaded. It took 47 minutes, almost all of it in Verilator and the C++ compiles of 30 models (the two
+top levels took 10 and 11 minutes each), and the 70 runs took 68 seconds together. It was not timed with
+more jobs. The run predates the scheduler's queue module, the node cache's box delivery from both banks
+and the bin manager's high-water count of open rays, and has not been repeated since, so the figures do
+not cover those changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make coverage``)
+     - Runs merged
+     - Lines
+     - Branches
+     - Goal
+   * - Full
+     - 49
+     - 2,985 of 3,001 (99.5%)
+     - 861 of 869 (99.1%)
+     - Met
+   * - Sort-only
+     - 55
+     - 1,639 of 1,648 (99.5%)
+     - 499 of 502 (99.4%)
+     - Met
+
+66 runs passed. ``box_limits``, ``full_errors``, ``full_perf_sort`` and ``full_perf_box`` failed under
+Verilator as they fail in the simulator (see ``dv/known_issues.list``), so their data is not merged.
+``full_reset``, a known issue in the simulator, passed under Verilator. Of the units, only ``bhr_mem``
+is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
+there are the packet writer's arms of the write arbitration, which the full build has no writer to take,
+and in the sort-only build the traversal's read arms, for the same reason. The packet writer is not
+instantiated in the full build, so it is measured only in the sort-only build. The other lines not
+reached are in ``bhr_ncache`` (3), ``bhr_ncache_perf`` (2) and the scheduler (3). The missed points are
+listed in ``missed_full.txt`` and ``missed_sort.txt``.
+
+Verilator measures only procedural code and conditional operators, so a continuous assignment without
+a conditional operator has no line point, and the lines measured (3,001 in the full build) are about a
+quarter of the code lines of the design files. Toggle coverage is not measured. The bound checkers'
+cover properties are not in these runs, as described above.

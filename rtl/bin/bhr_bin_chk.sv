@@ -49,6 +49,7 @@ module bhr_bin_chk
 
     input logic [      1:0][INDEX_W-1:0] free_count,
     input logic [INDEX_W:0]              used,
+    input logic [INDEX_W:0]              open_rays,
 
     input logic     pkt_valid,
     input logic     pkt_ready,
@@ -85,12 +86,14 @@ module bhr_bin_chk
   // Mirrors sampled by the properties
   int           free_shadow        [      2];
   int           listed_total;
+  int           listed_last;
   int           chained_total;
   int           draining_total;
   int           chain_front        [NUM_CTX];
   int           packet_key;
   int           packet_left;
   logic         age_ok;
+  longint       worst_over;
   logic         alloc_free_ok;
   logic         append_ok;
   logic         release_ok;
@@ -190,8 +193,10 @@ module bhr_bin_chk
     packet_ok = 1'b1;
     read_ok = 1'b1;
     age_ok = 1'b1;
+    listed_last = listed_total;
     if (!rst_n) begin
       cycle = 0;
+      worst_over = -1;
       reset_shadow();
     end else begin
       cycle++;
@@ -259,6 +264,9 @@ module bhr_bin_chk
 
       // Open lists are within their age bound
       for (int l = 0; l < LISTS; l++) begin
+        if (list_entries[l].size() != 0 && cycle + 1 - list_arrival[l] - list_limit[l] > worst_over) begin
+          worst_over = cycle + 1 - list_arrival[l] - list_limit[l];
+        end
         if (list_entries[l].size() != 0 &&
             cycle + 1 - list_arrival[l] > list_limit[l] + longint'(AGE_MARGIN)) begin
           age_ok = 1'b0;
@@ -300,6 +308,12 @@ module bhr_bin_chk
       store_ready |-> int'(used) == listed_total + chained_total + draining_total)
   else $error("used %0d does not match the shadow", used);
 
+  // The watermark's count is the listed rays, a cycle late
+  a_open_rays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_ready |-> int'(open_rays) == listed_last)
+  else $error("open ray count %0d, shadow %0d", open_rays, listed_last);
+
   // Exclusive ownership of entries, list lengths, order and packets
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 alloc_free_ok)
@@ -324,6 +338,16 @@ module bhr_bin_chk
   a_read :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 read_ok)
   else $error("a store read was not the last decision");
+
+  // Report the oldest any list grew past its age limit since the last reset, for the age-bound tests
+  final begin
+    if (worst_over >= 0) begin
+      $display("bin checker: worst age overshoot %0d cycles (bound %0d)", worst_over, AGE_MARGIN);
+    end
+    else begin
+      $display("bin checker: no list reached its age limit");
+    end
+  end
 
   a_age_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 age_ok)
@@ -450,6 +474,7 @@ bind bhr_bin bhr_bin_chk #(
     .read_entry    (read_entry),
     .free_count    (free_count),
     .used          (used),
+    .open_rays     (open_rays),
     .pkt_valid     (pkt.valid),
     .pkt_ready     (pkt.ready),
     .pkt_data      (pkt.data),
