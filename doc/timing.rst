@@ -6,9 +6,9 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
 
-The block does not close 400 MHz. Synthesis's own figure misses the clock by 4 ps in the full build and
-meets it by 11 ps in the sort-only build, but the netlist as written misses it by 251 ps in the full build
-and by 148 ps in the sort-only build, and neither build has been laid out. The paths that still fail are
+The block does not close 400 MHz. Synthesis's own figure misses the clock by 4 ps in the full build and by
+22 ps in the sort-only build, the netlist as written misses it by 251 ps in the full build and by 74 ps in
+the sort-only build, and neither build has been laid out. The paths that still fail are
 listed below.
 
 Running synthesis
@@ -121,46 +121,46 @@ flops and do not count the macros.
      - ``make synth-sort``
    * - Cells
      - 1,001,524
-     - 481,681
+     - 483,851
    * - Registers
      - 193,869
-     - 68,687
+     - 68,724
    * - Macros
      - 205
      - 45
    * - Area
      - 214,740
-     - 114,595
+     - 114,742
    * - Worst slack, synthesis's own
      - -4
-     - 11
+     - -22
    * - Estimate, register to register
      - 22
-     - 68
+     - 80
    * - Netlist, worst slack
      - -251
-     - -148
+     - -74
    * - Netlist, register to register
      - -251
-     - -148
+     - -54
    * - Failing endpoints, in all and between registers
      - 716, 704
-     - 36, 5
+     - 19, 5
    * - Run time with 4 threads on a shared machine
      - 5 min 56 s
-     - 3 min 10 s
+     - 5 min 16 s
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays). By the layout
 estimate the latest paths of both builds end at top outputs. In the full build they are ``rst_n`` to the hit
 unit's ``verdict_ready`` (-4 ps) and ``ctx_select_q`` of the context manager through the ring-pointer check
-to ``pslverr`` (-0.5 ps). In the sort-only build the path to ``pslverr`` is the latest (11 ps).
+to ``pslverr`` (-0.5 ps). In the sort-only build the path to ``pslverr`` is the latest (-22 ps).
 
 Units
 -----
 
-Each row was measured by the ``make`` target in its second column, and ``make synth`` gave the same
-figures for every unit and both builds (15 min 56 s in all with 4 threads). Slacks are in ps, and area is
+Each row was measured by the ``make`` target in its second column. ``make synth`` runs every one of them
+and both builds, in about 16 minutes with 4 threads. Slacks are in ps, and area is
 in square micrometres. A unit's worst slack is mostly that of a port path (see below).
 
 .. list-table::
@@ -416,22 +416,19 @@ node cache, and by 251 ps in the run below.
      - Path
      - Worst slack
      - Endpoints
-   * - Packet writer fault record
-     - ``error_q_ctx`` of the writer to its ``fault`` record (a context select into the record)
-     - -148
-     - 4
    * - APB read
-     - ``paddr`` to ``read_data_q`` and ``error_q`` of the context manager
-     - -132
-     - 27
-   * - Intake to the in-flight count
-     - ``ray_valid`` through the acceptance to ``inflight_q`` of context 0
-     - -116
-     - 4
-   * - Between two units
-     - ``rptr_q`` of a context to the packet writer's ``room0_q``
-     - -3
-     - 1
+     - ``paddr`` to ``read_data_q`` of the context manager
+     - -74
+     - 14
+   * - FP32 stage in the key generator
+     - a multiplier's first stage (``g_mul[2].u_mul``, ``s1_part`` to ``s2_product``)
+     - -54
+     - 3
+   * - Packet writer fault record
+     - ``error_q_ctx`` of the writer to the address of its ``fault`` record (the ring base and size selected
+       by context, then the entry address)
+     - -17
+     - 2
 
 Between registers, the unit runs fail only in the box tester (the bracket, widening and clip stages and a
 slab subtraction, -127 ps at 121 endpoints), the triangle tester (a plane subtraction into the edge
