@@ -6,9 +6,9 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
 
-The block does not close 400 MHz. Synthesis's own figure misses the clock by 4 ps in the full build and by
-22 ps in the sort-only build, the netlist as written misses it by 251 ps in the full build and by 74 ps in
-the sort-only build, and neither build has been laid out. The paths that still fail are
+The block does not close 400 MHz. Synthesis's own figure meets the clock by 5 ps in the full build and
+misses it by 22 ps in the sort-only build, the netlist as written misses it by 278 ps in the full build and
+by 74 ps in the sort-only build, and neither build has been laid out. The paths that still fail are
 listed below.
 
 Running synthesis
@@ -120,41 +120,42 @@ flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,001,524
+     - 998,266
      - 483,851
    * - Registers
-     - 193,869
+     - 193,893
      - 68,724
    * - Macros
      - 205
      - 45
    * - Area
-     - 214,740
+     - 214,656
      - 114,742
    * - Worst slack, synthesis's own
-     - -4
+     - 5
      - -22
    * - Estimate, register to register
-     - 22
+     - 7
      - 80
    * - Netlist, worst slack
-     - -251
+     - -278
      - -74
    * - Netlist, register to register
-     - -251
+     - -278
      - -54
    * - Failing endpoints, in all and between registers
-     - 716, 704
+     - 683, 676
      - 19, 5
    * - Run time with 4 threads on a shared machine
-     - 5 min 56 s
+     - 8 min 21 s
      - 5 min 16 s
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays). By the layout
-estimate the latest paths of both builds end at top outputs. In the full build they are ``rst_n`` to the hit
-unit's ``verdict_ready`` (-4 ps) and ``ctx_select_q`` of the context manager through the ring-pointer check
-to ``pslverr`` (-0.5 ps). In the sort-only build the path to ``pslverr`` is the latest (-22 ps).
+estimate the latest paths of both builds end at top outputs. In the full build they are ``rst_n`` to
+``irq`` (5 ps), then a path of the hit unit between registers (``tri_q_valid`` to the update stage's
+``s1_within``, 7 ps) and ``ctx_select_q`` of the context manager through the ring-pointer check to
+``pslverr`` (9 ps). In the sort-only build the path to ``pslverr`` is the latest (-22 ps).
 
 Units
 -----
@@ -359,8 +360,8 @@ Paths that miss the clock
 
 The tables group the failing endpoints of the netlist as written by cause. Synthesis trades the time that
 its estimate leaves for area, so these figures move between runs of nearly equal RTL. The box tester's
-bracket stage, for example, missed by 202 ps in another run of the full build that differed only in the
-node cache, and by 251 ps in the run below.
+bracket stage, for example, missed by 202 ps and 251 ps in two other runs of the full build with the same
+box tester, and by 278 ps in the run below.
 
 .. list-table:: Full build, ``make synth-full``
    :header-rows: 1
@@ -371,43 +372,38 @@ node cache, and by 251 ps in the run below.
      - Endpoints
    * - Box tester bracket stage
      - ``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``
-     - -251
-     - 334
+     - -278
+     - 394
    * - Box tester clip stages
      - ``reduce_near`` to ``clip_entry`` and ``reduce_far`` to ``clip_exit``
-     - -165
-     - 96
+     - -114
+     - 107
+   * - Instance transformer
+     - the last stage of its ray setup's reciprocal (``u_setup.u_rcp_x``), the issue state's row select into
+       the first stage of the transform multipliers (``issue_state`` to ``u_dir_mul`` and ``u_org_mul``), and
+       the origin offset adder's normalize stage
+     - -107
+     - 51
    * - FP32 stages in the box tester
-     - the slab subtraction's alignment stage (``u_diff_pipe`` to ``g_diff_child[*]...u_sub.s1_aligned``),
-       the first stage of the limit and slab multipliers, and the plane placement adders
-     - -154
-     - 188
-   * - APB read
-     - ``psel`` and ``paddr`` to ``read_data_q`` of the context manager
-     - -148
-     - 12
+     - the slab subtraction's alignment and normalize stages (``g_diff_child[*]...u_sub``)
+     - -106
+     - 69
    * - FP32 stages in the triangle tester
-     - the determinant adder's normalize stage (``u_det``), the shear, edge and depth multipliers' first
-       stage, and the vertex subtraction stages
-     - -72
-     - 57
+     - the vertex subtraction's normalize stage (``g_rel_vertex[*]...u_sub``)
+     - -77
+     - 25
    * - FP32 stages in the key generator
-     - the origin adders' alignment stage (``add_org`` to ``g_add[*].u_add.s1_aligned``) and a multiplier's
-       first stage
-     - -59
-     - 11
-   * - FP32 stages of the ray setup in the scheduler's admission
-     - the shear multipliers' first stage (``u_admit.u_setup.u_shear_x``, ``u_shear_y``)
+     - the origin adders' alignment stage (``add_org`` and ``add_neg_min`` to ``g_add[*].u_add.s1_aligned``)
      - -55
-     - 4
-   * - Scheduler refill
-     - ``issue_slot`` of ``u_refill`` to the read address skid buffer ``u_ar``
-     - -49
+     - 24
+   * - APB read
+     - ``paddr`` and ``psel`` to ``read_data_q`` of the context manager
+     - -43
+     - 7
+   * - FP32 stages of the ray setup in the scheduler's admission
+     - the reciprocal's last stage (``u_admit.u_setup.u_rcp_x``, ``u_rcp_y``)
+     - -26
      - 6
-   * - FP32 stages in the instance transformer
-     - the origin multipliers' first stage and the pair adder's alignment stage
-     - -45
-     - 8
 
 .. list-table:: Sort-only build, ``make synth-sort``
    :header-rows: 1
