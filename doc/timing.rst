@@ -202,26 +202,26 @@ in square micrometres. A unit's worst slack is mostly that of a port path (see b
      - 12, 0
    * - Bin manager, full build
      - ``make synth-bin_full``
-     - 165,215
-     - 27,063
+     - 165,585
+     - 27,094
      - 16
-     - 46,636
+     - 46,656
      - -601
-     - 182
+     - 90
      - -608
-     - 60
+     - 157
      - 26, 0
    * - Bin manager, sort-only build
      - ``make synth-bin_sort``
-     - 435,843
-     - 54,426
+     - 435,984
+     - 54,463
      - 32
-     - 104,777
-     - -78
-     - 11
-     - -601
-     - 18
-     - 42, 0
+     - 104,661
+     - -99
+     - 38
+     - -805
+     - 278
+     - 26, 0
    * - Bin manager, small sizes of the formal harness
      - ``make synth-bin_small``
      - 37,276
@@ -431,7 +431,8 @@ slab subtraction, -127 ps at 121 endpoints), the triangle tester (a plane subtra
 multipliers, -73 ps at 4 endpoints) and the scheduler (the refill issue slot into its read address buffer,
 -12 ps, and the ray setup's reciprocal, -1 ps). The other failing endpoints of the unit runs are port paths,
 timed with the top's budget as Constraints explains. The table gives the worst of each and the delay inside
-the unit, which is within the unit budgets in every case. No port path fails in the node cache, box tester,
+the unit. Every one is within the unit budgets but ``flush`` to ``flush_busy`` in the sort-only bin manager,
+which takes 255 ps against the 250 ps of a feed-through. No port path fails in the node cache, box tester,
 triangle tester, instance transformer or ray setup.
 
 .. list-table:: Port paths of the unit runs
@@ -451,15 +452,15 @@ triangle tester, instance transformer or ray setup.
        (feed-through)
      - -663
      - 113 ps
-   * - bin
+   * - bin, full build
      - ``flush`` to ``flush_busy``, ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet``
-       (feed-through)
-     - -608
-     - 58 ps
+       (feed-through), and ``ray_valid`` to the intake's ``room`` (input to register)
+     - -608, -28
+     - 58 ps, about 950 ps
    * - bin, sort-only build
-     - ``ray_valid`` to the intake register (input to register)
-     - -34
-     - about 955 ps
+     - the same paths
+     - -805, -11
+     - 255 ps, about 930 ps
    * - hit
      - ``source_valid`` to ``source_ready`` (feed-through)
      - -612
