@@ -45,24 +45,40 @@ package bhr_ray_tb_pkg;
   function automatic write_rec_t read_ray_write(int fd);
     write_rec_t rec;
     logic [31:0] rcp_x, rcp_y, rcp_z, ovf, kx, ky, kz, sx, sy, sz;
+    logic [31:0] level, slot, wait_res, org_x, org_y, org_z, dir_x, dir_y, dir_z, tmin;
+    logic [31:0] ray_flags, inst_id, inst_flags;
     int code;
+    // Scan into whole words first, because Verilator cannot scan into fields of a packed struct
     code = $fscanf(
         fd,
         "%h %h %h %h %h %h %h %h %h %h %h %h %h",
-        rec.level,
-        rec.slot,
-        rec.wait_res,
-        rec.ray.org.x,
-        rec.ray.org.y,
-        rec.ray.org.z,
-        rec.ray.dir.x,
-        rec.ray.dir.y,
-        rec.ray.dir.z,
-        rec.ray.tmin,
-        rec.ray.ray_flags,
-        rec.ray.inst_id,
-        rec.ray.inst_flags
+        level,
+        slot,
+        wait_res,
+        org_x,
+        org_y,
+        org_z,
+        dir_x,
+        dir_y,
+        dir_z,
+        tmin,
+        ray_flags,
+        inst_id,
+        inst_flags
     );
+    rec.level          = $bits(rec.level)'(level);
+    rec.slot           = $bits(rec.slot)'(slot);
+    rec.wait_res       = $bits(rec.wait_res)'(wait_res);
+    rec.ray.org.x      = org_x;
+    rec.ray.org.y      = org_y;
+    rec.ray.org.z      = org_z;
+    rec.ray.dir.x      = dir_x;
+    rec.ray.dir.y      = dir_y;
+    rec.ray.dir.z      = dir_z;
+    rec.ray.tmin       = tmin;
+    rec.ray.ray_flags  = $bits(rec.ray.ray_flags)'(ray_flags);
+    rec.ray.inst_id    = $bits(rec.ray.inst_id)'(inst_id);
+    rec.ray.inst_flags = $bits(rec.ray.inst_flags)'(inst_flags);
     if (code != 13) begin
       $fatal(1, "short ray record");
     end

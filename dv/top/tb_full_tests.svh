@@ -347,6 +347,8 @@
       longint done;
       commit_now(1, done);
       commit_now(2, done);
+      // a ray accepted in the cycle a commit fires keeps the old root
+      while (cycle < done + 2) @(posedge clk);
     end
     queue_scene(0, 300, 0, 4'b0110);
     wait_sent();

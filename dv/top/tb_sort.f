@@ -1,4 +1,4 @@
--f rtl/bhr_sort.f
+-f rtl/bhr_full.f
 dv/model/bhr_model_pkg.sv
 -f dv/bfm/bfm.f
 +incdir+dv/top

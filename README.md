@@ -79,9 +79,13 @@ software is `include/bhr_regs.h`.
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.4% | `make coverage` |
 | Formal proofs | every proof passes | 25 of 26 tasks pass, `bhr_ctx.prove` open | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 59 rows: MUTANT_SUMMARY | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 59 rows: 51 killed, 3 proved equivalent, 2 waived, 3 open (below) | `make mutants` |
 
-SYNTH_SUMMARY
+Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
+The full build has 998,266 cells, 193,893 registers and 205 macros in 214,656 um2, the sort-only build
+483,851 cells, 68,724 registers and 45 macros in 114,742 um2. By synthesis's own layout estimate the full
+build meets 400 MHz with 5 ps to spare and the sort-only build misses by 22 ps. On the written netlist they
+miss by 278 ps and 74 ps. One unit, the FP32 adder, was placed and routed with no violations (`make pnr`).
 
 ## Known issues
 
@@ -93,7 +97,9 @@ SYNTH_SUMMARY
 - The triangle tester is 40 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles and multiplies of four at 400 MHz, its chain of five adds, three multiplies and a reciprocal
   cannot be shorter (`doc/tri.rst`).
-- TIMING_KNOWN
+- Timing at 400 MHz is not closed. On the written netlist the full build misses by 278 ps, in the box
+  tester's bracket and clip stages, the instance transformer's reciprocal and row select and FP32
+  subtraction stages, and the sort-only build by 74 ps, in the APB read path (`doc/timing.rst`).
 - `bhr_ctx.prove` is open. The unbounded proof of the context manager's commit rule finds a counterexample in
   which the ring pointers move for a packet whose rays are no longer counted. The memory port never does that,
   but the harness does not state it yet.
