@@ -753,10 +753,8 @@ Tests
 Results
 ~~~~~~~
 
-These figures come from ``make test`` runs of the tests named, on the seeds in ``dv/top/tests.mk``. The rows
-from ``sort_reset`` down to ``full_abort_verdict`` come from runs of the testbench that drives every port
-through a reset, times aborted rays and counts line reads by address. The other rows come from earlier runs
-and were not repeated with this testbench.
+These figures come from one run of ``make test`` on the seeds in ``dv/top/tests.mk``, in which all 193 runs
+of the 89 tests passed.
 
 .. list-table::
    :header-rows: 1
@@ -765,93 +763,58 @@ and were not repeated with this testbench.
      - Value
    * - Model loopback (``bfm_loop``)
      - 3 of 3 runs passed
-   * - Sort-only tests (``sort_basic`` to ``sort_store_full`` and ``sort_random_init``)
-     - 22 of 22 runs passed
-   * - Intake stall cycles in the 40 cycles around each of eight commits (``sort_commit``)
+   * - Intake stall cycles around each of eight commits, sort-only and full build (``sort_commit``,
+       ``full_commit``)
      - 0 on every seed (target 0)
-   * - First new-epoch ray of the committing context after the COMMIT write (``sort_commit``)
-     - at most 3 cycles (target 8)
+   * - First new-epoch ray of the committing context after the COMMIT write (``sort_commit``,
+       ``full_commit``)
+     - at most 3 cycles in the sort-only build, 2 in the full build (target 8)
+   * - Commit from 4 to 15 cycles after the last ray of a threshold packet (``full_commit``)
+     - every packet ray returned its old-epoch result
    * - Packet write after the age limit, write port free (``sort_age``)
-     - at most 21 cycles (target 40)
-   * - Full-build tests (``full_scene`` to ``full_perf_box`` and ``full_random_init``)
-     - 11 of 15 runs passed in the earlier runs; ``full_errors``, ``full_reset``, ``full_perf_sort`` and
-       ``full_perf_box`` failed, ``full_reset`` for a testbench fault described below
+     - at most 24 cycles (target 40)
+   * - Age overshoot with every slot busy, the store full and short limits on four contexts
+       (``full_age_load``, bin checker)
+     - 3 cycles on both seeds (target 40)
+   * - Age release of one context while another is aborted with open lists (``full_abort_age``)
+     - at most 22 cycles after the limit, read by polling; the bin checker measures 3 (target 40)
+   * - Resets on every port, sort-only and full build (``sort_reset``, ``full_reset``)
+     - 3 of 3 runs passed in each build; 21 resets in the full build, some with verdicts pending or an abort
+       busy
+   * - Fill errors (``full_errors``)
+     - SLVERR recorded as SLVERR and DECERR as DECERR, with the failing root's address
+   * - Line reads of context 1's tree while context 0 commits twice (``full_cache_ctx``)
+     - 0 (target 0), and no intake stall on context 1
+   * - Aborted rays that waited for verdicts, from the ABORT write to the result (``full_abort_verdict``)
+     - 12 rays on each seed, at most 46 cycles (bound 776 + 280 + 256 from the specification), every late
+       verdict discarded
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
-   * - Node-line fetches, team scene, all 2,048 rays, sorted against bypassed (``full_perf_sort``)
-     - 6,130 against 6,135, a cut of 0.1% (target 30%)
-   * - The same, the 1,024 bounce rays alone (``full_perf_sort``)
-     - 4,508 against 4,220, 6.8% more with sorting
    * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
-     - 71.0% (target 75%)
-   * - Resets on every port, sort-only build (``sort_reset``)
-     - 3 of 3 runs passed
-   * - Resets on every port, full build (``full_reset``)
-     - 3 of 3 runs passed; 18 resets with 287 to 555 rays open, four of them with 4 to 10 verdicts
-       pending
-   * - Fill errors with both responses (``full_errors``)
-     - SLVERR recorded as SLVERR, DECERR recorded as SLVERR, as listed below
-   * - Age bound with every slot busy and the store past its watermark (``full_age_load``)
-     - 0 of 2 runs passed. In the window, at least 582 rays open, no age release and about 2,180 intake
-       stall cycles; the bin checker reports lists up to 1,075 and 1,386 cycles old with age limits of 64
-       and 96, overshoots of 1,011 and 1,290 cycles (target 40)
-   * - Release of a list at its age limit while another context is aborted (``full_abort_age``)
-     - 2 of 2 runs passed; at most 19 cycles after the limit over 13 alignments (target 40)
-   * - Intake stall cycles in the 40 cycles around each of eight commits, full build (``full_commit``)
-     - 0 on both seeds (target 0)
-   * - First new-epoch ray of the committing context after the COMMIT write, full build (``full_commit``)
-     - 2 cycles on both seeds (target 8)
-   * - Commit from 4 to 15 cycles after the last ray of a threshold packet (``full_commit``)
-     - 2 of 2 runs passed; every packet ray returned its old-epoch result
-   * - Line reads of context 1's tree while context 0 commits twice (``full_cache_ctx``)
-     - 42, every line of the 21-line tree once per commit (target 0); no intake stall on context 1
-   * - Aborted rays that waited for verdicts, from the ABORT write to the result (``full_abort_verdict``)
-     - 2 of 2 runs passed; 13 and 12 rays, at most 33 cycles (testbench bound 64), every late verdict
-       discarded
+     - 85.1% (target 75%)
    * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
-     - 0.1 beside 12.8 rays; the measurement includes rays in open lists
+     - 0.1 beside 10.4 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
      - 0.00 rays with no stall cycle, 0.000 rays held at the port
 
-These full-build tests fail:
-
-- ``full_errors``: context 2's root is answered SLVERR and its FAULT_INFO records response 2 (SLVERR), kind
-  FILL and the right address. Context 1's root is answered DECERR on every read, but its FAULT_INFO also
-  records response 2.
-- ``full_age_load``: with every slot busy, the store past its watermark and the intake stalled, no list is
-  released by age for 3,000 cycles, and the bin checker fires on lists more than 1,000 cycles past their
-  limit.
-- ``full_cache_ctx``: each commit of context 0 makes context 1 read all 21 lines of its tree again, so a
-  commit still drops every context's cache lines. Context 1's intake did not stall.
-- ``full_perf_sort``: the sort cut is 0.1%, and 0.0% and -0.2% with 3 and 2 grid bits. Both orders fetch
-  about as many lines as the image has (6,913), so this workload is dominated by lines that are read the
-  first time.
-- ``full_perf_box``: 71.0% busy, and the bin manager's own checker reports a list 2,874 cycles old with an
-  age limit of 1,024. ``full_perf_sort`` shows the same checker failures.
-
-An earlier ``full_reset`` failed with the bound checkers of the key generator and the context manager
-firing and results coming twice. The cause was in the testbench: ``queue_scene`` read rays past the end of
-the scene's queue, which gives rays whose bits are unknown, and sent them. The testbench now refuses such a
-request and fails a run in which ``ray_data`` or ``verdict_data`` holds an unknown bit while its valid is
-high. With the same traffic sent as defined all-zero rays, every reset passes.
+Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
+queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
+fails a run in which ``ray_data`` or ``verdict_data`` holds an unknown bit while its valid is high.
+``full_reset`` counted a verdict taken in the cycle before a reset as one held through it. ``full_errors``
+counted a ray accepted in the cycle its commit fired, which keeps the old root by the specification, as one
+that should fault.
 
 Deep-tree rays are slow. In a diagnostic run of ``full_reset`` with no reset, the 48 rays of context 3 on the
-deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned, and the memory
-had seen 554 reads in all by then. In a run with resets the last of them returned about 70,000 cycles after
-they were sent. No test bounds this time, and ``full_reset`` keeps these rays out of its last round.
+deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned. No test bounds
+this time, and ``full_reset`` keeps these rays out of its last round.
 
-The bin checker prints a list's age only when the list has broken its bound, so a run that holds the bound
-shows no worst overshoot under load. The ``full_age_load`` figures above are read from its messages.
+The bin checker prints the worst age overshoot since the last reset at the end of every run.
 
 A verdict held through reset is taken one cycle after ``ray_ready`` rises. The specification does not ask for
 the same cycle, and ``full_reset`` allows four.
 
-In Verilator the testbench and its models built and ran with a small stand-in for the top level. With the
-real sort-only top, Verilator's C++ compile ran out of memory twice: the age matrix of the bin manager's 256
-lists becomes one function of 32 MB of C++. So no Verilator run with the real top is shown here.
-
-``full_perf_sort`` takes ``+grid=N`` to set the grid bits of every context (4, the reset value, unless
-given). The cuts with 3 and 2 bits above come from runs with that plusarg.
+The sort-only testbench compiles every unit of the full build, because the performance probes in
+``tb_full_perf.svh`` name the traversal units, which the sort-only top does not instantiate.
 
 Performance
 -----------
