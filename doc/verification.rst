@@ -1045,7 +1045,9 @@ Box tester results
 ~~~~~~~~~~~~~~~~~~
 
 These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,003 cycles with at least 823 rays
-open.
+open, in a run made before the bin manager counted only the rays of open lists against its watermark. The
+same test on the current design gives 85.1% busy, lookup ready low on 25.3% and 24.1% of the cycles, hit
+rates of 75.3% and 73.5% and 9.13 and 9.41 busy MSHRs in banks 0 and 1.
 
 .. list-table::
    :header-rows: 1
