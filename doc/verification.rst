@@ -1565,12 +1565,9 @@ in the ``formal_*`` tests of the simulator and so are not in the coverage runs.
 Results
 ~~~~~~~
 
-These figures come from one run of ``make coverage`` with ``JOBS=2`` on a machine that other jobs kept
-loaded. It took 47 minutes, almost all of it in Verilator and the C++ compiles of 30 models (the two
-top levels took 10 and 11 minutes each), and the 70 runs took 68 seconds together. It was not timed with
-more jobs. The run predates the scheduler's queue module, the node cache's box delivery from both banks
-and the bin manager's high-water count of open rays, and has not been repeated since, so the figures do
-not cover those changes.
+These figures come from one run of ``make coverage`` with ``JOBS=8`` inside ``.ci/run`` on the design as it
+stands, which took 616 seconds, almost all of it in Verilator and the C++ compiles of 32 models. All 80
+runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -1581,27 +1578,24 @@ not cover those changes.
      - Branches
      - Goal
    * - Full
-     - 49
-     - 2,985 of 3,001 (99.5%)
-     - 861 of 869 (99.1%)
+     - 63
+     - 3,357 of 3,376 (99.4%)
+     - 989 of 998 (99.1%)
      - Met
    * - Sort-only
-     - 55
-     - 1,639 of 1,648 (99.5%)
-     - 499 of 502 (99.4%)
+     - 61
+     - 1,774 of 1,783 (99.5%)
+     - 551 of 554 (99.5%)
      - Met
 
-66 runs passed. ``box_limits``, ``full_errors``, ``full_perf_sort`` and ``full_perf_box`` failed under
-Verilator as they fail in the simulator (see ``dv/known_issues.list``), so their data is not merged.
-``full_reset``, a known issue in the simulator, passed under Verilator. Of the units, only ``bhr_mem``
-is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
+Of the units, only ``bhr_mem`` is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
 there are the packet writer's arms of the write arbitration, which the full build has no writer to take,
 and in the sort-only build the traversal's read arms, for the same reason. The packet writer is not
 instantiated in the full build, so it is measured only in the sort-only build. The other lines not
-reached are in ``bhr_ncache`` (3), ``bhr_ncache_perf`` (2) and the scheduler (3). The missed points are
+reached are in the box tester (3), the node cache (5) and the scheduler (3). The missed points are
 listed in ``missed_full.txt`` and ``missed_sort.txt``.
 
 Verilator measures only procedural code and conditional operators, so a continuous assignment without
-a conditional operator has no line point, and the lines measured (3,001 in the full build) are about a
+a conditional operator has no line point, and the lines measured (3,376 in the full build) are about a
 quarter of the code lines of the design files. Toggle coverage is not measured. The bound checkers'
 cover properties are not in these runs, as described above.

@@ -77,8 +77,8 @@ software is `include/bhr_regs.h`.
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.4% | `make coverage` |
-| Formal proofs | every proof passes | 25 of 26 tasks pass, `bhr_ctx.prove` open | `make formal` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.4% / 99.5%, branches 99.1% / 99.5% | `make coverage` |
+| Formal proofs | every proof passes | 26 of 27 tasks pass, `bhr_ctx.prove` open | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 59 rows: 51 killed, 3 proved equivalent, 2 waived, 3 open (below) | `make mutants` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
