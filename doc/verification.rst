@@ -1246,7 +1246,8 @@ Results
      - Pass
      - 118 s
 
-The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
+In the run of ``.ci/run`` on the design as it stands, ``make formal`` with ``JOBS=8`` took 104 seconds: 26
+tasks passed and ``bhr_ctx.prove`` failed as the known issue described below. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
 formal`` with ``JOBS=2`` on a machine that other jobs kept loaded, 7 minutes for all 26 tasks, in which
 every task passed. After that run the context manager changed, and ``bhr_ctx.prove`` and
 ``bhr_ctx.cover`` were run again on their own, as described below. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
