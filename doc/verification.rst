@@ -262,7 +262,7 @@ checker or the cycle watchdog fires. A build error, a wall-clock time-out, a lin
 mutant that is neither proved equivalent nor waived all fail the target, except a survivor that
 ``dv/known_issues.list`` names by its row, which is counted apart as a known issue. The closing line counts
 killed, equivalent and waived mutants and listed survivors as passed. The results of the last run are in ``build/mutants/results.tsv``.
-You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="m055 m056"``.
+You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="m055 m057"``.
 
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
@@ -333,7 +333,10 @@ unit whose tests passed: the scheduler, the box and triangle testers, the instan
 and the ray setup (``m031`` to ``m054``, one draw with ``--each 4``), then the bin manager (``m055`` to
 ``m058``) and the node cache (``m059`` to ``m062``). The rows of the ray setup name the box and triangle
 tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Three rows of the
-first draw have left the table because their lines are gone (``m013``, ``m017`` and ``m021``).
+first draw have left the table because their lines are gone (``m013``, ``m017`` and ``m021``), and one of the
+bin manager's (``m056``), whose line the watermark's hold rewrote. The runner follows a drawn line that edits
+above it have moved: to the line with the same text nearest to the drawn number, when no other line with that
+text is as near.
 
 .. list-table::
    :header-rows: 1
@@ -448,6 +451,10 @@ below it) are equivalent, but neither proof finishes. In both units Yosys stops 
 ``m058`` resets ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read
 only for an open list, so the mutant is equivalent from reset on. It is not equivalent register for
 register, and both waivers are taken.
+
+In the run of ``.ci/run`` on eight jobs, ``make mutants`` took 549 seconds: 50 killed, 3 proved
+equivalent, 2 waived and 2 listed survivors, with ``m056`` and ``m058`` not run because their lines could not
+be found. ``m056`` has since left the table, and the runner now finds ``m058``'s line.
 
 On two jobs of the shared eight-core machine, ``make mutants`` took 17 min 11 s over the table before
 ``m021`` left it and before ``m045`` was marked equivalent: 3 min 25 s for the baseline runs of the 38 named

@@ -39,6 +39,19 @@ timeout 600
 """
 
 
+
+def find_line(lines, row):
+    """The drawn line, or where edits above it moved it: the line with its text nearest to the drawn
+    number, if no other line with that text is as near. None when the line is gone."""
+    drawn = int(row["line"])
+    if drawn <= len(lines) and lines[drawn - 1].strip() == row["old"]:
+        return drawn
+    matches = sorted((abs(index + 1 - drawn), index + 1) for index, text in enumerate(lines)
+                     if text.strip() == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return None
+    return matches[0][1]
+
 def read_table(path):
     rows = []
     for text in Path(path).read_text().split("\n"):
@@ -106,14 +119,10 @@ def prove(row, out):
     # Apply the row to the gate copy
     target = folder / "gate" / Path(row["file"]).name
     lines = target.read_text().split("\n")
-    number = int(row["line"])
-    # Follow a drawn line that edits above it have moved, as long as its text is unique
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            print(f"prove {row['id']}: line {number} of {row['file']} no longer reads as in the table")
-            return False
-        number = matches[0]
+    number = find_line(lines, row)
+    if number is None:
+        print(f"prove {row['id']}: line {row['line']} of {row['file']} no longer reads as in the table")
+        return False
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))

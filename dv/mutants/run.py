@@ -168,13 +168,9 @@ def run_mutant(row, tests, options):
     with open(folder / "mutant.log", "w") as log:
         target = folder / row["file"]
         lines = target.read_text().split("\n")
-        # Follow a drawn line that edits above it have moved, as long as its text is unique
-        number = row["line"]
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-            if len(matches) != 1:
-                return "line gone", "", "", f"line {row['line']} of {row['file']} no longer reads as in the table"
-            number = matches[0]
+        number = prove.find_line(lines, row)
+        if number is None:
+            return "line gone", "", "", f"line {row['line']} of {row['file']} no longer reads as in the table"
         old_line = lines[number - 1]
         indent = old_line[:len(old_line) - len(old_line.lstrip())]
         lines[number - 1] = indent + row["new"]
