@@ -58,7 +58,7 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 ## Using it
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the packages the tests import and runs
-`make lint test elab` as a first stage, then `make coverage formal mutants perf` as a second stage, and
+`make lint test elab` as a first stage, then `make perf coverage formal mutants` as a second stage, and
 fails if any of them fails. `make help` lists every target, among them `make model` (protocol models of the
 node cache), `make synth` and `make pnr`, which run outside CI. Everything that names a particular
 simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
@@ -79,7 +79,7 @@ software is `include/bhr_regs.h`.
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.4% / 99.5%, branches 99.1% / 99.5% | `make coverage` |
 | Formal proofs | every proof passes | 26 of 27 tasks pass, `bhr_ctx.prove` open | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 59 rows: 51 killed, 3 proved equivalent, 2 waived, 3 open (below) | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 58 rows: 50 killed, 3 proved equivalent, 2 waived, 3 open (below) | `make mutants` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
 The full build has 998,266 cells, 193,893 registers and 205 macros in 214,656 um2, the sort-only build
