@@ -294,7 +294,8 @@ module bhr_tri_tb;
     if (tests.size() == 0) begin
       $fatal(1, "no triangles to test");
     end
-    watchdog = 40 * (tests.size() + writes.size()) + 2000;
+    // Allow every test and write a full pass through the pipeline
+    watchdog = u_dut.LATENCY * (tests.size() + writes.size()) + 2000;
 
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;

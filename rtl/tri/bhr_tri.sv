@@ -16,8 +16,8 @@ module bhr_tri
 
   // Cycles from the pop to the result: read and permute, then the operation chain of the test
   // (subtract, shear product, shear subtract, edge products, edge subtract, two determinant adds,
-  // reciprocal, scale) and the range check
-  localparam int LATENCY = 2 + 5 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT + 1;
+  // reciprocal, scale). The range check lies on the output path.
+  localparam int LATENCY = 2 + 5 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT;
 
   // The depth numerator runs beside the determinant and its reciprocal and waits for them
   localparam int DEPTH_WAIT = FP_RCP_LAT - FP_MUL_LAT;
@@ -497,7 +497,7 @@ module bhr_tri
   fp32_t depth_partial;
   fp32_t depth_w[FP_ADD_LAT];
   fp32_t depth_num;
-  fp32_t depth_late[DEPTH_WAIT+1];
+  fp32_t depth_late[DEPTH_WAIT];
 
   bhr_fp_add u_depth_partial (
       .clk(clk),
@@ -523,12 +523,11 @@ module bhr_tri
   );
 
   always_ff @(posedge clk) begin
-    for (int stage = 1; stage <= DEPTH_WAIT; stage++) begin
+    depth_late[0] <= depth_num;
+    for (int stage = 1; stage < DEPTH_WAIT; stage++) begin
       depth_late[stage] <= depth_late[stage-1];
     end
   end
-
-  assign depth_late[0] = depth_num;
 
   // Finish the determinant
 
@@ -649,7 +648,7 @@ module bhr_tri
 
   bhr_fp_mul u_hit_t (
       .clk(clk),
-      .a  (depth_late[DEPTH_WAIT]),
+      .a  (depth_late[DEPTH_WAIT-1]),
       .b  (det_rcp),
       .y  (hit_dist)
   );
@@ -692,7 +691,7 @@ module bhr_tri
       .out_data (range_fwd)
   );
 
-  // Check the range and register the result
+  // Check the range on the way out, because the hit unit registers the result as it arrives
 
   logic     hit;
   tri_res_t range_res;
@@ -718,24 +717,7 @@ module bhr_tri
     end
   end
 
-  logic     result_valid;
-  tri_res_t result_data;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result_valid <= 1'b0;
-    end else begin
-      result_valid <= range_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (range_valid) begin
-      result_data <= range_res;
-    end
-  end
-
-  assign result.valid = result_valid;
-  assign result.data  = result_data;
+  assign result.valid = range_valid;
+  assign result.data  = range_res;
 
 endmodule
