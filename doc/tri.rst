@@ -4,7 +4,7 @@ Triangle tester
 The triangle tester (``bhr_tri``) runs one watertight ray-triangle test per cycle. It follows the
 Triangle test of the interface specification operation by operation, with the ray's shear constants
 and round to nearest even throughout, so its results match a reference model bit for bit. The pipeline
-never stalls. A triangle taken from the input queue leaves exactly 40 cycles later.
+never stalls. A triangle taken from the input queue leaves exactly 39 cycles later.
 
 Ports
 -----
@@ -29,7 +29,7 @@ Ports
      - Closest hit distance of every slot, from the hit unit
    * - ``result``
      - ``bhr_pipe_if.src`` of ``tri_res_t``
-     - One result per triangle, to the hit unit
+     - One result per triangle, to the hit unit, which must register it
    * - ``evt``
      - ``bhr_evt_if.tri_tester``
      - ``perf_tri_test``, one pulse per triangle taken
@@ -75,13 +75,25 @@ ray's axes first, so every later stage works on the ``kx``, ``ky`` and ``kz`` co
    * - 35 to 38
      - ``t``, ``u``, ``v`` = ``T``, ``V``, ``W`` times the reciprocal, and the read of ``closest_t``
    * - 39
-     - Range check ``tmin <= t <= tc``, result register, result in stage 40
+     - Range check ``tmin <= t <= tc`` on the output path, result valid
 
-The depth is set by the operations that must run one after another: five additions, three
-multiplications and the reciprocal, which take 3 + 5 ``FP_ADD_LAT`` + 3 ``FP_MUL_LAT`` + ``FP_RCP_LAT``
-cycles with the read, the permutation and the result register. The depth sum and the reciprocal run side
-by side, so the sum adds nothing. The requirements ask for about 14 stages, which would need FP32 operations
-of one or two cycles at 400 MHz. The library's are longer (see FP32 library), so this target is not met.
+The depth is set by the operations that must run one after another. After the RAM read and the
+permutation come five additions, three multiplications and the reciprocal, in the order that the
+specification gives, so the tester takes 2 + 5 ``FP_ADD_LAT`` + 3 ``FP_MUL_LAT`` + ``FP_RCP_LAT`` cycles,
+39 with the library's latencies of 3, 4 and 10 cycles. The depth sum and its three products run beside the
+determinant and its reciprocal, and the sign, zero, facing and culling tests take no cycle of their own.
+The range check has no cycle either. It lies between the last multiplier register and the port, within
+the budget of a register to a unit output (see Timing and area, Unit budgets), and the hit unit registers
+the result.
+
+The requirements ask for about 14 stages. That would need FP32 operations of one or two cycles, and the
+library's adder, multiplier and reciprocal take 3, 4 and 10 cycles to meet 400 MHz (see FP32 library), so
+the target is not met. Two further shortcuts do not apply. The reciprocal cannot leave the chain, because
+a hit needs ``tmin <= t <= tc`` on the rounded ``t = mul(T, rcp(det))``. Comparing ``T`` with the range
+scaled by ``det``, as the reference code of Woop, Benthin and Wald's Watertight Ray/Triangle Intersection
+does, rounds differently and would change results at the ends of the range. The permutation cannot share a
+cycle with the first subtraction either, because the adder's alignment stage leaves no room for the RAM
+output and the axis select in front of it.
 
 Each edge function is computed from the two vertices of its edge alone (``U`` from ``C`` and ``B``,
 ``V`` from ``A`` and ``C``, ``W`` from ``B`` and ``A``), which is what makes the test watertight.
@@ -103,7 +115,7 @@ Checks
 ------
 
 A bound checker (``bhr_tri_chk``) asserts the credit and queue rules of the box tester, a result
-exactly 40 cycles after each pop, no read of a slot while it is written, known result fields, cleared
+exactly 39 cycles after each pop, no read of a slot while it is written, known result fields, cleared
 fields on a miss and a defined distance on a hit.
 
 Tests
