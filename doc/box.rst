@@ -4,7 +4,7 @@ Box tester
 The box tester (``bhr_box``) tests one ray against the four children of a box node every cycle and
 returns the children it hits, nearest first. It follows the Box test of the interface specification
 operation by operation, so its results match a reference model bit for bit. The pipeline never stalls.
-A node that enters it leaves exactly 17 cycles after it was taken from the input queue.
+A node that enters it leaves exactly 20 cycles after it was taken from the input queue.
 
 Ports
 -----
@@ -61,7 +61,7 @@ cycle after the write. A slot is never written in the cycle in which a node of t
 from the queue, because the RAM macros do not define that read. The scheduler meets both rules,
 because a slot has one operation in flight at a time.
 
-The closest hit distance of the node's slot is read in stage 12 and used in stage 13. It must stay
+The closest hit distance of the node's slot is read in stage 14 and used in stage 15. It must stay
 constant while the node is in the pipeline, which again holds because a slot has at most one
 operation in flight.
 
@@ -81,24 +81,30 @@ Stages are counted in cycles after the node leaves the queue.
      - Scale the 24 quantized planes by their power of two
    * - 2 to 4
      - Add the node origin, rounding lower planes down and upper planes up (24 adders)
+   * - 4
+     - Copy the negated ray origin once for each child
    * - 5 to 7
      - Subtract the ray origin (24 adders), mark far planes
-   * - 8 to 10
+   * - 8 to 11
      - Multiply by the reciprocal direction (24 multipliers), and the largest finite value by the
        reciprocal of each axis for far planes (3 multipliers)
-   * - 11
-     - Bracket each product, form each plane's interval and take the near and far distance of each axis
    * - 12
+     - Bracket each product and form each plane's interval
+   * - 13
+     - Take the near and far distance of each axis from its two planes
+   * - 14
      - Widen the near distances down and the far distances up by 4 ulps (16 on an axis whose reciprocal
        is a denormal), read ``closest_t``
-   * - 13
-     - Fold the near distances with ``tmin`` into the entry and the far distances with the closest hit
-       distance into the exit
-   * - 14
-     - Decide which children are hit, first layer of the sorting network
-   * - 15, 16
-     - Second and third layer of the sorting network
+   * - 15
+     - Fold the near distances of x and y, and of z and ``tmin``, and the far distances of x and y, and
+       of z and the closest hit distance
+   * - 16
+     - Fold each pair into the entry and the exit
    * - 17
+     - Decide which children are hit, first layer of the sorting network
+   * - 18, 19
+     - Second and third layer of the sorting network
+   * - 20
      - Result, with the places behind the hit children cleared
 
 The scaled plane of stage 1 is computed by bit manipulation rather than by a multiplier. An 8-bit
@@ -115,18 +121,18 @@ A plane is far when its difference from the ray origin overflowed although both 
 product is then the product of the largest finite value with the reciprocal, with the sign of the
 difference applied, so the three extra multipliers serve all 24 planes.
 
-Every stage from 11 to 16 holds at most one FP32 compare in series. Stage 13 forms each entry as
-``max(max(max(near_x, near_y), near_z), tmin)`` from the six compares of its four operands side by side,
-selecting the operand that the chain in the specification would keep, so the result is the same to the
-sign of a zero, and each exit the same way. In stage 14 the compares of the first sorting layer run beside
-the hit decision. The compares of stages 11 and 13 use an integer order key, the value with every bit
-inverted when it is negative and nonzero and with the sign bit set otherwise, whose unsigned order is that
-of FP32 values with both zeros equal. No NaN reaches these stages, because the bounds are never NaN, a ray
-with a NaN field is invalid, and a hit distance is accepted only between ``tmin`` and the closest
-distance. The sorting network has one layer of compare-and-swap per stage. A swap is made when the later
-item is a hit and the earlier one a miss, or both are hits and the later entry is smaller, or the entries
-are equal and the later child has the lower index. Equal entries therefore keep the order of the child
-indices, and a +0 entry and a -0 entry count as equal.
+Every stage from 12 to 19 holds at most one FP32 compare in series. The specification forms each entry as
+``max(max(max(near_x, near_y), near_z), tmin)``, and that chain keeps the first of its largest operands.
+Stages 15 and 16 form ``max(max(near_x, near_y), max(near_z, tmin))``, in which every maximum also keeps
+its first operand on a tie, so the result is the same to the sign of a zero. Each exit is formed the same
+way with minima. In stage 17 the compares of the first sorting layer run beside the hit decision. A
+compare of stages 13, 15 and 16 compares the magnitudes once and lets the two signs select the answer,
+with both zeros equal, so that it starts straight from the registers. No NaN reaches these stages, because
+the bounds are never NaN, a ray with a NaN field is invalid, and a hit distance is accepted only between
+``tmin`` and the closest distance. The sorting network has one layer of compare-and-swap per stage. A swap
+is made when the later item is a hit and the earlier one a miss, or both are hits and the later entry is
+smaller, or the entries are equal and the later child has the lower index. Equal entries therefore keep
+the order of the child indices, and a +0 entry and a -0 entry count as equal.
 
 Results
 -------
@@ -162,7 +168,7 @@ Checks
 
 A bound checker (``bhr_box_chk``) asserts that no node arrives at a full queue, that the sender never
 holds more than 16 nodes without credits, that every pop returns one credit and one event, that each
-result appears exactly 17 cycles after its pop, that a slot is never read while it is written, and
+result appears exactly 20 cycles after its pop, that a slot is never read while it is written, and
 that the hit children of a result are in order with the places behind them cleared. The ray setup has
 its own checker for its fixed latency.
 

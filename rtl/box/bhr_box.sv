@@ -15,11 +15,17 @@ module bhr_box
   localparam int TESTER_QUEUE_DEPTH = 16;
   localparam int SORT_LAYERS = 3;
 
-  // Cycles from the pop to the result: scale, place, subtract, multiply, bracket, widen, fold, sort
-  localparam int LATENCY = 2 + 2 * FP_ADD_LAT + FP_MUL_LAT + 3 + SORT_LAYERS;
+  // Cycles from the pop to the result: scale, place, subtract, multiply, bracket, merge, widen, two
+  // folds, sort
+  localparam int LATENCY = 2 + 2 * FP_ADD_LAT + FP_MUL_LAT + 5 + SORT_LAYERS;
 
   // Widening of an axis whose reciprocal is a denormal, whose error reaches 2^-21 relative
   localparam int DENORMAL_WIDEN_ULPS = 16;
+
+  // Both widenings are powers of two, so that a widening is an increment above its low bits
+  localparam int NARROW_SHIFT = $clog2(SLAB_WIDEN_ULPS);
+  localparam int WIDE_SHIFT = $clog2(DENORMAL_WIDEN_ULPS);
+  localparam int STEP_W = WIDE_SHIFT + 1;
 
   localparam int BOX_RAY_W = $bits(box_ray_t);
   localparam int CHILD_IDX_W = $clog2(CHILDREN);
@@ -103,84 +109,93 @@ module bhr_box
     return !fp_is_inf(a) && !fp_is_nan(a);
   endfunction
 
-  // Move a value by a number of ulps in the order of FP32 values, down or up. The saturation and
-  // zero crossing are compared with constants beside the add, so that only the add is in series.
-  function automatic fp32_t widen_by(fp32_t a, logic down, logic [FP_W-2:0] step);
-    logic [FP_W-2:0] mag;
-    logic [FP_W-2:0] limit;
-    logic            away;
-    mag   = a[FP_W-2:0];
+  // Add one at a bit position, or take one away, as a chain of two-input gates. Written out this way,
+  // the smallest netlist is an and-chain, where an adder of the full width became a ripple carry
+  // chain that filled the cycle.
+  function automatic logic [FP_W-2:0] step_up(logic [FP_W-2:0] mag, int shift);
+    logic [FP_W-2:0] sum;
+    logic            carry;
+    sum   = mag;
+    carry = 1'b1;
+    for (int i = shift; i < FP_W - 1; i++) begin
+      sum[i] = mag[i] ^ carry;
+      carry  = carry & mag[i];
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [FP_W-2:0] step_down(logic [FP_W-2:0] mag, int shift);
+    logic [FP_W-2:0] difference;
+    logic            borrow;
+    difference = mag;
+    borrow     = 1'b1;
+    for (int i = shift; i < FP_W - 1; i++) begin
+      difference[i] = mag[i] ^ borrow;
+      borrow        = borrow & !mag[i];
+    end
+    return difference;
+  endfunction
+
+  // Move a value by 2^shift ulps in the order of FP32 values, down or up. The saturation and zero
+  // crossing are compared with constants beside the step, and a crossing below the step needs only
+  // the low bits.
+  function automatic fp32_t widen_by(fp32_t a, logic down, int shift);
+    logic [  FP_W-2:0] mag;
+    logic [  FP_W-2:0] step;
+    logic [  FP_W-2:0] limit;
+    logic              away;
+    logic [STEP_W-1:0] across;
+    mag = a[FP_W-2:0];
+    step = (FP_W - 1)'(1) << shift;
     limit = FP_POS_INF[FP_W-2:0] - step;
-    away  = a[FP_W-1] == down;
+    away = a[FP_W-1] == down;
+
+    // Cross zero from below the step
+    across = step[STEP_W-1:0] - mag[STEP_W-1:0];
     if (!fp_is_finite(a)) begin
       return a;
     end else if (away) begin
-      return (mag >= limit) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} : {a[FP_W-1], mag + step};
+      return (mag >= limit) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} : {a[FP_W-1], step_up(mag, shift)};
     end else if (mag > step) begin
-      return {a[FP_W-1], mag - step};
+      return {a[FP_W-1], step_down(mag, shift)};
     end else if (mag == step) begin
       return FP_POS_ZERO;
     end
-    return {!a[FP_W-1], step - mag};
+    return {!a[FP_W-1], (FP_W - 1)'(across)};
   endfunction
 
   // Widen both ways and pick, so that the denormal flag selects late instead of feeding the add
   function automatic fp32_t widen(fp32_t a, logic down, logic denormal);
     fp32_t narrow;
     fp32_t wide;
-    narrow = widen_by(a, down, (FP_W - 1)'(SLAB_WIDEN_ULPS));
-    wide   = widen_by(a, down, (FP_W - 1)'(DENORMAL_WIDEN_ULPS));
+    narrow = widen_by(a, down, NARROW_SHIFT);
+    wide   = widen_by(a, down, WIDE_SHIFT);
     return denormal ? wide : narrow;
   endfunction
 
-  // Integer whose unsigned order is the order of FP32 values with both zeros equal, for operands
-  // that are never NaN
-  function automatic logic [FP_W-1:0] order_key(fp32_t a);
-    return (a[FP_W-1] && a[FP_W-2:0] != '0) ? ~a : {1'b1, a[FP_W-2:0]};
+  // Order of FP32 values that are never NaN, with both zeros equal. The magnitudes are compared once
+  // and the signs select the answer last, so that the compare starts straight from the registers.
+  function automatic logic below(fp32_t a, fp32_t b);
+    logic smaller_mag;
+    logic same_mag;
+    logic both_zero;
+    smaller_mag = a[FP_W-2:0] < b[FP_W-2:0];
+    same_mag    = a[FP_W-2:0] == b[FP_W-2:0];
+    both_zero   = a[FP_W-2:0] == '0 && b[FP_W-2:0] == '0;
+    if (a[FP_W-1] != b[FP_W-1]) return a[FP_W-1] && !both_zero;
+    if (a[FP_W-1]) return !smaller_mag && !same_mag;
+    return smaller_mag;
   endfunction
 
-  // Largest of four in the order max(max(max(a, b), c), d), from six compares side by side
-  function automatic fp32_t max_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
-    logic [FP_W-1:0] key_a;
-    logic [FP_W-1:0] key_b;
-    logic [FP_W-1:0] key_c;
-    logic [FP_W-1:0] key_d;
-    logic            take_b;
-    logic            take_c;
-    logic            take_d;
-    key_a  = order_key(a);
-    key_b  = order_key(b);
-    key_c  = order_key(c);
-    key_d  = order_key(d);
-    take_b = key_a < key_b;
-    take_c = take_b ? (key_b < key_c) : (key_a < key_c);
-    take_d = take_c ? (key_c < key_d) : (take_b ? (key_b < key_d) : (key_a < key_d));
-    if (take_d) return d;
-    if (take_c) return c;
-    if (take_b) return b;
-    return a;
+  // Larger and smaller of two, keeping the first on a tie. A chain max(max(max(a, b), c), d) keeps
+  // the first of its largest operands, and so does max(max(a, b), max(c, d)), so the folds may pair
+  // the operands and still match the chain to the sign of a zero.
+  function automatic fp32_t larger(fp32_t a, fp32_t b);
+    return below(a, b) ? b : a;
   endfunction
 
-  // Smallest of four in the order min(min(min(a, b), c), d)
-  function automatic fp32_t min_of_four(fp32_t a, fp32_t b, fp32_t c, fp32_t d);
-    logic [FP_W-1:0] key_a;
-    logic [FP_W-1:0] key_b;
-    logic [FP_W-1:0] key_c;
-    logic [FP_W-1:0] key_d;
-    logic            take_b;
-    logic            take_c;
-    logic            take_d;
-    key_a  = order_key(a);
-    key_b  = order_key(b);
-    key_c  = order_key(c);
-    key_d  = order_key(d);
-    take_b = key_b < key_a;
-    take_c = take_b ? (key_c < key_b) : (key_c < key_a);
-    take_d = take_c ? (key_d < key_c) : (take_b ? (key_d < key_b) : (key_d < key_a));
-    if (take_d) return d;
-    if (take_c) return c;
-    if (take_b) return b;
-    return a;
+  function automatic fp32_t smaller(fp32_t a, fp32_t b);
+    return below(b, a) ? b : a;
   endfunction
 
   function automatic fp32_t pick_axis(vec3_t value, int axis);
@@ -345,9 +360,13 @@ module bhr_box
 
   logic       plane_valid;
   plane_set_t plane_scaled;
-  vec3_t      plane_org;
   vec3_t      plane_ray_org;
   to_slab_t   plane_fwd;
+
+  // Give each child its own copy of the node origin, so that one register drives two adders instead
+  // of eight. The copies are kept because synthesis would otherwise join them.
+  (* keep *)
+  vec3_t      plane_org     [CHILDREN];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -369,7 +388,9 @@ module bhr_box
         plane_fwd.meta.live[c] <= scale_node.child[c].kind inside {CHILD_BOX, CHILD_TRI,
                                                                   CHILD_INST, CHILD_PROC};
       end
-      plane_org <= scale_node.org;
+      for (int c = 0; c < CHILDREN; c++) begin
+        plane_org[c] <= scale_node.org;
+      end
       plane_ray_org <= scale_ray.org;
       plane_fwd.meta.slot <= scale_slot;
       plane_fwd.meta.level <= scale_level;
@@ -398,7 +419,7 @@ module bhr_box
     for (genvar a = 0; a < 3; a++) begin : g_place_axis
       bhr_fp_add u_lo (
           .clk(clk),
-          .a  (pick_axis(plane_org, a)),
+          .a  (pick_axis(plane_org[c], a)),
           .b  (plane_scaled[c][a][0]),
           .rm (RM_RDN),
           .y  (plane[c][a][0])
@@ -406,7 +427,7 @@ module bhr_box
 
       bhr_fp_add u_hi (
           .clk(clk),
-          .a  (pick_axis(plane_org, a)),
+          .a  (pick_axis(plane_org[c], a)),
           .b  (plane_scaled[c][a][1]),
           .rm (RM_RUP),
           .y  (plane[c][a][1])
@@ -419,34 +440,63 @@ module bhr_box
     vec3_t    ray_org;
   } to_diff_t;
 
-  logic     diff_valid;
+  logic     late_valid;
   to_diff_t diff_in;
-  to_diff_t diff_fwd;
+  to_diff_t late_fwd;
 
   assign diff_in.fwd     = plane_fwd;
   assign diff_in.ray_org = plane_ray_org;
 
   bhr_pipe #(
       .T     (to_diff_t),
-      .STAGES(FP_ADD_LAT)
+      .STAGES(FP_ADD_LAT - 1)
   ) u_diff_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (plane_valid),
       .in_data  (diff_in),
-      .out_valid(diff_valid),
-      .out_data (diff_fwd)
+      .out_valid(late_valid),
+      .out_data (late_fwd)
   );
 
-  // Stage 5: subtract the ray origin, noting which planes and origins are finite
+  logic           diff_valid;
+  to_slab_t       diff_fwd;
+  logic     [2:0] diff_org_finite;
+
+  // Hand each child its own copy of the negated ray origin, so that one register drives two
+  // subtractors instead of eight. The copies are kept because synthesis would otherwise join them.
+  (* keep *)
+  vec3_t          diff_neg_org    [CHILDREN];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      diff_valid <= 1'b0;
+    end else begin
+      diff_valid <= late_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_valid) begin
+      diff_fwd <= late_fwd.fwd;
+      for (int a = 0; a < 3; a++) begin
+        diff_org_finite[a] <= fp_is_finite(pick_axis(late_fwd.ray_org, a));
+      end
+      for (int c = 0; c < CHILDREN; c++) begin
+        diff_neg_org[c].x <= fp_neg(late_fwd.ray_org.x);
+        diff_neg_org[c].y <= fp_neg(late_fwd.ray_org.y);
+        diff_neg_org[c].z <= fp_neg(late_fwd.ray_org.z);
+      end
+    end
+  end
+
+  // Stage 5: subtract the ray origin, noting which planes are finite
 
   plane_set_t                          diff;
   logic       [CHILDREN-1:0][2:0][1:0] diff_plane_finite;
-  logic       [         2:0]           diff_org_finite;
 
   always_comb begin
     for (int a = 0; a < 3; a++) begin
-      diff_org_finite[a] = fp_is_finite(pick_axis(diff_fwd.ray_org, a));
       for (int c = 0; c < CHILDREN; c++) begin
         for (int s = 0; s < 2; s++) begin
           diff_plane_finite[c][a][s] = fp_is_finite(plane[c][a][s]);
@@ -461,7 +511,7 @@ module bhr_box
         bhr_fp_add u_sub (
             .clk(clk),
             .a  (plane[c][a][s]),
-            .b  (fp_neg(pick_axis(diff_fwd.ray_org, a))),
+            .b  (pick_axis(diff_neg_org[c], a)),
             .rm (RM_RNE),
             .y  (diff[c][a][s])
         );
@@ -480,7 +530,7 @@ module bhr_box
   to_slab_full_t slab_full;
   to_slab_t      slab_fwd;
 
-  assign slab_in.fwd          = diff_fwd.fwd;
+  assign slab_in.fwd          = diff_fwd;
   assign slab_in.plane_finite = diff_plane_finite;
   assign slab_in.org_finite   = diff_org_finite;
   assign slab_fwd             = slab_full.fwd;
@@ -584,33 +634,25 @@ module bhr_box
       .out_data (span_fwd)
   );
 
-  // Stage 11: bracket each product, form each plane's interval and merge the two planes of an axis
+  // Stage 12: bracket each product and form each plane's interval
 
-  plane_set_t                                    plane_near;
-  plane_set_t                                    plane_far;
-  logic       [CHILDREN-1:0][2:0][1:0][FP_W-1:0] plane_near_key;
-  logic       [CHILDREN-1:0][2:0][1:0][FP_W-1:0] plane_far_key;
-  axis_set_t                                     axis_near;
-  axis_set_t                                     axis_far;
+  plane_set_t plane_near;
+  plane_set_t plane_far;
 
   // Take an overflowed reciprocal as the infinity it is, whose product follows from the signs. A
   // product that overflowed keeps the largest finite value on its side of zero, and a far plane
   // opens its interval to the infinity of its sign, so that both still contain the exact distance.
-  // The order key of each bound is selected beside it, so that the compare does not wait for it.
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
       for (int a = 0; a < 3; a++) begin
         for (int s = 0; s < 2; s++) begin
-          logic overflow;
-          logic far_plane;
-          logic undefined;
-          logic operands_finite;
+          logic  overflow;
+          logic  far_plane;
+          logic  undefined;
+          logic  operands_finite;
           fp32_t value;
-          logic [FP_W-1:0] value_key;
           fp32_t low;
-          logic [FP_W-1:0] low_key;
           fp32_t high;
-          logic [FP_W-1:0] high_key;
           overflow  = span_fwd.fwd.ray.overflow[a];
           far_plane = span_fwd.far_plane[c][a][s];
           if (far_plane) begin
@@ -620,61 +662,77 @@ module bhr_box
           end else begin
             value = slab_t[c][a][s];
           end
-          value_key = order_key(value);
           operands_finite = (far_plane || span_fwd.diff_finite[c][a][s]) && span_fwd.factor_finite[a];
           undefined = fp_is_nan(value) || (overflow && span_fwd.inf_nan[c][a][s]);
 
           // Bracket the product
           low = value;
-          low_key = value_key;
           high = value;
-          high_key = value_key;
           if (fp_is_inf(value) && operands_finite) begin
             if (value[FP_W-1]) begin
               high = {1'b1, FP_MAX[FP_W-2:0]};
-              high_key = order_key({1'b1, FP_MAX[FP_W-2:0]});
             end else begin
               low = FP_MAX;
-              low_key = order_key(FP_MAX);
             end
           end
           if (far_plane) begin
             if (value[FP_W-1]) begin
               low = FP_NEG_INF;
-              low_key = order_key(FP_NEG_INF);
             end else begin
               high = FP_POS_INF;
-              high_key = order_key(FP_POS_INF);
             end
           end
 
           // Join the bracket of the infinite reciprocal
           if (undefined) begin
-            plane_near[c][a][s]     = FP_NEG_INF;
-            plane_near_key[c][a][s] = order_key(FP_NEG_INF);
-            plane_far[c][a][s]      = FP_POS_INF;
-            plane_far_key[c][a][s]  = order_key(FP_POS_INF);
+            plane_near[c][a][s] = FP_NEG_INF;
+            plane_far[c][a][s]  = FP_POS_INF;
           end else if (overflow && span_fwd.inf_sign[c][a][s]) begin
-            plane_near[c][a][s]     = FP_NEG_INF;
-            plane_near_key[c][a][s] = order_key(FP_NEG_INF);
-            plane_far[c][a][s]      = high;
-            plane_far_key[c][a][s]  = high_key;
+            plane_near[c][a][s] = FP_NEG_INF;
+            plane_far[c][a][s]  = high;
           end else if (overflow) begin
-            plane_near[c][a][s]     = low;
-            plane_near_key[c][a][s] = low_key;
-            plane_far[c][a][s]      = FP_POS_INF;
-            plane_far_key[c][a][s]  = order_key(FP_POS_INF);
+            plane_near[c][a][s] = low;
+            plane_far[c][a][s]  = FP_POS_INF;
           end else begin
-            plane_near[c][a][s]     = low;
-            plane_near_key[c][a][s] = low_key;
-            plane_far[c][a][s]      = high;
-            plane_far_key[c][a][s]  = high_key;
+            plane_near[c][a][s] = low;
+            plane_far[c][a][s]  = high;
           end
         end
-        axis_near[c][a] = (plane_near_key[c][a][1] < plane_near_key[c][a][0]) ?
-            plane_near[c][a][1] : plane_near[c][a][0];
-        axis_far[c][a] = (plane_far_key[c][a][0] < plane_far_key[c][a][1]) ?
-            plane_far[c][a][1] : plane_far[c][a][0];
+      end
+    end
+  end
+
+  logic       merge_valid;
+  to_span_t   merge_fwd;
+  plane_set_t merge_near;
+  plane_set_t merge_far;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_valid <= 1'b0;
+    end else begin
+      merge_valid <= span_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (span_valid) begin
+      merge_fwd  <= span_fwd.fwd;
+      merge_near <= plane_near;
+      merge_far  <= plane_far;
+    end
+  end
+
+  // Stage 13: take the near and far distance of each axis from its two planes
+
+  axis_set_t axis_near;
+  axis_set_t axis_far;
+
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int a = 0; a < 3; a++) begin
+        axis_near[c][a] = smaller(merge_near[c][a][0], merge_near[c][a][1]);
+        axis_far[c][a]  = larger(merge_far[c][a][0], merge_far[c][a][1]);
       end
     end
   end
@@ -688,19 +746,19 @@ module bhr_box
     if (!rst_n) begin
       widen_valid <= 1'b0;
     end else begin
-      widen_valid <= span_valid;
+      widen_valid <= merge_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (span_valid) begin
-      widen_fwd     <= span_fwd.fwd;
+    if (merge_valid) begin
+      widen_fwd     <= merge_fwd;
       widen_near_in <= axis_near;
       widen_far_in  <= axis_far;
     end
   end
 
-  // Stage 12: widen outward, further on an axis with a denormal reciprocal, and read the closest
+  // Stage 14: widen outward, further on an axis with a denormal reciprocal, and read the closest
   // hit distance
 
   axis_set_t widen_near;
@@ -738,17 +796,50 @@ module bhr_box
     end
   end
 
-  // Stage 13: fold the three axes with the ray interval
+  // Stage 15: fold the axes in pairs, x with y and z with the ray interval
 
-  fp32_t [CHILDREN-1:0] reduce_entry;
-  fp32_t [CHILDREN-1:0] reduce_exit;
+  fp32_t [CHILDREN-1:0][1:0] pair_near;
+  fp32_t [CHILDREN-1:0][1:0] pair_far;
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      reduce_entry[c] =
-          max_of_four(reduce_near[c][0], reduce_near[c][1], reduce_near[c][2], reduce_fwd.ray.tmin);
-      reduce_exit[c] =
-          min_of_four(reduce_far[c][0], reduce_far[c][1], reduce_far[c][2], reduce_closest);
+      pair_near[c][0] = larger(reduce_near[c][0], reduce_near[c][1]);
+      pair_near[c][1] = larger(reduce_near[c][2], reduce_fwd.ray.tmin);
+      pair_far[c][0]  = smaller(reduce_far[c][0], reduce_far[c][1]);
+      pair_far[c][1]  = smaller(reduce_far[c][2], reduce_closest);
+    end
+  end
+
+  logic                           fold_valid;
+  node_meta_t                     fold_fwd;
+  fp32_t      [CHILDREN-1:0][1:0] fold_near;
+  fp32_t      [CHILDREN-1:0][1:0] fold_far;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= reduce_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reduce_valid) begin
+      fold_fwd  <= reduce_fwd.meta;
+      fold_near <= pair_near;
+      fold_far  <= pair_far;
+    end
+  end
+
+  // Stage 16: fold the pairs into the entry and exit
+
+  fp32_t [CHILDREN-1:0] fold_entry;
+  fp32_t [CHILDREN-1:0] fold_exit;
+
+  always_comb begin
+    for (int c = 0; c < CHILDREN; c++) begin
+      fold_entry[c] = larger(fold_near[c][0], fold_near[c][1]);
+      fold_exit[c]  = smaller(fold_far[c][0], fold_far[c][1]);
     end
   end
 
@@ -761,19 +852,19 @@ module bhr_box
     if (!rst_n) begin
       clip_valid <= 1'b0;
     end else begin
-      clip_valid <= reduce_valid;
+      clip_valid <= fold_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (reduce_valid) begin
-      clip_fwd   <= reduce_fwd.meta;
-      clip_entry <= reduce_entry;
-      clip_exit  <= reduce_exit;
+    if (fold_valid) begin
+      clip_fwd   <= fold_fwd;
+      clip_entry <= fold_entry;
+      clip_exit  <= fold_exit;
     end
   end
 
-  // Stage 14: decide which children are hit
+  // Stage 17: decide which children are hit
 
   sort_set_t clip_items;
 
@@ -786,7 +877,7 @@ module bhr_box
     end
   end
 
-  // Stages 14 to 16: sort the hit children by entry, lower index first on ties
+  // Stages 17 to 19: sort the hit children by entry, lower index first on ties
 
   logic      [2:0]             sort_valid;
   sort_set_t [2:0]             sort_items;
@@ -832,7 +923,7 @@ module bhr_box
     end
   end
 
-  // Stage 17: clear the places past the hit children
+  // Stage 20: clear the places past the hit children
 
   box_res_t result_data;
 
