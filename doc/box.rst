@@ -78,7 +78,7 @@ Stages are counted in cycles after the node leaves the queue.
    * - 0
      - Take the node from the queue, return its credit, read the ray RAM of its level
    * - 1
-     - Scale the 24 quantized planes by their power of two
+     - Scale the 24 quantized planes by their power of two, copy the node origin once for each child
    * - 2 to 4
      - Add the node origin, rounding lower planes down and upper planes up (24 adders)
    * - 4
