@@ -15,6 +15,15 @@ package bhr_ray_tb_pkg;
     logic [7:0]        inst_flags;
   } ray_in_t;
 
+  // Leading fields of every tester record: its ray, what it waits for and the closest distance
+  typedef struct {
+    int    level;
+    int    slot;
+    int    wait_wr;
+    int    wait_res;
+    fp32_t tc;
+  } item_head_t;
+
   // Ray write of the vectors and the setup it must produce
   typedef struct {
     int            level;
@@ -39,6 +48,18 @@ package bhr_ray_tb_pkg;
       return 1'b0;
     end
     return $fscanf(fd, "%s", tag) == 1;
+  endfunction
+
+  // Read the leading fields of a tester record after its tag
+  function automatic item_head_t read_item_head(int fd);
+    item_head_t head;
+    int code;
+    code =
+        $fscanf(fd, "%h %h %h %h %h", head.level, head.slot, head.wait_wr, head.wait_res, head.tc);
+    if (code != 5) begin
+      $fatal(1, "short record");
+    end
+    return head;
   endfunction
 
   // Read a ray write record after its tag
@@ -66,18 +87,18 @@ package bhr_ray_tb_pkg;
         inst_id,
         inst_flags
     );
-    rec.level          = $bits(rec.level)'(level);
-    rec.slot           = $bits(rec.slot)'(slot);
-    rec.wait_res       = $bits(rec.wait_res)'(wait_res);
-    rec.ray.org.x      = org_x;
-    rec.ray.org.y      = org_y;
-    rec.ray.org.z      = org_z;
-    rec.ray.dir.x      = dir_x;
-    rec.ray.dir.y      = dir_y;
-    rec.ray.dir.z      = dir_z;
-    rec.ray.tmin       = tmin;
-    rec.ray.ray_flags  = $bits(rec.ray.ray_flags)'(ray_flags);
-    rec.ray.inst_id    = $bits(rec.ray.inst_id)'(inst_id);
+    rec.level = $bits(rec.level)'(level);
+    rec.slot = $bits(rec.slot)'(slot);
+    rec.wait_res = $bits(rec.wait_res)'(wait_res);
+    rec.ray.org.x = org_x;
+    rec.ray.org.y = org_y;
+    rec.ray.org.z = org_z;
+    rec.ray.dir.x = dir_x;
+    rec.ray.dir.y = dir_y;
+    rec.ray.dir.z = dir_z;
+    rec.ray.tmin = tmin;
+    rec.ray.ray_flags = $bits(rec.ray.ray_flags)'(ray_flags);
+    rec.ray.inst_id = $bits(rec.ray.inst_id)'(inst_id);
     rec.ray.inst_flags = $bits(rec.ray.inst_flags)'(inst_flags);
     if (code != 13) begin
       $fatal(1, "short ray record");
@@ -184,5 +205,188 @@ package bhr_ray_tb_pkg;
       errors++;
     end
   endfunction
+
+  // Ray writes, credits, pace and tallies of a tester testbench. The testbench keeps its own
+  // records and result checks, and calls these once a cycle from its driving process.
+  class tester_run;
+    string                  name;
+    string                  item;
+    int                     queue_depth;
+    virtual bhr_tb_clock_if clock;
+    write_rec_t             writes       [        $];
+    int                     items;
+    int                     cycle;
+    int                     write_next;
+    int                     sent;
+    int                     landed;
+    int                     results;
+    int                     credits;
+    int                     inflight     [NUM_SLOTS];
+    int                     credit_due   [        $];
+    int                     phase;
+    int                     phase_left;
+    int                     errors;
+    int                     setup_errors;
+    int                     setups_seen;
+    int                     perf_events;
+    int                     hits_seen;
+    int                     run;
+    int                     longest_run;
+    int                     busy_cycles;
+
+    function new(string name, string item, int queue_depth, virtual bhr_tb_clock_if clock);
+      this.name        = name;
+      this.item        = item;
+      this.queue_depth = queue_depth;
+      this.clock       = clock;
+      credits          = queue_depth;
+      foreach (inflight[slot]) inflight[slot] = 0;
+    endfunction
+
+    // Open the vector file that +vectors= names
+    function int open_plusarg(output string path);
+      if (!$value$plusargs("vectors=%s", path)) begin
+        $fatal(1, "no +vectors=FILE given");
+      end
+      return open_vectors(path);
+    endfunction
+
+    // Keep the ray writes up to the next record with the given tag, false at the end of the file
+    function logic next_item(int fd, string item_tag);
+      string tag;
+      while (next_record(
+          fd, tag
+      )) begin
+        if (tag == "W") begin
+          writes.push_back(read_ray_write(fd));
+        end else if (tag == item_tag) begin
+          return 1'b1;
+        end else begin
+          $fatal(1, "unknown record %s", tag);
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void loaded(int count, string path);
+      items = count;
+      $display("%s: %0d ray writes and %0d %ss from %s", name, writes.size(), items, item, path);
+      if (items == 0) begin
+        $fatal(1, "no %ss to test", item);
+      end
+    endfunction
+
+    // Observe the input and both ray setups, counting the longest run of back-to-back inputs
+    function void observe(logic in_valid, logic world_valid, ray_setup_wr_t world_data,
+                          logic inst_valid, ray_setup_wr_t inst_data);
+      cycle++;
+      count_run(in_valid, run, busy_cycles, longest_run);
+      if (world_valid) begin
+        check_setup(world_data, writes, setups_seen, setup_errors);
+        landed++;
+      end
+      if (inst_valid) begin
+        check_setup(inst_data, writes, setups_seen, setup_errors);
+        landed++;
+      end
+    endfunction
+
+    // Count an error for a result with nothing outstanding
+    function logic result_expected();
+      if (results >= sent) begin
+        $error("result with no %s outstanding", item);
+        errors++;
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void note_result(int slot, int hits);
+      hits_seen += hits;
+      inflight[slot]--;
+      results++;
+    endfunction
+
+    // Take back credits and change the pace now and then
+    function void end_observe(logic credit, logic perf_event);
+      if (perf_event) begin
+        perf_events++;
+      end
+      return_credits(credit, cycle, credit_due, credits);
+      change_pace(phase, phase_left);
+    endfunction
+
+    // Send the next ray setup once the rays reading its slot are done
+    function logic next_write(output int level, output ray_in_t ray);
+      if (write_next < writes.size() && results >= writes[write_next].wait_res && gate(
+              phase == 2 ? 1 : 0
+          )) begin
+        level = writes[write_next].level;
+        ray   = writes[write_next].ray;
+        write_next++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Send the next record with a credit, once the writes and results it waits for are in
+    function logic may_send(item_head_t head);
+      return credits > 0 && landed >= head.wait_wr && results >= head.wait_res && gate(phase);
+    endfunction
+
+    function void note_sent(int slot);
+      inflight[slot]++;
+      credits--;
+      sent++;
+    endfunction
+
+    // Pick a random slot with no record in flight, or -1
+    function int idle_slot();
+      int slot;
+      slot = $urandom_range(0, NUM_SLOTS - 1);
+      return (inflight[slot] == 0) ? slot : -1;
+    endfunction
+
+    // Wait for every result or the watchdog, then check that everything drained
+    task wait_results(int watchdog);
+      int reported;
+      reported = 0;
+      fork
+        while (results < items) begin
+          @(posedge clock.clk);
+          if (results - reported >= 1000) begin
+            reported = results;
+            $display("%s: %0d of %0d %ss checked at cycle %0d", name, results, items, item, cycle);
+          end
+        end
+        begin
+          repeat (watchdog) @(posedge clock.clk);
+          $error("watchdog: %0d of %0d %ss returned after %0d cycles", results, items, item,
+                 watchdog);
+          errors++;
+        end
+      join_any
+      disable fork;
+
+      repeat (50) @(posedge clock.clk);
+      if (perf_events != items) begin
+        $error("%0d %s events for %0d %ss", perf_events, item, items, item);
+        errors++;
+      end
+      check_drained(setups_seen, writes.size(), credits, queue_depth, errors);
+    endtask
+
+    // Print the totals and the verdict, which also counts the testbench's own failures
+    function void report(string totals, int own_failures);
+      $display("%s: %s", name, totals);
+      if (errors == 0 && setup_errors == 0 && own_failures == 0) begin
+        $display("%s: PASS", name);
+      end else begin
+        $error("%s: FAIL", name);
+      end
+      $display("%s: input valid in %0d of %0d cycles, longest back-to-back run %0d", name,
+               busy_cycles, cycle, longest_run);
+    endfunction
+  endclass
 
 endpackage
