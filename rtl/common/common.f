@@ -22,3 +22,4 @@ rtl/common/bhr_fifo_ram_chk.sv
 rtl/common/bhr_skid_chk.sv
 rtl/common/bhr_rr_arb_chk.sv
 rtl/common/bhr_age_matrix_chk.sv
+rtl/common/bhr_tester_chk.sv
