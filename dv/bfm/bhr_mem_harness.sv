@@ -2,7 +2,9 @@
 module bhr_mem_harness
   import bhr_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL
+    parameter build_e BUILD          = BUILD_FULL,
+    parameter bit     NODE_TRAFFIC   = 1'b1,
+    parameter bit     PACKET_TRAFFIC = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -147,6 +149,33 @@ module bhr_mem_harness
       .rvalid (rvalid),
       .rready (rready)
   );
+
+  // Tie off the clients that the testbench leaves idle
+  if (!NODE_TRAFFIC) begin : g_no_node_traffic
+    assign fill_rd.ar_valid   = 1'b0;
+    assign fill_rd.ar_id      = '0;
+    assign fill_rd.ar_addr    = '0;
+    assign fill_rd.ar_len     = '0;
+    assign refill_rd.ar_valid = 1'b0;
+    assign refill_rd.ar_id    = '0;
+    assign refill_rd.ar_addr  = '0;
+    assign refill_rd.ar_len   = '0;
+    assign spill_wr.aw_valid  = 1'b0;
+    assign spill_wr.aw_id     = '0;
+    assign spill_wr.aw_addr   = '0;
+    assign spill_wr.aw_len    = '0;
+    assign spill_wr.w_valid   = 1'b0;
+    assign spill_wr.w_data    = '0;
+    assign spill_wr.w_strb    = '0;
+    assign spill_wr.w_last    = 1'b0;
+  end
+
+  if (!PACKET_TRAFFIC) begin : g_no_packet_traffic
+    assign pkt.valid       = 1'b0;
+    assign pkt.data        = '0;
+    assign pkt.head_count  = '0;
+    assign fault_res.ready = 1'b1;
+  end
 
   // Set the ready and valid rates of the memory model, in percent of cycles
   task automatic set_backpressure(int ready_pct, int valid_pct);

@@ -169,10 +169,6 @@ module mem_axi_model
     return latency_min + int'($urandom_range(latency_max - latency_min));
   endfunction
 
-  function automatic logic chance(int pct);
-    return int'($urandom_range(99)) < pct;
-  endfunction
-
   // Read address
   function automatic void take_read();
     read_burst_t burst;

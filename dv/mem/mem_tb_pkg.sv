@@ -12,6 +12,11 @@ package mem_tb_pkg;
     return {mix, ~mix ^ {24'h0, beat_addr}};
   endfunction
 
+  // True in the given percentage of calls
+  function automatic logic chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
   // Watchdog of every phase, in cycles
   localparam int DRAIN_LIMIT = 20_000;
 

@@ -77,7 +77,6 @@ module tb_mem_full;
   region_t regions[$];
 
   // Results
-  int errors;
   int cycles;
   int fills_issued;
   int fills_done;
@@ -102,6 +101,13 @@ module tb_mem_full;
   int last_client;
   logic first_request_pending;
   axi_id_t first_request_id;
+
+  bhr_bench_log #(
+      .NAME("tb_mem_full")
+  ) u_log (
+      .clk   (clk),
+      .cycles(cycles)
+  );
 
   bhr_mem_harness #(
       .BUILD(BUILD_FULL)
@@ -135,20 +141,6 @@ module tb_mem_full;
   assign spill_wr.w_data = spill_w_data;
   assign spill_wr.w_strb = '1;
   assign spill_wr.w_last = spill_w_last;
-
-  assign pkt.valid = 1'b0;
-  assign pkt.data = '0;
-  assign pkt.head_count = '0;
-  assign fault_res.ready = 1'b1;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  function automatic logic chance(int pct);
-    return int'($urandom_range(99)) < pct;
-  endfunction
 
   function automatic addr_t group_of(addr_t addr);
     return addr & ~addr_t'(GROUP_BYTES - 1);
@@ -184,11 +176,6 @@ module tb_mem_full;
     return background(addr);
   endfunction
 
-  function automatic void fail(string message);
-    errors++;
-    $error("tb_mem_full: cycle %0d: %s", cycles, message);
-  endfunction
-
   // Check one read beat against the expected memory
   function automatic void check_read_beat(string client, int id, addr_t start, int beat, int beats,
                                           logic [1:0] resp, axi_data_t data, logic last,
@@ -198,36 +185,36 @@ module tb_mem_full;
     addr = start + addr_t'(beat * BEAT_BYTES);
     want_resp = expected_resp(addr, 1);
     if (resp != want_resp) begin
-      fail($sformatf(
-           "%s ID %0d beat %0d at %h: resp %0d, expected %0d",
-           client,
-           id,
-           beat,
-           addr,
-           resp,
-           want_resp
-           ));
+      u_log.fail($sformatf(
+                 "%s ID %0d beat %0d at %h: resp %0d, expected %0d",
+                 client,
+                 id,
+                 beat,
+                 addr,
+                 resp,
+                 want_resp
+                 ));
     end
     if (resp == AXI_SLVERR) slverr++;
     if (resp == AXI_DECERR) decerr++;
     if (last != (beat == beats - 1)) begin
-      fail($sformatf("%s ID %0d beat %0d: last %0b", client, id, beat, last));
+      u_log.fail($sformatf("%s ID %0d beat %0d: last %0b", client, id, beat, last));
     end
     if (want_resp == AXI_OKAY) begin
       if (group_unknown.exists(group_of(addr))) begin
         refill_unknown++;
       end else if (data !== expected_data(addr)) begin
-        fail($sformatf(
-             "%s ID %0d beat %0d at %h: data %h, expected %h",
-             client,
-             id,
-             beat,
-             addr,
-             data,
-             expected_data(
-                 addr
-             )
-             ));
+        u_log.fail($sformatf(
+                   "%s ID %0d beat %0d at %h: data %h, expected %h",
+                   client,
+                   id,
+                   beat,
+                   addr,
+                   data,
+                   expected_data(
+                       addr
+                   )
+                   ));
       end else begin
         beats_checked++;
         if (shadow.exists(addr)) refill_from_spill++;
@@ -238,13 +225,13 @@ module tb_mem_full;
   // Responses
   function automatic void monitor_responses();
     if (fill_rd.r_valid && refill_rd.r_valid) begin
-      fail("read beat routed to both clients");
+      u_log.fail("read beat routed to both clients");
     end
     if (fill_rd.r_valid) begin
       int id;
       id = int'(fill_rd.r_id);
       if (id >= NUM_MSHR || !fill_busy[id]) begin
-        fail($sformatf("fill client got data of ID %0d, which it has not requested", id));
+        u_log.fail($sformatf("fill client got data of ID %0d, which it has not requested", id));
       end else begin
         check_read_beat("fill", id, fill_start[id], fill_beat[id], FILL_BEATS, fill_rd.r_resp,
                         fill_rd.r_data, fill_rd.r_last, fill_slverr, fill_decerr);
@@ -266,8 +253,8 @@ module tb_mem_full;
       int id;
       id = int'(refill_rd.r_id) - AXI_RID_REFILL_BASE;
       if (id < 0 || id >= NUM_REFILL_IDS || !refill_busy[id]) begin
-        fail($sformatf(
-             "refill client got data of ID %0d, which it has not requested", refill_rd.r_id));
+        u_log.fail($sformatf(
+                   "refill client got data of ID %0d, which it has not requested", refill_rd.r_id));
       end else begin
         check_read_beat("refill", int'(refill_rd.r_id), refill_start[id], refill_beat[id],
                         GROUP_BEATS, refill_rd.r_resp, refill_rd.r_data, refill_rd.r_last,
@@ -286,18 +273,19 @@ module tb_mem_full;
       int id;
       id = int'(spill_wr.b_id);
       if (id >= NUM_SPILL_IDS || !spill_busy[id]) begin
-        fail($sformatf("spill client got a response of ID %0d, which it has not written", id));
+        u_log.fail($sformatf("spill client got a response of ID %0d, which it has not written", id
+                   ));
       end else begin
         logic [1:0] want_resp;
         want_resp = expected_resp(spill_start[id], GROUP_BEATS);
         if (spill_wr.b_resp != want_resp) begin
-          fail($sformatf(
-               "spill ID %0d at %h: resp %0d, expected %0d",
-               id,
-               spill_start[id],
-               spill_wr.b_resp,
-               want_resp
-               ));
+          u_log.fail($sformatf(
+                     "spill ID %0d at %h: resp %0d, expected %0d",
+                     id,
+                     spill_start[id],
+                     spill_wr.b_resp,
+                     want_resp
+                     ));
         end
         if (spill_wr.b_resp == AXI_SLVERR) spill_slverr++;
         if (spill_wr.b_resp == AXI_DECERR) spill_decerr++;
@@ -307,15 +295,15 @@ module tb_mem_full;
             addr = spill_start[id] + addr_t'(beat * BEAT_BYTES);
             shadow[addr] = spill_data[id][beat];
             if (u_harness.u_memory.peek(addr) !== spill_data[id][beat]) begin
-              fail($sformatf(
-                   "spill ID %0d beat %0d: memory holds %h, written %h",
-                   id,
-                   beat,
-                   u_harness.u_memory.peek(
-                       addr
-                   ),
-                   spill_data[id][beat]
-                   ));
+              u_log.fail($sformatf(
+                         "spill ID %0d beat %0d: memory holds %h, written %h",
+                         id,
+                         beat,
+                         u_harness.u_memory.peek(
+                             addr
+                         ),
+                         spill_data[id][beat]
+                         ));
             end
           end
           group_unknown.delete(spill_start[id]);
@@ -498,7 +486,6 @@ module tb_mem_full;
   // One process checks and drives, so every step sees the values before the edge. It also
   // drives the reset, so that a request can go out in the first cycle after it.
   always @(posedge clk) begin
-    cycles <= cycles + 1;
     if (evt.perf_node_fetch) node_fetch_events++;
     if (rst_n && u_harness.arvalid && u_harness.arready && u_harness.arid < axi_id_t'(NUM_MSHR))
       bus_node_reads++;
@@ -526,10 +513,6 @@ module tb_mem_full;
     end
   end
 
-  task automatic run_cycles(int count);
-    repeat (count) @(negedge clk);
-  endtask
-
   task automatic drain(string phase);
     int waited;
     @(negedge clk);
@@ -540,9 +523,9 @@ module tb_mem_full;
       waited++;
     end
     if (!idle()) begin
-      fail($sformatf("%s: requests still outstanding after %0d cycles", phase, DRAIN_LIMIT));
+      u_log.fail($sformatf("%s: requests still outstanding after %0d cycles", phase, DRAIN_LIMIT));
     end
-    run_cycles(4);
+    u_log.run_cycles(4);
     $display("tb_mem_full: %s drained in %0d cycles: %0d fills, %0d refills, %0d spills done",
              phase, waited, fills_done, refills_done, spills_done);
   endtask
@@ -555,14 +538,6 @@ module tb_mem_full;
     wait (reset_left == 0);
     @(negedge clk);
   endtask
-
-  function automatic void require(int count, string what);
-    if (count == 0) begin
-      fail($sformatf("no %s happened", what));
-    end else begin
-      $display("tb_mem_full:   %s: %0d", what, count);
-    end
-  endfunction
 
   initial begin
     rst_n = 1'b0;
@@ -595,15 +570,16 @@ module tb_mem_full;
     // Requests wait from the first cycle after reset until initialization ends
     $display("tb_mem_full: reset, requests held until initialization ends");
     wait (reset_left == 0);
-    run_cycles(6000);
+    u_log.run_cycles(6000);
     drain("random traffic");
-    if (first_request_done != 1) fail("the request of the first cycle after reset did not finish");
+    if (first_request_done != 1)
+      u_log.fail("the request of the first cycle after reset did not finish");
 
     $display("tb_mem_full: heavy backpressure on every channel");
     @(negedge clk);
     u_harness.set_backpressure(15, 25);
     traffic_on = 1'b1;
-    run_cycles(5000);
+    u_log.run_cycles(5000);
     drain("backpressure");
 
     $display("tb_mem_full: full rate, short latency");
@@ -616,7 +592,7 @@ module tb_mem_full;
     spill_pct = 100;
     spill_w_pct = 100;
     traffic_on = 1'b1;
-    run_cycles(3000);
+    u_log.run_cycles(3000);
     drain("full rate");
     u_harness.u_memory.latency_min = 60;
     u_harness.u_memory.latency_max = 200;
@@ -630,45 +606,43 @@ module tb_mem_full;
     @(negedge clk);
     u_harness.set_backpressure(70, 80);
     traffic_on = 1'b1;
-    run_cycles(1500 + int'($urandom_range(200)));
+    u_log.run_cycles(1500 + int'($urandom_range(200)));
     reset_pulse(3, 0);
-    run_cycles(3000);
+    u_log.run_cycles(3000);
     drain("after reset");
-    if (first_request_done != 2) fail("the request of the first cycle after reset did not finish");
+    if (first_request_done != 2)
+      u_log.fail("the request of the first cycle after reset did not finish");
     if (bus_node_reads != node_fetch_events) begin
-      fail($sformatf(
-           "%0d node reads on the bus, %0d fetch events", bus_node_reads, node_fetch_events));
+      u_log.fail($sformatf(
+                 "%0d node reads on the bus, %0d fetch events", bus_node_reads, node_fetch_events));
     end
 
     $display("tb_mem_full: coverage");
-    require(fills_done, "fill bursts checked");
-    require(refills_done, "refill bursts checked");
-    require(spills_done, "spill bursts checked");
-    require(beats_checked, "read beats checked against memory");
-    require(refill_from_spill, "refill beats of spilled data");
-    require(u_harness.u_memory.stat_interleaved, "interleaved read bursts");
-    require(u_harness.u_memory.stat_reordered, "reordered read bursts");
-    require(client_switches, "switches between read clients");
-    require(fill_slverr, "fill SLVERR beats");
-    require(fill_decerr, "fill DECERR beats");
-    require(refill_slverr, "refill SLVERR beats");
-    require(refill_decerr, "refill DECERR beats");
-    require(spill_slverr, "spill SLVERR responses");
-    require(spill_decerr, "spill DECERR responses");
-    require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
-    require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
-    require(u_harness.u_memory.stat_ar_stalls, "AR stall cycles");
-    require(node_fetch_events, "node fetch events");
+    u_log.require(fills_done, "fill bursts checked");
+    u_log.require(refills_done, "refill bursts checked");
+    u_log.require(spills_done, "spill bursts checked");
+    u_log.require(beats_checked, "read beats checked against memory");
+    u_log.require(refill_from_spill, "refill beats of spilled data");
+    u_log.require(u_harness.u_memory.stat_interleaved, "interleaved read bursts");
+    u_log.require(u_harness.u_memory.stat_reordered, "reordered read bursts");
+    u_log.require(client_switches, "switches between read clients");
+    u_log.require(fill_slverr, "fill SLVERR beats");
+    u_log.require(fill_decerr, "fill DECERR beats");
+    u_log.require(refill_slverr, "refill SLVERR beats");
+    u_log.require(refill_decerr, "refill DECERR beats");
+    u_log.require(spill_slverr, "spill SLVERR responses");
+    u_log.require(spill_decerr, "spill DECERR responses");
+    u_log.require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
+    u_log.require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
+    u_log.require(u_harness.u_memory.stat_ar_stalls, "AR stall cycles");
+    u_log.require(node_fetch_events, "node fetch events");
     $display("tb_mem_full:   refill beats of unknown groups: %0d", refill_unknown);
     if (early_bus_cycles != 0)
-      fail($sformatf("%0d bus cycles before initialization ended", early_bus_cycles));
-    if (u_harness.u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
+      u_log.fail($sformatf("%0d bus cycles before initialization ended", early_bus_cycles));
+    if (u_harness.u_memory.stat_protocol_errors != 0)
+      u_log.fail("memory model saw protocol errors");
 
-    if (errors == 0) begin
-      $display("tb_mem_full: PASS, %0d cycles", cycles);
-    end else begin
-      $display("tb_mem_full: FAIL, %0d errors", errors);
-    end
+    u_log.verdict();
     $finish;
   end
 

@@ -78,7 +78,6 @@ module tb_mem_sort;
   logic [TAG_W-1:0] first_packet_tag;
 
   // Results
-  int errors;
   int cycles;
   int packets_sent;
   int packets_published;
@@ -105,8 +104,17 @@ module tb_mem_sort;
   int window_cycles;
   bit measure;
 
+  bhr_bench_log #(
+      .NAME("tb_mem_sort")
+  ) u_log (
+      .clk   (clk),
+      .cycles(cycles)
+  );
+
   bhr_mem_harness #(
-      .BUILD(BUILD_SORT)
+      .BUILD         (BUILD_SORT),
+      .NODE_TRAFFIC  (1'b0),
+      .PACKET_TRAFFIC(1'b1)
   ) u_harness (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -126,36 +134,6 @@ module tb_mem_sort;
   assign pkt.head_count = head_count;
   assign fault_res.ready = result_ready;
 
-  assign fill_rd.ar_valid = 1'b0;
-  assign fill_rd.ar_id = '0;
-  assign fill_rd.ar_addr = '0;
-  assign fill_rd.ar_len = '0;
-  assign refill_rd.ar_valid = 1'b0;
-  assign refill_rd.ar_id = '0;
-  assign refill_rd.ar_addr = '0;
-  assign refill_rd.ar_len = '0;
-  assign spill_wr.aw_valid = 1'b0;
-  assign spill_wr.aw_id = '0;
-  assign spill_wr.aw_addr = '0;
-  assign spill_wr.aw_len = '0;
-  assign spill_wr.w_valid = 1'b0;
-  assign spill_wr.w_data = '0;
-  assign spill_wr.w_strb = '0;
-  assign spill_wr.w_last = 1'b0;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  function automatic logic chance(int pct);
-    return int'($urandom_range(99)) < pct;
-  endfunction
-
-  function automatic void fail(string message);
-    errors++;
-    $error("tb_mem_sort: cycle %0d: %s", cycles, message);
-  endfunction
 
   function automatic int ring_size(int ctx);
     return 1 << ring[ctx].log2_entries;
@@ -227,16 +205,16 @@ module tb_mem_sort;
       logic [7:0] got;
       got = u_harness.u_memory.peek_byte(addr + addr_t'(k));
       if (got !== header_byte(r.pkt, seq, k)) begin
-        fail($sformatf(
-             "context %0d entry %0d header byte %0d: %h, expected %h",
-             r.pkt.ctx,
-             seq,
-             k,
-             got,
-             header_byte(
-                 r.pkt, seq, k
-             )
-             ));
+        u_log.fail($sformatf(
+                   "context %0d entry %0d header byte %0d: %h, expected %h",
+                   r.pkt.ctx,
+                   seq,
+                   k,
+                   got,
+                   header_byte(
+                       r.pkt, seq, k
+                   )
+                   ));
         return;
       end
     end
@@ -245,33 +223,33 @@ module tb_mem_sort;
         logic [7:0] got;
         got = u_harness.u_memory.peek_byte(addr + addr_t'(HEADER_BYTES + RAY_BYTES * j + k));
         if (got !== r.pkt.rays[j][8*k+:8]) begin
-          fail($sformatf(
-               "context %0d entry %0d ray %0d byte %0d: %h, expected %h",
-               r.pkt.ctx,
-               seq,
-               j,
-               k,
-               got,
-               r.pkt.rays[j][8*k+:8]
-               ));
+          u_log.fail($sformatf(
+                     "context %0d entry %0d ray %0d byte %0d: %h, expected %h",
+                     r.pkt.ctx,
+                     seq,
+                     j,
+                     k,
+                     got,
+                     r.pkt.rays[j][8*k+:8]
+                     ));
           return;
         end
       end
     end
     bytes_checked += HEADER_BYTES + RAY_BYTES * r.pkt.count;
     if (!u_harness.u_memory.last_write.exists(addr)) begin
-      fail($sformatf("context %0d entry %0d: no write at %h", r.pkt.ctx, seq, addr));
+      u_log.fail($sformatf("context %0d entry %0d: no write at %h", r.pkt.ctx, seq, addr));
     end else if (u_harness.u_memory.last_write[addr].beats != 1 + RAY_BEATS * r.pkt.count ||
                  int'(u_harness.u_memory.last_write[addr].id) != AXI_WID_PACKET_BASE + r.pkt.ctx ||
                  u_harness.u_memory.last_write[addr].resp != AXI_OKAY) begin
-      fail($sformatf(
-           "context %0d entry %0d: burst of %0d beats on ID %0d, resp %0d",
-           r.pkt.ctx,
-           seq,
-           u_harness.u_memory.last_write[addr].beats,
-           u_harness.u_memory.last_write[addr].id,
-           u_harness.u_memory.last_write[addr].resp
-           ));
+      u_log.fail($sformatf(
+                 "context %0d entry %0d: burst of %0d beats on ID %0d, resp %0d",
+                 r.pkt.ctx,
+                 seq,
+                 u_harness.u_memory.last_write[addr].beats,
+                 u_harness.u_memory.last_write[addr].id,
+                 u_harness.u_memory.last_write[addr].resp
+                 ));
     end
   endfunction
 
@@ -305,19 +283,19 @@ module tb_mem_sort;
         end
       end
       if (index < 0) begin
-        fail($sformatf("context %0d published with no packet outstanding", ctx));
+        u_log.fail($sformatf("context %0d published with no packet outstanding", ctx));
       end else begin
         record_t r;
         r = sent[ctx][index];
         if (evt.publish_count != PKT_COUNT_W'(r.pkt.count) || evt.publish_epoch != r.pkt.epoch) begin
-          fail($sformatf(
-               "context %0d published %0d rays of epoch %0d, expected %0d of epoch %0d",
-               ctx,
-               evt.publish_count,
-               evt.publish_epoch,
-               r.pkt.count,
-               r.pkt.epoch
-               ));
+          u_log.fail($sformatf(
+                     "context %0d published %0d rays of epoch %0d, expected %0d of epoch %0d",
+                     ctx,
+                     evt.publish_count,
+                     evt.publish_epoch,
+                     r.pkt.count,
+                     r.pkt.epoch
+                     ));
         end
         check_entry(r, published[ctx]);
         sent[ctx][index].resolved = 1'b1;
@@ -341,17 +319,17 @@ module tb_mem_sort;
       int marked;
       ctx = int'(evt.mem_fault.ctx);
       fault_events++;
-      if (evt.mem_fault.kind != FAULT_PACKET) fail("fault kind is not PACKET");
+      if (evt.mem_fault.kind != FAULT_PACKET) u_log.fail("fault kind is not PACKET");
       if (evt.mem_fault.resp == AXI_SLVERR) slverr_events++;
       else if (evt.mem_fault.resp == AXI_DECERR) decerr_events++;
-      else fail($sformatf("fault with resp %0d", evt.mem_fault.resp));
+      else u_log.fail($sformatf("fault with resp %0d", evt.mem_fault.resp));
       if (!error_address(evt.mem_fault.addr, evt.mem_fault.resp, ctx)) begin
-        fail($sformatf(
-             "fault at %h resp %0d is not an injected error of context %0d",
-             evt.mem_fault.addr,
-             evt.mem_fault.resp,
-             ctx
-             ));
+        u_log.fail($sformatf(
+                   "fault at %h resp %0d is not an injected error of context %0d",
+                   evt.mem_fault.addr,
+                   evt.mem_fault.resp,
+                   ctx
+                   ));
       end
       marked = 0;
       for (int i = 0; i < sent[ctx].size(); i++) begin
@@ -377,13 +355,13 @@ module tb_mem_sort;
       ctx = int'(h.ctx);
       if (h.status != ST_FAULT || h.inst_id != INST_NONE || h.t != '0 || h.u != '0 ||
           h.v != '0 || h.prim_id != '0 || h.front_face || h.rsvd != '0) begin
-        fail($sformatf("badly formed FAULT result %h", h));
+        u_log.fail($sformatf("badly formed FAULT result %h", h));
       end
       index = find_tag(ctx, h.tag, ray);
       if (index < 0) begin
-        fail($sformatf("FAULT for context %0d tag %h, which is not due to fail", ctx, h.tag));
+        u_log.fail($sformatf("FAULT for context %0d tag %h, which is not due to fail", ctx, h.tag));
       end else begin
-        if (h.epoch != sent[ctx][index].pkt.epoch) fail("FAULT result with the wrong epoch");
+        if (h.epoch != sent[ctx][index].pkt.epoch) u_log.fail("FAULT result with the wrong epoch");
         sent[ctx][index].returned[ray] = 1'b1;
         sent[ctx][index].returned_count++;
         last_progress[ctx] = cycles;
@@ -400,20 +378,20 @@ module tb_mem_sort;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       logic [RING_PTR_W-1:0] fill;
       if (evt.ring_wptr[ctx] != published[ctx]) begin
-        fail($sformatf(
-             "context %0d RING_WPTR %0d after %0d publications",
-             ctx,
-             evt.ring_wptr[ctx],
-             published[ctx]
-             ));
+        u_log.fail($sformatf(
+                   "context %0d RING_WPTR %0d after %0d publications",
+                   ctx,
+                   evt.ring_wptr[ctx],
+                   published[ctx]
+                   ));
       end
       fill = evt.ring_iptr[ctx] - rptr[ctx];
       if (fill > RING_PTR_W'(ring_size(ctx))) begin
-        fail($sformatf("context %0d issued %0d entries beyond the read pointer", ctx, fill));
+        u_log.fail($sformatf("context %0d issued %0d entries beyond the read pointer", ctx, fill));
       end
       if (fill == RING_PTR_W'(ring_size(ctx))) begin
         ring_full_cycles[ctx]++;
-        if (pkt.take[ctx]) fail($sformatf("context %0d full but takes packets", ctx));
+        if (pkt.take[ctx]) u_log.fail($sformatf("context %0d full but takes packets", ctx));
       end
       if (evt.ring_iptr[ctx] - evt.ring_wptr[ctx] == RING_PTR_W'(TABLE_ENTRIES)) begin
         table_full_cycles++;
@@ -421,27 +399,27 @@ module tb_mem_sort;
       if (evt.ring_iptr[ctx] != last_iptr[ctx] && evt.ring_iptr[ctx] != last_iptr[ctx] + 1'b1) begin
         rewinds++;
         if (evt.ring_iptr[ctx] != evt.ring_wptr[ctx]) begin
-          fail($sformatf(
-               "context %0d issue pointer moved to %0d, not to RING_WPTR %0d",
-               ctx,
-               evt.ring_iptr[ctx],
-               evt.ring_wptr[ctx]
-               ));
+          u_log.fail($sformatf(
+                     "context %0d issue pointer moved to %0d, not to RING_WPTR %0d",
+                     ctx,
+                     evt.ring_iptr[ctx],
+                     evt.ring_wptr[ctx]
+                     ));
         end
-        if (!rewound[ctx]) fail($sformatf("context %0d rewound without a fault", ctx));
+        if (!rewound[ctx]) u_log.fail($sformatf("context %0d rewound without a fault", ctx));
       end
       last_iptr[ctx] = evt.ring_iptr[ctx];
 
       // A context with work and a reading software never waits long
       if (pending[ctx].size() == 0 || hold_rptr[ctx]) last_progress[ctx] = cycles;
       if (cycles - last_progress[ctx] > STALL_LIMIT) begin
-        fail($sformatf("context %0d made no progress for %0d cycles", ctx, STALL_LIMIT));
+        u_log.fail($sformatf("context %0d made no progress for %0d cycles", ctx, STALL_LIMIT));
         last_progress[ctx] = cycles;
       end
       while (sent[ctx].size() > 0 && sent[ctx][0].resolved) void'(sent[ctx].pop_front());
     end
 
-    if (u_harness.arvalid) fail("read address in the sort-only build");
+    if (u_harness.arvalid) u_log.fail("read address in the sort-only build");
     if (u_harness.wvalid && u_harness.wready) w_beats++;
     if (measure) window_cycles++;
   endfunction
@@ -563,7 +541,6 @@ module tb_mem_sort;
 
   // One process checks and drives, and it also drives the reset
   always @(posedge clk) begin
-    cycles <= cycles + 1;
     if (reset_left > 0) begin
       reset_left <= reset_left - 1;
       reset_bench();
@@ -595,10 +572,6 @@ module tb_mem_sort;
     return 1'b1;
   endfunction
 
-  task automatic run_cycles(int count);
-    repeat (count) @(negedge clk);
-  endtask
-
   task automatic drain(string phase);
     int waited;
     @(negedge clk);
@@ -609,13 +582,13 @@ module tb_mem_sort;
       waited++;
     end
     if (!idle()) begin
-      fail($sformatf("%s: packets still outstanding after %0d cycles", phase, DRAIN_LIMIT));
+      u_log.fail($sformatf("%s: packets still outstanding after %0d cycles", phase, DRAIN_LIMIT));
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         $display("tb_mem_sort:   context %0d: %0d pending, %0d sent, issue %0d, complete %0d", ctx,
                  pending[ctx].size(), sent[ctx].size(), evt.ring_iptr[ctx], evt.ring_wptr[ctx]);
       end
     end
-    run_cycles(4);
+    u_log.run_cycles(4);
     $display("tb_mem_sort: %s drained in %0d cycles: %0d packets published, %0d failed", phase,
              waited, packets_published, packets_faulted);
   endtask
@@ -639,14 +612,6 @@ module tb_mem_sort;
     max_rays = high;
   endtask
 
-  function automatic void require(int count, string what);
-    if (count == 0) begin
-      fail($sformatf("no %s happened", what));
-    end else begin
-      $display("tb_mem_sort:   %s: %0d", what, count);
-    end
-  endfunction
-
   // Port utilization with one context, packets of one size and a fixed latency
   task automatic measure_rate(int rays, int latency_cycles, int required_percent);
     int percent;
@@ -657,16 +622,16 @@ module tb_mem_sort;
     software_pct = 100;
     ray_valid_pct = 100;
     set_traffic(100, 0, 0, 1, 0, rays, rays);
-    run_cycles(600);
+    u_log.run_cycles(600);
     w_beats = 0;
     window_cycles = 0;
     measure = 1'b1;
-    run_cycles(4000);
+    u_log.run_cycles(4000);
     measure = 1'b0;
     percent = (100 * w_beats) / window_cycles;
     $display("tb_mem_sort: %0d-ray packets, latency %0d: %0d data beats in %0d cycles (%0d%%)",
              rays, latency_cycles, w_beats, window_cycles, percent);
-    if (percent < required_percent) fail("the write port idled with packets waiting");
+    if (percent < required_percent) u_log.fail("the write port idled with packets waiting");
     drain("rate");
   endtask
 
@@ -703,9 +668,10 @@ module tb_mem_sort;
     wait (reset_left == 0);
     $display("tb_mem_sort: four contexts, random packets and backpressure");
     set_traffic(30, 1, 1, 1, 1, 1, PACKET_MAX);
-    run_cycles(8000);
+    u_log.run_cycles(8000);
     drain("random traffic");
-    if (first_packets_done != 1) fail("the packet offered in the first cycle was not published");
+    if (first_packets_done != 1)
+      u_log.fail("the packet offered in the first cycle was not published");
 
     $display("tb_mem_sort: rings of contexts 1 and 3 held full");
     @(negedge clk);
@@ -717,15 +683,15 @@ module tb_mem_sort;
       before0 = ctx_published[0];
       before2 = ctx_published[2];
       set_traffic(30, 1, 2, 1, 2, 1, PACKET_MAX);
-      run_cycles(3000);
+      u_log.run_cycles(3000);
       if (ctx_published[0] == before0 || ctx_published[2] == before2) begin
-        fail("contexts 0 and 2 stalled behind full rings");
+        u_log.fail("contexts 0 and 2 stalled behind full rings");
       end
     end
     @(negedge clk);
     hold_rptr[1] = 1'b0;
     hold_rptr[3] = 1'b0;
-    run_cycles(1000);
+    u_log.run_cycles(1000);
     drain("full rings");
 
     $display("tb_mem_sort: write errors among packets in flight");
@@ -734,16 +700,16 @@ module tb_mem_sort;
     u_harness.u_memory.latency_max = 200;
     software_pct = 80;
     set_traffic(40, 2, 1, 3, 1, 1, 4);
-    run_cycles(500);
+    u_log.run_cycles(500);
     @(negedge clk);
     inject(2, 4, AXI_SLVERR);
     inject(0, 3, AXI_DECERR);
-    run_cycles(1500);
+    u_log.run_cycles(1500);
     @(negedge clk);
     inject(3, 1, AXI_SLVERR);
     inject(1, 2, AXI_DECERR);
     inject(2, 9, AXI_DECERR);
-    run_cycles(2000);
+    u_log.run_cycles(2000);
     drain("errors");
     u_harness.u_memory.clear_errors();
     u_harness.u_memory.latency_min = 60;
@@ -754,10 +720,10 @@ module tb_mem_sort;
     u_harness.set_backpressure(15, 25);
     result_ready_pct = 20;
     set_traffic(30, 1, 1, 1, 1, 1, PACKET_MAX);
-    run_cycles(2000);
+    u_log.run_cycles(2000);
     @(negedge clk);
     inject(0, 2, AXI_SLVERR);
-    run_cycles(2000);
+    u_log.run_cycles(2000);
     drain("backpressure");
     u_harness.u_memory.clear_errors();
     result_ready_pct = 60;
@@ -766,16 +732,16 @@ module tb_mem_sort;
     @(negedge clk);
     u_harness.set_backpressure(70, 80);
     set_traffic(40, 1, 1, 1, 1, 1, PACKET_MAX);
-    run_cycles(1200 + int'($urandom_range(300)));
+    u_log.run_cycles(1200 + int'($urandom_range(300)));
     @(negedge clk);
     inject(2, 1, AXI_SLVERR);
-    run_cycles(200 + int'($urandom_range(100)));
+    u_log.run_cycles(200 + int'($urandom_range(100)));
     u_harness.u_memory.clear_errors();
     reset_pulse(3);
     set_traffic(30, 1, 1, 1, 1, 1, PACKET_MAX);
-    run_cycles(3000);
+    u_log.run_cycles(3000);
     drain("after reset");
-    if (first_packets_done != 2) fail("the packet offered after the reset was not published");
+    if (first_packets_done != 2) u_log.fail("the packet offered after the reset was not published");
 
     $display("tb_mem_sort: port rate");
     measure_rate(PACKET_MAX, 200, 98);
@@ -783,34 +749,31 @@ module tb_mem_sort;
     measure_rate(1, 100, 0);
 
     $display("tb_mem_sort: coverage");
-    require(packets_published, "packets published");
-    require(rays_published, "rays published");
-    require(bytes_checked, "ring bytes checked");
-    require(single_ray_packets, "single-ray packets");
-    require(full_packets, "16-ray packets");
+    u_log.require(packets_published, "packets published");
+    u_log.require(rays_published, "rays published");
+    u_log.require(bytes_checked, "ring bytes checked");
+    u_log.require(single_ray_packets, "single-ray packets");
+    u_log.require(full_packets, "16-ray packets");
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      require(ctx_published[ctx], $sformatf("packets of context %0d published", ctx));
+      u_log.require(ctx_published[ctx], $sformatf("packets of context %0d published", ctx));
     end
-    require(slverr_events, "SLVERR faults");
-    require(decerr_events, "DECERR faults");
-    require(episodes, "fault episodes");
-    require(later_faulted, "later packets in flight faulted");
-    require(rays_faulted, "FAULT results");
-    require(rewinds, "issue pointer rewinds");
-    require(published_after_rewind, "packets published after a rewind");
-    require(ring_full_cycles[1], "full-ring cycles of context 1");
-    require(ring_full_cycles[3], "full-ring cycles of context 3");
-    require(table_full_cycles, "cycles with eight entries in flight");
-    require(result_stalls, "FAULT result stall cycles");
-    require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
-    require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
-    if (u_harness.u_memory.stat_protocol_errors != 0) fail("memory model saw protocol errors");
+    u_log.require(slverr_events, "SLVERR faults");
+    u_log.require(decerr_events, "DECERR faults");
+    u_log.require(episodes, "fault episodes");
+    u_log.require(later_faulted, "later packets in flight faulted");
+    u_log.require(rays_faulted, "FAULT results");
+    u_log.require(rewinds, "issue pointer rewinds");
+    u_log.require(published_after_rewind, "packets published after a rewind");
+    u_log.require(ring_full_cycles[1], "full-ring cycles of context 1");
+    u_log.require(ring_full_cycles[3], "full-ring cycles of context 3");
+    u_log.require(table_full_cycles, "cycles with eight entries in flight");
+    u_log.require(result_stalls, "FAULT result stall cycles");
+    u_log.require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
+    u_log.require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
+    if (u_harness.u_memory.stat_protocol_errors != 0)
+      u_log.fail("memory model saw protocol errors");
 
-    if (errors == 0) begin
-      $display("tb_mem_sort: PASS, %0d cycles", cycles);
-    end else begin
-      $display("tb_mem_sort: FAIL, %0d errors", errors);
-    end
+    u_log.verdict();
     $finish;
   end
 
