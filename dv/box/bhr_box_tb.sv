@@ -165,6 +165,8 @@ module bhr_box_tb;
     end else begin
       int      level;
       ray_in_t ray;
+      bit      pick  [NUM_SLOTS];
+      fp32_t   value [NUM_SLOTS];
 
       // Observe
       bench.observe(node_in.valid, world_ray_wr.valid, world_ray_wr.data, inst_ray_wr.valid,
@@ -197,12 +199,11 @@ module bhr_box_tb;
         bench.note_sent(rec.head.slot);
       end
 
-      // Scramble the closest distances of idle slots, which the tester must not read
-      for (int i = 0; i < 4; i++) begin
-        int slot;
-        slot = bench.idle_slot();
-        if (slot >= 0) begin
-          closest_t[slot] <= $urandom();
+      // Scramble the distances of idle slots
+      bench.scramble(pick, value);
+      foreach (pick[slot]) begin
+        if (pick[slot]) begin
+          closest_t[slot] <= value[slot];
         end
       end
     end

@@ -340,11 +340,20 @@ package bhr_ray_tb_pkg;
       sent++;
     endfunction
 
-    // Pick a random slot with no record in flight, or -1
-    function int idle_slot();
-      int slot;
-      slot = $urandom_range(0, NUM_SLOTS - 1);
-      return (inflight[slot] == 0) ? slot : -1;
+    // Scramble the closest distances of idle slots, which the tester must not read
+    function void scramble(output bit pick[NUM_SLOTS], output fp32_t value[NUM_SLOTS]);
+      foreach (pick[slot]) begin
+        pick[slot]  = 1'b0;
+        value[slot] = '0;
+      end
+      for (int i = 0; i < 4; i++) begin
+        int slot;
+        slot = $urandom_range(0, NUM_SLOTS - 1);
+        if (inflight[slot] == 0) begin
+          pick[slot]  = 1'b1;
+          value[slot] = $urandom();
+        end
+      end
     endfunction
 
     // Wait for every result or the watchdog, then check that everything drained
