@@ -4,7 +4,6 @@ module bhr_box_tb;
   import bhr_ray_tb_pkg::*;
 
   localparam int QUEUE_DEPTH = 16;
-  localparam int RESET_CYCLES = 5;
 
   typedef struct {
     item_head_t head;
@@ -13,13 +12,10 @@ module bhr_box_tb;
     logic [3:0] mask64;
   } node_rec_t;
 
-  bhr_tb_clock_if clock ();
   logic clk;
   logic rst_n;
 
-  assign clk = clock.clk;
-
-  // Design under test and the two ray setups feeding its RAMs
+  // Design under test, and the clock, ray setups and credits of the shared bench
 
   bhr_credit_if #(.T(box_in_t)) node_in ();
   bhr_pipe_if #(.T(ray_setup_wr_t)) world_ray_wr ();
@@ -28,14 +24,14 @@ module bhr_box_tb;
   bhr_evt_if evt ();
   fp32_t closest_t[NUM_SLOTS];
 
-  logic setup_valid[2];
-  ray_in_t setup_ray[2];
-
-  bhr_ray_setup_pair u_setups (
+  bhr_tester_bench #(
+      .NAME       ("bhr_box_tb"),
+      .ITEM       ("node"),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_bench (
       .clk         (clk),
       .rst_n       (rst_n),
-      .valid       (setup_valid),
-      .ray         (setup_ray),
+      .closest_t   (closest_t),
       .world_ray_wr(world_ray_wr),
       .inst_ray_wr (inst_ray_wr)
   );
@@ -53,7 +49,6 @@ module bhr_box_tb;
 
   // Vectors and checking state
 
-  tester_run bench = new("bhr_box_tb", "node", QUEUE_DEPTH, clock);
   node_rec_t nodes[$];
   int f64_misses;
 
@@ -129,12 +124,12 @@ module bhr_box_tb;
   task automatic check_result(box_res_t actual);
     node_rec_t rec;
     logic      found;
-    rec = nodes[bench.results];
+    rec = nodes[u_bench.results];
     if (actual !== rec.expected) begin
-      bench.errors++;
-      if (bench.errors <= SHOW_ERRORS) begin
+      u_bench.errors++;
+      if (u_bench.errors <= SHOW_ERRORS) begin
         $error("node %0d slot %0d level %0d: got %0d hits %h %h, expected %0d hits %h %h",
-               bench.results, rec.head.slot, rec.head.level, actual.num_hit, actual.child,
+               u_bench.results, rec.head.slot, rec.head.level, actual.num_hit, actual.child,
                actual.entry, rec.expected.num_hit, rec.expected.child, rec.expected.entry);
       end
     end
@@ -149,63 +144,38 @@ module bhr_box_tb;
         end
         if (!found) begin
           f64_misses++;
-          $error("node %0d: child %0d hit by the float64 slab test was culled", bench.results, c);
+          $error("node %0d: child %0d hit by the float64 slab test was culled", u_bench.results, c);
         end
       end
     end
-    bench.note_result(rec.head.slot, int'(actual.num_hit));
+    u_bench.note_result(rec.head.slot, int'(actual.num_hit));
   endtask
 
-  // Drive the ray setups, nodes and credits, and check every output as it appears
+  // Drive the nodes, and check every output as it appears
   always @(posedge clk) begin
     if (!rst_n) begin
-      setup_valid[0] <= 1'b0;
-      setup_valid[1] <= 1'b0;
-      node_in.valid  <= 1'b0;
+      node_in.valid <= 1'b0;
     end else begin
-      int      level;
-      ray_in_t ray;
-      bit      pick  [NUM_SLOTS];
-      fp32_t   value [NUM_SLOTS];
-
-      // Observe
-      bench.observe(node_in.valid, world_ray_wr.valid, world_ray_wr.data, inst_ray_wr.valid,
-                    inst_ray_wr.data);
-      if (result.valid && bench.result_expected()) begin
+      u_bench.observe(node_in.valid);
+      if (result.valid && u_bench.result_expected()) begin
         check_result(result.data);
       end
-      bench.end_observe(node_in.credit, evt.perf_box_node);
-
-      // Send the next ray setup
-      setup_valid[0] <= 1'b0;
-      setup_valid[1] <= 1'b0;
-      if (bench.next_write(level, ray)) begin
-        setup_valid[level] <= 1'b1;
-        setup_ray[level]   <= ray;
-      end
+      u_bench.drive(node_in.credit, evt.perf_box_node);
 
       // Send the next node
       node_in.valid <= 1'b0;
-      if (bench.sent < nodes.size() && bench.may_send(nodes[bench.sent].head)) begin
+      if (u_bench.sent < nodes.size() && u_bench.may_send(nodes[u_bench.sent].head)) begin
         node_rec_t rec;
         box_in_t   data;
-        rec        = nodes[bench.sent];
+        rec        = nodes[u_bench.sent];
         data.slot  = SLOT_W'(rec.head.slot);
         data.level = rec.head.level[0];
         data.node  = rec.node;
         node_in.valid <= 1'b1;
-        node_in.data <= data;
-        closest_t[rec.head.slot] <= rec.head.tc;
-        bench.note_sent(rec.head.slot);
+        node_in.data  <= data;
+        u_bench.note_sent(rec.head);
       end
-
-      // Scramble the distances of idle slots
-      bench.scramble(pick, value);
-      foreach (pick[slot]) begin
-        if (pick[slot]) begin
-          closest_t[slot] <= value[slot];
-        end
-      end
+      u_bench.scramble();
     end
   end
 
@@ -214,30 +184,26 @@ module bhr_box_tb;
   initial begin
     string path;
     int    fd;
-    rst_n      = 1'b0;
     f64_misses = 0;
-    foreach (closest_t[slot]) closest_t[slot] = $urandom();
-    fd = bench.open_plusarg(path);
-    while (bench.next_item(
+    fd = u_bench.open_plusarg(path);
+    while (u_bench.next_item(
         fd, "B"
     )) begin
       read_node(fd);
     end
     $fclose(fd);
-    bench.loaded(nodes.size(), path);
+    u_bench.loaded(nodes.size(), path);
 
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
-    bench.wait_results(40 * (nodes.size() + bench.writes.size()) + 2000);
-    bench.report($sformatf(
-                 "%0d nodes, %0d child hits, %0d cycles, %0d result mismatches, %0d setup mismatches, %0d float64 hits culled",
-                 bench.results,
-                 bench.hits_seen,
-                 bench.cycle,
-                 bench.errors,
-                 bench.setup_errors,
-                 f64_misses
-                 ), f64_misses);
+    u_bench.run_items(40 * (nodes.size() + u_bench.writes.size()) + 2000);
+    u_bench.report($sformatf(
+                   "%0d nodes, %0d child hits, %0d cycles, %0d result mismatches, %0d setup mismatches, %0d float64 hits culled",
+                   u_bench.results,
+                   u_bench.hits_seen,
+                   u_bench.cycle,
+                   u_bench.errors,
+                   u_bench.setup_errors,
+                   f64_misses
+                   ), f64_misses);
     $finish;
   end
 

@@ -2,7 +2,7 @@
 -f rtl/fp/fp.f
 -f rtl/setup/setup.f
 -f rtl/box/box.f
-dv/common/bhr_tb_clock_if.sv
 dv/common/bhr_ray_tb_pkg.sv
 dv/common/bhr_ray_setup_pair.sv
+dv/common/bhr_tester_bench.sv
 dv/box/bhr_box_tb.sv
