@@ -39,21 +39,23 @@ bhr_pipe_SEEDS := $(COMMON_SEEDS)
 bhr_pipe_RANDOM_INIT := bhr_pipe
 
 TESTS += bhr_ram_1p
-bhr_ram_1p_F := dv/common/bhr_ram_1p.f
-bhr_ram_1p_TOP := bhr_ram_1p_tb
+bhr_ram_1p_F := dv/common/bhr_ram.f
+bhr_ram_1p_TOP := bhr_ram_tb
 bhr_ram_1p_SEEDS := $(COMMON_SEEDS)
 
 TESTS += bhr_ram_1p_macros
-bhr_ram_1p_macros_F := dv/common/bhr_ram_1p_macros.f
-bhr_ram_1p_macros_TOP := bhr_ram_1p_tb
+bhr_ram_1p_macros_F := dv/common/bhr_ram_macros.f
+bhr_ram_1p_macros_TOP := bhr_ram_tb
 bhr_ram_1p_macros_SEEDS := $(COMMON_SEEDS)
 
 TESTS += bhr_ram_1r1w
-bhr_ram_1r1w_F := dv/common/bhr_ram_1r1w.f
-bhr_ram_1r1w_TOP := bhr_ram_1r1w_tb
+bhr_ram_1r1w_F := dv/common/bhr_ram.f
+bhr_ram_1r1w_TOP := bhr_ram_tb
 bhr_ram_1r1w_SEEDS := $(COMMON_SEEDS)
+bhr_ram_1r1w_ARGS := -G PORTS=2
 
 TESTS += bhr_ram_1r1w_macros
-bhr_ram_1r1w_macros_F := dv/common/bhr_ram_1r1w_macros.f
-bhr_ram_1r1w_macros_TOP := bhr_ram_1r1w_tb
+bhr_ram_1r1w_macros_F := dv/common/bhr_ram_macros.f
+bhr_ram_1r1w_macros_TOP := bhr_ram_tb
 bhr_ram_1r1w_macros_SEEDS := $(COMMON_SEEDS)
+bhr_ram_1r1w_macros_ARGS := -G PORTS=2

@@ -1,7 +1,0 @@
-+define+BHR_USE_MACROS
--f rtl/common/common.f
--f dv/common/macros/macros.f
-dv/common/bhr_bench_runner.sv
-dv/common/bhr_ram_tb_pkg.sv
-dv/common/bhr_ram_1r1w_bench.sv
-dv/common/bhr_ram_1r1w_tb.sv
