@@ -166,10 +166,11 @@ cycle and returns it 17 cycles later (``LATENCY`` of the module).
 Checks
 ------
 
-A bound checker (``bhr_box_chk``) asserts that no node arrives at a full queue, that the sender never
-holds more than 16 nodes without credits, that every pop returns one credit and one event, that each
-result appears exactly 20 cycles after its pop, that a slot is never read while it is written, and
-that the hit children of a result are in order with the places behind them cleared. The ray setup has
+Two bound checkers watch the tester. The one shared with the triangle tester (``bhr_tester_chk``)
+asserts that no node arrives at a full queue, that the sender never holds more than 16 nodes without
+credits, that every pop returns one credit and one event, that each result appears exactly 20 cycles
+after its pop and that a slot is never read while it is written. The box checker (``bhr_box_chk``)
+asserts that the hit children of a result are in order with the places behind them cleared. The ray setup has
 its own checker for its fixed latency.
 
 Tests

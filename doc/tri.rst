@@ -114,9 +114,10 @@ leaf step, and its ``opaque``, ``front_face``, ``t``, ``u`` and ``v`` are zero.
 Checks
 ------
 
-A bound checker (``bhr_tri_chk``) asserts the credit and queue rules of the box tester, a result
-exactly 39 cycles after each pop, no read of a slot while it is written, known result fields, cleared
-fields on a miss and a defined distance on a hit.
+The checker shared with the box tester (``bhr_tester_chk``) asserts its credit and queue rules, a
+result exactly 39 cycles after each pop and no read of a slot while it is written. The triangle
+checker (``bhr_tri_chk``) asserts known result fields, cleared fields on a miss and a defined distance
+on a hit.
 
 Tests
 -----
