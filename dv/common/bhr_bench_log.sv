@@ -1,17 +1,12 @@
-// Testbench clock, cycle count and verdict
+// Testbench cycle count, failures and verdict
 module bhr_bench_log #(
     parameter string NAME = "bench"
 ) (
-    output logic clk,
+    input  logic clk,
     output int   cycles
 );
 
   int errors;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
 
   initial begin
     cycles = 0;

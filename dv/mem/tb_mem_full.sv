@@ -102,6 +102,11 @@ module tb_mem_full;
   logic first_request_pending;
   axi_id_t first_request_id;
 
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
   bhr_bench_log #(
       .NAME("tb_mem_full")
   ) u_log (

@@ -104,6 +104,11 @@ module tb_mem_sort;
   int window_cycles;
   bit measure;
 
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
   bhr_bench_log #(
       .NAME("tb_mem_sort")
   ) u_log (
