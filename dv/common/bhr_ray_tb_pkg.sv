@@ -15,6 +15,15 @@ package bhr_ray_tb_pkg;
     logic [7:0]        inst_flags;
   } ray_in_t;
 
+  // Leading fields of every tester record: its ray, what it waits for and the closest distance
+  typedef struct {
+    int    level;
+    int    slot;
+    int    wait_wr;
+    int    wait_res;
+    fp32_t tc;
+  } item_head_t;
+
   // Ray write of the vectors and the setup it must produce
   typedef struct {
     int            level;
@@ -39,6 +48,18 @@ package bhr_ray_tb_pkg;
       return 1'b0;
     end
     return $fscanf(fd, "%s", tag) == 1;
+  endfunction
+
+  // Read the leading fields of a tester record after its tag
+  function automatic item_head_t read_item_head(int fd);
+    item_head_t head;
+    int code;
+    code =
+        $fscanf(fd, "%h %h %h %h %h", head.level, head.slot, head.wait_wr, head.wait_res, head.tc);
+    if (code != 5) begin
+      $fatal(1, "short record");
+    end
+    return head;
   endfunction
 
   // Read a ray write record after its tag
@@ -66,18 +87,18 @@ package bhr_ray_tb_pkg;
         inst_id,
         inst_flags
     );
-    rec.level          = $bits(rec.level)'(level);
-    rec.slot           = $bits(rec.slot)'(slot);
-    rec.wait_res       = $bits(rec.wait_res)'(wait_res);
-    rec.ray.org.x      = org_x;
-    rec.ray.org.y      = org_y;
-    rec.ray.org.z      = org_z;
-    rec.ray.dir.x      = dir_x;
-    rec.ray.dir.y      = dir_y;
-    rec.ray.dir.z      = dir_z;
-    rec.ray.tmin       = tmin;
-    rec.ray.ray_flags  = $bits(rec.ray.ray_flags)'(ray_flags);
-    rec.ray.inst_id    = $bits(rec.ray.inst_id)'(inst_id);
+    rec.level = $bits(rec.level)'(level);
+    rec.slot = $bits(rec.slot)'(slot);
+    rec.wait_res = $bits(rec.wait_res)'(wait_res);
+    rec.ray.org.x = org_x;
+    rec.ray.org.y = org_y;
+    rec.ray.org.z = org_z;
+    rec.ray.dir.x = dir_x;
+    rec.ray.dir.y = dir_y;
+    rec.ray.dir.z = dir_z;
+    rec.ray.tmin = tmin;
+    rec.ray.ray_flags = $bits(rec.ray.ray_flags)'(ray_flags);
+    rec.ray.inst_id = $bits(rec.ray.inst_id)'(inst_id);
     rec.ray.inst_flags = $bits(rec.ray.inst_flags)'(inst_flags);
     if (code != 13) begin
       $fatal(1, "short ray record");

@@ -4,4 +4,5 @@
 -f rtl/tri/tri.f
 dv/common/bhr_ray_tb_pkg.sv
 dv/common/bhr_ray_setup_pair.sv
+dv/common/bhr_tester_bench.sv
 dv/tri/bhr_tri_tb.sv
