@@ -148,7 +148,9 @@ every operand.
      - 32
      - 0x8000007F to 0xFFFFFFFF
 
-Every product is formed from partial products of at most 16 by 13 bits and summed exactly in the next stage.
+The products ``m T[i]``, the low 39 bits of ``m y1`` and ``y1 d`` of step 2 (with ``y1 2^32`` beside it) are
+reduced by rows of full adders to a sum and a carry word, which the next stage adds exactly. ``T[i] d`` of step
+1 is formed from partial products of 16 by 13 and 16 by 12 bits, summed in the next stage.
 Because ``y2`` stays below 2^32, its leading one is always at bit 31 and the exponent before rounding is never
 below -1, so a denormal result is shifted by one or two places.
 
@@ -162,8 +164,12 @@ first. Operands of other exponents and the special cases are covered by ``make t
 Pipeline stages
 ~~~~~~~~~~~~~~~
 
-Each stage holds at most one carry chain or one narrow multiplication, so that the blocks close at 400 MHz
-inside the units that use them.
+Each stage holds at most one carry chain, one tree of full adders or one narrow multiplication, so that the
+blocks close at 400 MHz inside the units that use them. The long carry chains (the magnitude and exponent
+compares of the adder, its rounding increment, the product sum of the multiplier and the sum of ``y2``) are
+parallel-prefix adders (``bhr_fp_prefix_add``). Written as plain additions, synthesis builds them as ripple
+chains that fill the cycle by its own estimate and miss it on the netlist as written. The trees of full
+adders are ``bhr_fp_csa``.
 
 .. list-table::
    :header-rows: 1
@@ -175,11 +181,11 @@ inside the units that use them.
      - 1: order by magnitude and align the operand of the lower exponent, 2: add and count the leading
        zeros, 3: normalize, round and pack
    * - ``bhr_fp_mul``
-     - 1: partial products and the exponent sum, 2: sum of the partial products and the choice of shift,
-       3: shift and normalize, 4: round and pack
+     - 1: the 24 rows of the significand product reduced to a sum and a carry word, and the exponent sum,
+       2: the addition of the two words and the choice of shift, 3: shift and normalize, 4: round and pack
    * - ``bhr_fp_rcp``
      - 1: normalize and look up ``T[i]``, 2 and 3: ``d`` of step 1, 4 and 5: ``y1``, 6 and 7: ``d`` of step
-       2, 8 and 9: ``y2``, 10: round and pack
+       2, 8 and 9: ``y2``, 10: round for each denormal shift at once, select by the shift and pack
 
 Conversion to fixed point
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -52,8 +52,9 @@ rows of the matrix then go through one row datapath in three consecutive cycles.
 - ``o'_r = add(add(add(mul(m[r][0], o_x), mul(m[r][1], o_y)), mul(m[r][2], o_z)), m[r][3])``
 - ``d'_r = add(add(mul(m[r][0], d_x), mul(m[r][1], d_y)), mul(m[r][2], d_z))``
 
-with six multipliers and five adders, each rounding to nearest even, in the order written. Row 2 reaches the
-end 13 cycles after it started. The three rows then go to the ray setup with the world ``tmin``, the ray
+with six multipliers and five adders, each rounding to nearest even, in the order written. The row that
+issues next is registered a cycle ahead, from the held matrix or, for row 0, from the record just loaded, so
+that the issue state drives no multiplier. Row 2 reaches the end 13 cycles after it started. The three rows then go to the ray setup with the world ``tmin``, the ray
 flags, the instance index and the instance flags.
 
 The setup output and the result leave in the same cycle, 33 cycles after the record left the queue. The

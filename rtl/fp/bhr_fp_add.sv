@@ -16,6 +16,7 @@ module bhr_fp_add
   localparam int ALIGN_MAX = (1 << ALIGN_W) - 1;
   localparam int LZ_W = 5;
   localparam int EXP_WIDE_W = FP_EXP_W + 1;
+  localparam int MAG_W = FP_W - 1;
   localparam logic [FP_EXP_W-1:0] EXP_MAX = '1;
 
   typedef struct packed {
@@ -58,6 +59,12 @@ module bhr_fp_add
   logic        [   SIG_W-1:0] b_sig;
   logic        [FP_EXP_W-1:0] exp_ab;
   logic        [FP_EXP_W-1:0] exp_ba;
+  // Only the borrows and the low bits of the differences are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [     MAG_W:0] mag_diff;
+  logic        [  FP_EXP_W:0] exp_diff_ab;
+  logic        [  FP_EXP_W:0] exp_diff_ba;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       exp_ge;
   logic                       exp_eq;
   logic        [   EXT_W-1:0] shifted;
@@ -89,13 +96,41 @@ module bhr_fp_add
 
     // Align the operand of the lower exponent while the magnitudes are compared. Only equal
     // exponents need the full compare, and they need no shift.
-    swap = a[FP_W-2:0] < b[FP_W-2:0];
-    exp_ab = a_exp - b_exp;
-    exp_ba = b_exp - a_exp;
-    exp_ge = a_fields.exp >= b_fields.exp;
+    swap = mag_diff[MAG_W];
+    exp_ab = exp_diff_ab[FP_EXP_W-1:0];
+    exp_ba = exp_diff_ba[FP_EXP_W-1:0];
+    exp_ge = !exp_diff_ab[FP_EXP_W];
     exp_eq = a_exp == b_exp;
     shifted = exp_ge ? align(b_sig, align_limit(exp_ab)) : align(a_sig, align_limit(exp_ba));
   end
+
+  // Subtract in prefix adders, whose borrows order the magnitudes and the exponents early
+  bhr_fp_prefix_add #(
+      .WIDTH(MAG_W + 1)
+  ) u_mag_sub (
+      .a       ({1'b0, a[MAG_W-1:0]}),
+      .b       ({1'b1, ~b[MAG_W-1:0]}),
+      .carry_in(1'b1),
+      .sum     (mag_diff)
+  );
+
+  bhr_fp_prefix_add #(
+      .WIDTH(EXP_WIDE_W)
+  ) u_exp_sub_ab (
+      .a       ({1'b0, a_exp}),
+      .b       ({1'b1, ~b_exp}),
+      .carry_in(1'b1),
+      .sum     (exp_diff_ab)
+  );
+
+  bhr_fp_prefix_add #(
+      .WIDTH(EXP_WIDE_W)
+  ) u_exp_sub_ba (
+      .a       ({1'b0, b_exp}),
+      .b       ({1'b1, ~a_exp}),
+      .carry_in(1'b1),
+      .sum     (exp_diff_ba)
+  );
 
   always_ff @(posedge clk) begin
     s1_sign <= swap ? b_fields.sign : a_fields.sign;
@@ -184,12 +219,25 @@ module bhr_fp_add
       RM_RUP: round_up = !s2_sign && (round_guard || round_sticky);
     endcase
 
-    // Let the rounding carry ripple into the exponent field
-    rounded = {exp_field, norm[SUM_W-2:4]} + (FP_W - 1)'(round_up);
-    overflow = (norm_exp >= EXP_WIDE_W'(EXP_MAX)) || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
+    // Rounding overflows only from the largest finite exponent with an all-ones fraction, which is
+    // checked beside the increment
+    overflow = (norm_exp >= EXP_WIDE_W'(EXP_MAX)) || (norm[SUM_W-1] &&
+        (norm_exp == EXP_WIDE_W'(EXP_MAX - 1)) && (&norm[SUM_W-2:4]) && round_up);
     overflow_to_inf = (s2_rm == RM_RNE) || ((s2_rm == RM_RUP) && !s2_sign) ||
         ((s2_rm == RM_RDN) && s2_sign);
+  end
 
+  // Let the rounding carry ripple into the exponent field
+  bhr_fp_prefix_add #(
+      .WIDTH(FP_W - 1)
+  ) u_round_add (
+      .a       ({exp_field, norm[SUM_W-2:4]}),
+      .b       ('0),
+      .carry_in(round_up),
+      .sum     (rounded)
+  );
+
+  always_comb begin
     if (s2_nan) begin
       result = FP_QNAN;
     end else if (s2_inf) begin

@@ -9,17 +9,12 @@ module bhr_fp_mul
 );
 
   localparam int SIG_W = FP_MAN_W + 1;
-  localparam int HALF_W = SIG_W / 2;
-  localparam int BYTE_W = 8;
-  localparam int BYTES = SIG_W / BYTE_W;
-  localparam int PART_W = HALF_W + BYTE_W;
   localparam int PROD_W = 2 * SIG_W;
   localparam int LZ_W = 5;
   localparam int SHIFT_W = 6;
   localparam int SHIFT_MAX = (1 << SHIFT_W) - 1;
   localparam int EXP_S_W = FP_EXP_W + 2;
   localparam int EXP_BIAS = 127;
-  localparam logic [FP_EXP_W-1:0] EXP_MAX = '1;
   localparam logic signed [EXP_S_W-1:0] EXP_INF = EXP_S_W'(255);
 
   typedef struct packed {
@@ -35,18 +30,22 @@ module bhr_fp_mul
     end
   endfunction
 
-  // Form partial products and the exponent sum (stage 1)
+  // Reduce the partial products to a sum and a carry word, and add the exponents (stage 1)
 
   fields_t                   a_fields;
   fields_t                   b_fields;
   logic        [  SIG_W-1:0] a_sig;
   logic        [  SIG_W-1:0] b_sig;
+  logic        [  SIG_W-1:0][PROD_W-1:0] rows;
+  logic        [ PROD_W-1:0] part_sum;
+  logic        [ PROD_W-1:0] part_carry;
   logic                      a_zero;
   logic                      b_zero;
   logic                      a_inf;
   logic                      b_inf;
 
-  logic        [ PART_W-1:0] s1_part   [BYTES][2];
+  logic        [ PROD_W-1:0] s1_sum;
+  logic        [ PROD_W-1:0] s1_carry;
   logic        [     LZ_W:0] s1_lz_sum;
   logic signed [EXP_S_W-1:0] s1_exp;
   logic                      s1_sign;
@@ -63,14 +62,23 @@ module bhr_fp_mul
     b_zero   = fp_is_zero(b);
     a_inf    = fp_is_inf(a);
     b_inf    = fp_is_inf(b);
+    for (int i = 0; i < SIG_W; i++) begin
+      rows[i] = b_sig[i] ? PROD_W'(a_sig) << i : '0;
+    end
   end
 
+  bhr_fp_csa #(
+      .ROWS (SIG_W),
+      .WIDTH(PROD_W)
+  ) u_csa (
+      .rows (rows),
+      .sum  (part_sum),
+      .carry(part_carry)
+  );
+
   always_ff @(posedge clk) begin
-    for (int i = 0; i < BYTES; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        s1_part[i][j] <= a_sig[i*BYTE_W+:BYTE_W] * b_sig[j*HALF_W+:HALF_W];
-      end
-    end
+    s1_sum   <= part_sum;
+    s1_carry <= part_carry;
     s1_lz_sum <= {1'b0, lead_zeros(a_sig)} + {1'b0, lead_zeros(b_sig)};
 
     // Biased exponent of the product when its leading one sits at the top bit
@@ -83,7 +91,7 @@ module bhr_fp_mul
     s1_zero <= a_zero || b_zero;
   end
 
-  // Sum the partial products and choose the shift (stage 2)
+  // Add the two words and choose the shift (stage 2)
 
   logic        [ PROD_W-1:0] product;
   logic                      right;
@@ -101,13 +109,16 @@ module bhr_fp_mul
   logic                      s2_inf;
   logic                      s2_zero;
 
+  bhr_fp_prefix_add #(
+      .WIDTH(PROD_W)
+  ) u_product_add (
+      .a       (s1_sum),
+      .b       (s1_carry),
+      .carry_in(1'b0),
+      .sum     (product)
+  );
+
   always_comb begin
-    product = '0;
-    for (int i = 0; i < BYTES; i++) begin
-      for (int j = 0; j < 2; j++) begin
-        product = product + (PROD_W'(s1_part[i][j]) << (i * BYTE_W + j * HALF_W));
-      end
-    end
 
     // Shift left by the operands' leading zeros, but never below the smallest exponent
     lz_sum = EXP_S_W'(s1_lz_sum);
@@ -193,10 +204,12 @@ module bhr_fp_mul
   always_comb begin
     exp_field = s3_norm[PROD_W-1] ? s3_exp[FP_EXP_W-1:0] : '0;
 
-    // Round to nearest even at bit 24
+    // Round to nearest even at bit 24. Rounding overflows only from the largest finite exponent
+    // with an all-ones fraction, which is checked beside the increment.
     round_up  = s3_norm[SIG_W-1] && (s3_norm[SIG_W] || (|s3_norm[SIG_W-2:0]) || s3_sticky);
     rounded   = {exp_field, s3_norm[PROD_W-2:SIG_W]} + (FP_W - 1)'(round_up);
-    overflow  = (s3_norm[PROD_W-1] && (s3_exp >= EXP_INF)) || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
+    overflow  = s3_norm[PROD_W-1] && ((s3_exp >= EXP_INF) ||
+        ((s3_exp == EXP_INF - 1) && (&s3_norm[PROD_W-2:SIG_W]) && round_up));
 
     if (s3_nan) begin
       result = FP_QNAN;

@@ -9,7 +9,6 @@ module bhr_fp_rcp
 );
 
   localparam int SIG_W = FP_MAN_W + 1;
-  localparam int HALF_W = SIG_W / 2;
   localparam int LZ_W = 5;
   localparam int EXP_S_W = FP_EXP_W + 2;
   localparam int TABLE_SIZE = 1 << RCP_TABLE_BITS;
@@ -26,17 +25,11 @@ module bhr_fp_rcp
   localparam int D1_LO_W = 12;
   localparam int D1_HI_W = D1_W - D1_LO_W;
   localparam int D2_W = 16;
-  localparam int D2_LO_W = 8;
   localparam int FIRST_W = SEED_SHIFT + D1_W + 1;
   localparam int SECOND_W = P_SHIFT + D2_W;
-  localparam int Y_LO_W = 12;
-  localparam int Y_MID_W = 12;
-  localparam int Y_TOP_W = Y_W - Y_LO_W - Y_MID_W;
-  localparam int TOP_KEEP_W = SECOND_W - HALF_W - Y_LO_W - Y_MID_W;
 
   // Pipeline depth after the first stage, holding sign, exponent and special cases
   localparam int CTL_STAGES = FP_RCP_LAT - 1;
-  localparam logic [FP_EXP_W-1:0] EXP_MAX = '1;
   localparam logic signed [EXP_S_W-1:0] EXP_BASE = EXP_S_W'(2 * 127 - 1);
   localparam logic signed [EXP_S_W-1:0] EXP_INF = EXP_S_W'(255);
 
@@ -135,18 +128,37 @@ module bhr_fp_rcp
     end
   end
 
-  // Multiply m by the seed, y0 being the seed shifted up by 16 (stage 2)
+  // Reduce the rows of m T to a sum and a carry word, y0 being T shifted up by 16 (stage 2)
+
+  logic [TABLE_W-1:0][FIRST_W-1:0] seed_rows;
+  logic [FIRST_W-1:0] seed_sum;
+  logic [FIRST_W-1:0] seed_carry;
 
   logic [SIG_W-1:0] s2_sig;
   logic [TABLE_W-1:0] s2_seed;
-  logic [HALF_W+TABLE_W-1:0] s2_seed_hi;
-  logic [HALF_W+TABLE_W-1:0] s2_seed_lo;
+  logic [FIRST_W-1:0] s2_seed_sum;
+  logic [FIRST_W-1:0] s2_seed_carry;
+
+  always_comb begin
+    for (int i = 0; i < TABLE_W; i++) begin
+      seed_rows[i] = s1_seed[i] ? FIRST_W'(s1_sig) << i : '0;
+    end
+  end
+
+  bhr_fp_csa #(
+      .ROWS (TABLE_W),
+      .WIDTH(FIRST_W)
+  ) u_seed_csa (
+      .rows (seed_rows),
+      .sum  (seed_sum),
+      .carry(seed_carry)
+  );
 
   always_ff @(posedge clk) begin
-    s2_sig     <= s1_sig;
-    s2_seed    <= s1_seed;
-    s2_seed_hi <= s1_sig[SIG_W-1:HALF_W] * s1_seed;
-    s2_seed_lo <= s1_sig[HALF_W-1:0] * s1_seed;
+    s2_sig        <= s1_sig;
+    s2_seed       <= s1_seed;
+    s2_seed_sum   <= seed_sum;
+    s2_seed_carry <= seed_carry;
   end
 
   // Form d1 = 2^32 - floor(m y0 / 2^23) as the floor of (2^7 - 1 - m T) / 2^7 (stage 3)
@@ -158,8 +170,7 @@ module bhr_fp_rcp
   always_ff @(posedge clk) begin
     s3_sig <= s2_sig;
     s3_seed <= s2_seed;
-    s3_d1 <= D1_W'((FIRST_W'((1 << SEED_SHIFT) - 1) - (FIRST_W'(s2_seed_hi) << HALF_W) -
-        FIRST_W'(s2_seed_lo)) >> SEED_SHIFT);
+    s3_d1 <= D1_W'((FIRST_W'((1 << SEED_SHIFT) - 1) - s2_seed_sum - s2_seed_carry) >> SEED_SHIFT);
   end
 
   // Multiply the seed by d1, whose upper part carries the sign (stage 4)
@@ -196,24 +207,35 @@ module bhr_fp_rcp
         FIRST_SUM_W'(s4_first_lo)) >> (FIRST_SUM_W - Y_W));
   end
 
-  // Form the partial products of m * y1 that reach bit 38 (stage 6)
+  // Reduce the rows of m y1 below bit 39 to a sum and a carry word (stage 6)
+
+  logic [SIG_W-1:0][SECOND_W-1:0] check_rows;
+  logic [SECOND_W-1:0] check_sum;
+  logic [SECOND_W-1:0] check_carry;
 
   logic [Y_W-1:0] s6_est;
-  logic [HALF_W+Y_LO_W-1:0] s6_prod_ll;
-  logic [HALF_W+Y_MID_W-1:0] s6_prod_lm;
-  logic [HALF_W+Y_TOP_W-1:0] s6_prod_lt;
-  logic [HALF_W+Y_LO_W-1:0] s6_prod_hl;
-  logic [HALF_W+Y_MID_W-1:0] s6_prod_hm;
-  logic [TOP_KEEP_W-1:0] s6_prod_ht;
+  logic [SECOND_W-1:0] s6_check_sum;
+  logic [SECOND_W-1:0] s6_check_carry;
+
+  always_comb begin
+    for (int i = 0; i < SIG_W; i++) begin
+      check_rows[i] = s5_sig[i] ? SECOND_W'(s5_est) << i : '0;
+    end
+  end
+
+  bhr_fp_csa #(
+      .ROWS (SIG_W),
+      .WIDTH(SECOND_W)
+  ) u_check_csa (
+      .rows (check_rows),
+      .sum  (check_sum),
+      .carry(check_carry)
+  );
 
   always_ff @(posedge clk) begin
-    s6_est     <= s5_est;
-    s6_prod_ll <= s5_sig[HALF_W-1:0] * s5_est[Y_LO_W-1:0];
-    s6_prod_lm <= s5_sig[HALF_W-1:0] * s5_est[Y_LO_W+:Y_MID_W];
-    s6_prod_lt <= s5_sig[HALF_W-1:0] * s5_est[Y_W-1-:Y_TOP_W];
-    s6_prod_hl <= s5_sig[SIG_W-1:HALF_W] * s5_est[Y_LO_W-1:0];
-    s6_prod_hm <= s5_sig[SIG_W-1:HALF_W] * s5_est[Y_LO_W+:Y_MID_W];
-    s6_prod_ht <= TOP_KEEP_W'(s5_sig[HALF_W+:TOP_KEEP_W] * s5_est[Y_LO_W+Y_MID_W+:TOP_KEEP_W]);
+    s6_est         <= s5_est;
+    s6_check_sum   <= check_sum;
+    s6_check_carry <= check_carry;
   end
 
   // Form d2 = 2^32 - floor(m y1 / 2^23) from the low bits of m y1 (stage 7)
@@ -223,72 +245,105 @@ module bhr_fp_rcp
 
   always_ff @(posedge clk) begin
     s7_est <= s6_est;
-    s7_d2 <= D2_W'((SECOND_W'((1 << P_SHIFT) - 1) - SECOND_W'(s6_prod_ll) -
-        (SECOND_W'(s6_prod_lm) << Y_LO_W) - (SECOND_W'(s6_prod_hl) << HALF_W) -
-        (SECOND_W'(s6_prod_lt) << (Y_LO_W + Y_MID_W)) -
-        (SECOND_W'(s6_prod_hm) << (HALF_W + Y_LO_W)) -
-        (SECOND_W'(s6_prod_ht) << (HALF_W + Y_LO_W + Y_MID_W))) >> P_SHIFT);
+    s7_d2 <= D2_W'((SECOND_W'((1 << P_SHIFT) - 1) - s6_check_sum - s6_check_carry) >> P_SHIFT);
   end
 
-  // Form the partial products of y1 * d2 (stage 8)
-
-  logic [Y_W-1:0] s8_est;
-  logic [Y_LO_W+D2_LO_W-1:0] s8_prod_ll;
-  logic [Y_LO_W+D2_LO_W-1:0] s8_prod_lh;
-  logic [Y_MID_W+D2_LO_W-1:0] s8_prod_ml;
-  logic [Y_MID_W+D2_LO_W-1:0] s8_prod_mh;
-  logic [Y_TOP_W+D2_LO_W-1:0] s8_prod_tl;
-  logic [Y_TOP_W+D2_LO_W-1:0] s8_prod_th;
-
-  always_ff @(posedge clk) begin
-    s8_est     <= s7_est;
-    s8_prod_ll <= s7_est[Y_LO_W-1:0] * s7_d2[D2_LO_W-1:0];
-    s8_prod_lh <= s7_est[Y_LO_W-1:0] * s7_d2[D2_W-1:D2_LO_W];
-    s8_prod_ml <= s7_est[Y_LO_W+:Y_MID_W] * s7_d2[D2_LO_W-1:0];
-    s8_prod_mh <= s7_est[Y_LO_W+:Y_MID_W] * s7_d2[D2_W-1:D2_LO_W];
-    s8_prod_tl <= s7_est[Y_W-1-:Y_TOP_W] * s7_d2[D2_LO_W-1:0];
-    s8_prod_th <= s7_est[Y_W-1-:Y_TOP_W] * s7_d2[D2_W-1:D2_LO_W];
-  end
-
-  // Sum y2 = y1 + floor(y1 d2 / 2^32), which lies in [2^31, 2^32) (stage 9)
+  // Reduce y1 2^32 and the rows of y1 * d2 to a sum and a carry word (stage 8)
 
   localparam int SECOND_SUM_W = Y_W + Y_SHIFT;
+  localparam int ROWS = D2_W + 1;
 
-  logic [Y_W-1:0] s9_est;
+  logic [ROWS-1:0][SECOND_SUM_W-1:0] second_rows;
+  logic [SECOND_SUM_W-1:0] second_sum_word;
+  logic [SECOND_SUM_W-1:0] second_carry_word;
+
+  logic [SECOND_SUM_W-1:0] s8_sum;
+  logic [SECOND_SUM_W-1:0] s8_carry;
+
+  always_comb begin
+    second_rows[D2_W] = SECOND_SUM_W'(s7_est) << Y_SHIFT;
+    for (int bit_index = 0; bit_index < D2_W; bit_index++) begin
+      second_rows[bit_index] = s7_d2[bit_index] ? SECOND_SUM_W'(s7_est) << bit_index : '0;
+    end
+  end
+
+  bhr_fp_csa #(
+      .ROWS (ROWS),
+      .WIDTH(SECOND_SUM_W)
+  ) u_second_csa (
+      .rows (second_rows),
+      .sum  (second_sum_word),
+      .carry(second_carry_word)
+  );
 
   always_ff @(posedge clk) begin
-    s9_est <= Y_W'(((SECOND_SUM_W'(s8_est) << Y_SHIFT) + SECOND_SUM_W'(s8_prod_ll) +
-        (SECOND_SUM_W'(s8_prod_lh) << D2_LO_W) + (SECOND_SUM_W'(s8_prod_ml) << Y_LO_W) +
-        (SECOND_SUM_W'(s8_prod_mh) << (Y_LO_W + D2_LO_W)) +
-        (SECOND_SUM_W'(s8_prod_tl) << (Y_LO_W + Y_MID_W)) +
-        (SECOND_SUM_W'(s8_prod_th) << (Y_LO_W + Y_MID_W + D2_LO_W))) >> Y_SHIFT);
+    s8_sum   <= second_sum_word;
+    s8_carry <= second_carry_word;
+  end
+
+  // Add y2 = y1 + floor(y1 d2 / 2^32), which lies in [2^31, 2^32) (stage 9)
+
+  // The low half of the sum only carries into the estimate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SECOND_SUM_W-1:0] second_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Y_W-1:0] s9_est;
+
+  // The sum stays below 2^64, so the words may wrap at that width
+  bhr_fp_prefix_add #(
+      .WIDTH(SECOND_SUM_W)
+  ) u_second_add (
+      .a       (s8_sum),
+      .b       (s8_carry),
+      .carry_in(1'b0),
+      .sum     (second_sum)
+  );
+
+  always_ff @(posedge clk) begin
+    s9_est <= second_sum[SECOND_SUM_W-1-:Y_W];
   end
 
   // Shift a denormal result, round to nearest even and pack (stage 10)
 
   localparam int ROUND_POS = Y_W - SIG_W;
+  localparam int SHIFTS = 3;
 
   ctl_t                 ctl;
   logic  [   Y_W+2-1:0] denorm_wide;
   logic  [     Y_W-1:0] est_final;
   logic  [FP_EXP_W-1:0] exp_field;
   logic                 round_up;
+  logic                 round_up_normal;
+  logic  [    FP_W-2:0] rounded_by_shift[SHIFTS];
   logic  [    FP_W-2:0] rounded;
   logic                 too_big;
   fp32_t                result;
   logic                 result_overflow;
 
+  // Round for every denormal shift at once, so that the shift selects a rounded word last
   always_comb begin
     ctl = ctl_pipe[CTL_STAGES-1];
 
-    denorm_wide = {s9_est, 2'b00} >> ctl.denorm_shift;
-    est_final = denorm_wide[Y_W+1:2];
-    exp_field = est_final[Y_W-1] ? ctl.exp[FP_EXP_W-1:0] : '0;
+    for (int shift = 0; shift < SHIFTS; shift++) begin
+      denorm_wide = {s9_est, 2'b00} >> shift;
+      est_final = denorm_wide[Y_W+1:2];
+      exp_field = est_final[Y_W-1] ? ctl.exp[FP_EXP_W-1:0] : '0;
+      round_up = est_final[ROUND_POS-1] &&
+          (est_final[ROUND_POS] || (|est_final[ROUND_POS-2:0]) || (|denorm_wide[1:0]));
+      rounded_by_shift[shift] = {exp_field, est_final[Y_W-2:ROUND_POS]} + (FP_W - 1)'(round_up);
+      if (shift == 0) round_up_normal = round_up;
+    end
 
-    round_up = est_final[ROUND_POS-1] &&
-        (est_final[ROUND_POS] || (|est_final[ROUND_POS-2:0]) || (|denorm_wide[1:0]));
-    rounded = {exp_field, est_final[Y_W-2:ROUND_POS]} + (FP_W - 1)'(round_up);
-    too_big = ctl.exp_over || (rounded[FP_W-2:FP_MAN_W] == EXP_MAX);
+    unique case (ctl.denorm_shift)
+      2'd1:    rounded = rounded_by_shift[1];
+      2'd2:    rounded = rounded_by_shift[2];
+      default: rounded = rounded_by_shift[0];
+    endcase
+
+    // Rounding overflows only from the largest finite exponent with an all-ones fraction, and a
+    // denormal result rounds up to the smallest normal at most
+    too_big = ctl.exp_over || ((ctl.denorm_shift == 2'd0) && s9_est[Y_W-1] &&
+        (ctl.exp == EXP_INF - 1) && (&s9_est[Y_W-2:ROUND_POS]) && round_up_normal);
 
     result_overflow = 1'b0;
     unique case (ctl.kind)

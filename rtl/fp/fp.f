@@ -1,3 +1,5 @@
+rtl/fp/bhr_fp_csa.sv
+rtl/fp/bhr_fp_prefix_add.sv
 rtl/fp/bhr_fp_add.sv
 rtl/fp/bhr_fp_mul.sv
 rtl/fp/bhr_fp_rcp.sv

@@ -169,18 +169,22 @@ module bhr_inst
     end
   end
 
-  logic                   row_valid;
-  logic  [     ROW_W-1:0] row_index;
-  fp32_t [XFORM_COLS-1:0] row_m;
+  logic                                          row_valid;
+  logic         [           ROW_W-1:0]           row_index;
+  fp32_t        [XFORM_ROWS-1:0][XFORM_COLS-1:0] load_matrix;
+  fp32_t        [      XFORM_COLS-1:0]           row_m;
 
-  assign row_valid = issue_state != ISSUE_IDLE;
-  assign row_index = ROW_W'(issue_state) - 1'b1;
-  // Select the row with a full decode, because the index 3 of the idle state has no row
-  always_comb begin
-    case (row_index)
-      ROW_W'(1): row_m = matrix[1];
-      ROW_W'(2): row_m = matrix[2];
-      default:   row_m = matrix[0];
+  assign row_valid   = issue_state != ISSUE_IDLE;
+  assign row_index   = ROW_W'(issue_state) - 1'b1;
+  assign load_matrix = load.xform;
+
+  // Register the row that issues next, so the state decode does not fan out into the multipliers.
+  // Row 0 comes from the load register, because it issues in the cycle after the matrix is held.
+  always_ff @(posedge clk) begin
+    case (issue_state)
+      ISSUE_ROW0: row_m <= matrix[1];
+      ISSUE_ROW1: row_m <= matrix[2];
+      default:    row_m <= load_matrix[0];
     endcase
   end
 
