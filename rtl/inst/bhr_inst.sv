@@ -107,7 +107,8 @@ module bhr_inst
   issue_e                                        issue_state;
   logic                                          load_valid;
   load_t                                         load;
-  fp32_t        [XFORM_ROWS-1:0][XFORM_COLS-1:0] matrix;
+  fp32_t        [XFORM_ROWS-1:0][XFORM_COLS-1:0] load_matrix;
+  fp32_t        [XFORM_ROWS-1:1][XFORM_COLS-1:0] matrix;
   result_meta_t                                  hold_meta;
   vec3_t                                         hold_org;
   vec3_t                                         hold_dir;
@@ -149,14 +150,15 @@ module bhr_inst
     end
   end
 
-  // Hold the instance and its world ray while its rows issue
+  // Hold the instance and its world ray while its rows issue. Row 0 goes to the row register at once.
   world_ray_t load_ray;
 
-  assign load_ray = world_ray_t'(world_rdata);
+  assign load_ray    = world_ray_t'(world_rdata);
+  assign load_matrix = load.xform;
 
   always_ff @(posedge clk) begin
     if (load_valid) begin
-      matrix               <= load.xform;
+      matrix               <= load_matrix[XFORM_ROWS-1:1];
       hold_org             <= load_ray.org;
       hold_dir             <= load_ray.dir;
       hold_tmin            <= load_ray.tmin;
@@ -169,14 +171,12 @@ module bhr_inst
     end
   end
 
-  logic                                          row_valid;
-  logic         [           ROW_W-1:0]           row_index;
-  fp32_t        [XFORM_ROWS-1:0][XFORM_COLS-1:0] load_matrix;
-  fp32_t        [      XFORM_COLS-1:0]           row_m;
+  logic                        row_valid;
+  logic  [      ROW_W-1:0]     row_index;
+  fp32_t [ XFORM_COLS-1:0]     row_m;
 
-  assign row_valid   = issue_state != ISSUE_IDLE;
-  assign row_index   = ROW_W'(issue_state) - 1'b1;
-  assign load_matrix = load.xform;
+  assign row_valid = issue_state != ISSUE_IDLE;
+  assign row_index = ROW_W'(issue_state) - 1'b1;
 
   // Register the row that issues next, so the state decode does not fan out into the multipliers.
   // Row 0 comes from the load register, because it issues in the cycle after the matrix is held.
