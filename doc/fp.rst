@@ -148,9 +148,9 @@ every operand.
      - 32
      - 0x8000007F to 0xFFFFFFFF
 
-The products ``m T[i]``, the low 39 bits of ``m y1`` and ``y1 d`` of step 2 (with ``y1 2^32`` beside it) are
-reduced by rows of full adders to a sum and a carry word, which the next stage adds exactly. ``T[i] d`` of step
-1 is formed from partial products of 16 by 13 and 16 by 12 bits, summed in the next stage.
+Every product (``m T[i]``, ``T[i] d`` of step 1 with ``y0`` beside it, the low 39 bits of ``m y1``, and ``y1 d``
+of step 2 with ``y1 2^32`` beside it) is reduced by rows of full adders to a sum and a carry word, which the
+next stage adds exactly. The row of the sign bit of ``d`` of step 1 holds ``-T[i] x 2^24``.
 Because ``y2`` stays below 2^32, its leading one is always at bit 31 and the exponent before rounding is never
 below -1, so a denormal result is shifted by one or two places.
 
@@ -166,7 +166,8 @@ Pipeline stages
 
 Each stage holds at most one carry chain, one tree of full adders or one narrow multiplication, so that the
 blocks close at 400 MHz inside the units that use them. The long carry chains (the magnitude and exponent
-compares of the adder, its rounding increment, the product sum of the multiplier and the sum of ``y2``) are
+compares of the adder, its rounding increment, the product sum of the multiplier and the sums of ``y1`` and
+``y2``) are
 parallel-prefix adders (``bhr_fp_prefix_add``). Written as plain additions, synthesis builds them as ripple
 chains that fill the cycle by its own estimate and miss it on the netlist as written. The trees of full
 adders are ``bhr_fp_csa``.

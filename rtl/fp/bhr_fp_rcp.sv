@@ -22,8 +22,6 @@ module bhr_fp_rcp
   localparam int Y_SHIFT = 32;
   localparam int SEED_SHIFT = P_SHIFT - TABLE_W;
   localparam int D1_W = 25;
-  localparam int D1_LO_W = 12;
-  localparam int D1_HI_W = D1_W - D1_LO_W;
   localparam int D2_W = 16;
   localparam int FIRST_W = SEED_SHIFT + D1_W + 1;
   localparam int SECOND_W = P_SHIFT + D2_W;
@@ -165,46 +163,76 @@ module bhr_fp_rcp
 
   logic [SIG_W-1:0] s3_sig;
   logic [TABLE_W-1:0] s3_seed;
+  logic [D1_W-2:0] s3_seed_neg;
   logic [D1_W-1:0] s3_d1;
 
+  // Negate T here for the row of the sign bit of d1
   always_ff @(posedge clk) begin
     s3_sig <= s2_sig;
     s3_seed <= s2_seed;
+    s3_seed_neg <= (D1_W - 1)'(0) - (D1_W - 1)'(s2_seed);
     s3_d1 <= D1_W'((FIRST_W'((1 << SEED_SHIFT) - 1) - s2_seed_sum - s2_seed_carry) >> SEED_SHIFT);
   end
 
-  // Multiply the seed by d1, whose upper part carries the sign (stage 4)
-
-  logic        [          SIG_W-1:0] s4_sig;
-  logic        [        TABLE_W-1:0] s4_seed;
-  logic signed [  TABLE_W+D1_HI_W:0] s4_first_hi;
-  logic        [TABLE_W+D1_LO_W-1:0] s4_first_lo;
-
-  always_ff @(posedge clk) begin
-    s4_sig      <= s3_sig;
-    s4_seed     <= s3_seed;
-    s4_first_hi <= $signed({1'b0, s3_seed}) * $signed(s3_d1[D1_W-1:D1_LO_W]);
-    s4_first_lo <= s3_seed * s3_d1[D1_LO_W-1:0];
-  end
-
-  // Sum y1 = T 2^16 + floor(T d1 / 2^16), below 2^32 for every significand (stage 5)
+  // Reduce y0 and the rows of T d1 to a sum and a carry word, the sign bit of d1 weighing -2^24
+  // (stage 4)
 
   localparam int FIRST_SUM_W = TABLE_W + Y_SHIFT;
+  localparam int FIRST_ROWS = D1_W + 1;
 
-  logic [FIRST_SUM_W-1:0] first_hi_wide;
+  logic [FIRST_ROWS-1:0][FIRST_SUM_W-1:0] first_rows;
+  logic [FIRST_SUM_W-1:0] first_sum_word;
+  logic [FIRST_SUM_W-1:0] first_carry_word;
+
+  logic [SIG_W-1:0] s4_sig;
+  logic [FIRST_SUM_W-1:0] s4_sum;
+  logic [FIRST_SUM_W-1:0] s4_carry;
+
+  always_comb begin
+    for (int i = 0; i < D1_W - 1; i++) begin
+      first_rows[i] = s3_d1[i] ? FIRST_SUM_W'(s3_seed) << i : '0;
+    end
+    first_rows[D1_W-1] = s3_d1[D1_W-1] ? FIRST_SUM_W'(s3_seed_neg) << (D1_W - 1) : '0;
+    first_rows[D1_W] = FIRST_SUM_W'(s3_seed) << Y_SHIFT;
+  end
+
+  bhr_fp_csa #(
+      .ROWS (FIRST_ROWS),
+      .WIDTH(FIRST_SUM_W)
+  ) u_first_csa (
+      .rows (first_rows),
+      .sum  (first_sum_word),
+      .carry(first_carry_word)
+  );
+
+  always_ff @(posedge clk) begin
+    s4_sig   <= s3_sig;
+    s4_sum   <= first_sum_word;
+    s4_carry <= first_carry_word;
+  end
+
+  // Add y1 = T 2^16 + floor(T d1 / 2^16), below 2^32 for every significand (stage 5)
+
+  // The low bits of the sum only carry into the estimate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FIRST_SUM_W-1:0] first_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SIG_W-1:0] s5_sig;
   logic [Y_W-1:0] s5_est;
 
-  always_comb begin
-    first_hi_wide = {
-      {(FIRST_SUM_W - $bits(s4_first_hi)) {s4_first_hi[$bits(s4_first_hi)-1]}}, s4_first_hi
-    };
-  end
+  // The sum stays below 2^48, so the words may wrap at that width
+  bhr_fp_prefix_add #(
+      .WIDTH(FIRST_SUM_W)
+  ) u_first_add (
+      .a       (s4_sum),
+      .b       (s4_carry),
+      .carry_in(1'b0),
+      .sum     (first_sum)
+  );
 
   always_ff @(posedge clk) begin
     s5_sig <= s4_sig;
-    s5_est <= Y_W'(((FIRST_SUM_W'(s4_seed) << Y_SHIFT) + (first_hi_wide << D1_LO_W) +
-        FIRST_SUM_W'(s4_first_lo)) >> (FIRST_SUM_W - Y_W));
+    s5_est <= first_sum[FIRST_SUM_W-1-:Y_W];
   end
 
   // Reduce the rows of m y1 below bit 39 to a sum and a carry word (stage 6)
