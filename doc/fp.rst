@@ -37,7 +37,8 @@ are registered.
      - ``a`` moved by ``SLAB_WIDEN_ULPS`` (4) ulps
 
 Every block also has the clock input ``clk``, except ``bhr_fp_widen``. Subtraction is an addition with the sign
-bit of ``b`` inverted by you.
+bit of ``b`` inverted by you. Two combinational helpers sit inside the blocks: ``bhr_fp_csa`` reduces rows to
+a sum and a carry word, and ``bhr_fp_prefix_add`` adds two words with a carry in.
 
 Numbers
 ~~~~~~~
@@ -164,12 +165,11 @@ first. Operands of other exponents and the special cases are covered by ``make t
 Pipeline stages
 ~~~~~~~~~~~~~~~
 
-Each stage holds at most one carry chain, one tree of full adders or one narrow multiplication, so that the
-blocks close at 400 MHz inside the units that use them. The long carry chains (the magnitude and exponent
+Each stage holds at most one carry chain or one tree of full adders, so that the blocks close at 400 MHz
+inside the units that use them. The long carry chains (the magnitude and exponent
 compares of the adder, its rounding increment, the product sum of the multiplier and the sums of ``y1`` and
 ``y2``) are parallel-prefix adders (``bhr_fp_prefix_add``). Written as plain additions, synthesis builds them
-as ripple chains that fill the cycle by its own estimate and miss it on the netlist as written. The trees of
-full adders are ``bhr_fp_csa``.
+as ripple chains that fill the cycle by its own estimate and miss it on the netlist as written.
 
 .. list-table::
    :header-rows: 1
