@@ -166,10 +166,10 @@ Pipeline stages
 ~~~~~~~~~~~~~~~
 
 Each stage holds at most one carry chain or one tree of full adders, so that the blocks close at 400 MHz
-inside the units that use them. The long carry chains (the magnitude and exponent
-compares of the adder, its rounding increment, the product sum of the multiplier and the sums of ``y1`` and
-``y2``) are parallel-prefix adders (``bhr_fp_prefix_add``). Written as plain additions, synthesis builds them
-as ripple chains that fill the cycle by its own estimate and miss it on the netlist as written.
+inside the units that use them. The long carry chains (the magnitude and exponent compares of the adder, its
+rounding increment, the product sum of the multiplier and the sums of ``y1`` and ``y2``) are parallel-prefix
+adders (``bhr_fp_prefix_add``). Written as plain additions, synthesis builds them as ripple chains that fill
+the cycle by its own estimate and miss it on the netlist as written.
 
 .. list-table::
    :header-rows: 1
