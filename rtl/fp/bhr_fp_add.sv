@@ -57,6 +57,8 @@ module bhr_fp_add
   logic        [FP_EXP_W-1:0] b_exp;
   logic        [   SIG_W-1:0] a_sig;
   logic        [   SIG_W-1:0] b_sig;
+  logic        [   SIG_W-1:0] a_shift_sig;
+  logic        [   SIG_W-1:0] b_shift_sig;
   logic        [FP_EXP_W-1:0] exp_ab;
   logic        [FP_EXP_W-1:0] exp_ba;
   // Only the borrows and the low bits of the differences are used
@@ -95,13 +97,17 @@ module bhr_fp_add
     b_sig = {b_fields.exp != '0, b_fields.man};
 
     // Align the operand of the lower exponent while the magnitudes are compared. Only equal
-    // exponents need the full compare, and they need no shift.
+    // exponents need the full compare, and they need no shift. The shifts come straight from the
+    // exponent fields, so a denormal is shifted with its significand doubled.
+    a_shift_sig = (a_fields.exp != '0) ? a_sig : {a_fields.man, 1'b0};
+    b_shift_sig = (b_fields.exp != '0) ? b_sig : {b_fields.man, 1'b0};
     swap = mag_diff[MAG_W];
     exp_ab = exp_diff_ab[FP_EXP_W-1:0];
     exp_ba = exp_diff_ba[FP_EXP_W-1:0];
     exp_ge = !exp_diff_ab[FP_EXP_W];
     exp_eq = a_exp == b_exp;
-    shifted = exp_ge ? align(b_sig, align_limit(exp_ab)) : align(a_sig, align_limit(exp_ba));
+    shifted = exp_ge ? align(b_shift_sig, align_limit(exp_ab)) :
+        align(a_shift_sig, align_limit(exp_ba));
   end
 
   // Subtract in prefix adders, whose borrows order the magnitudes and the exponents early
@@ -117,8 +123,8 @@ module bhr_fp_add
   bhr_fp_prefix_add #(
       .WIDTH(EXP_WIDE_W)
   ) u_exp_sub_ab (
-      .a       ({1'b0, a_exp}),
-      .b       ({1'b1, ~b_exp}),
+      .a       ({1'b0, a_fields.exp}),
+      .b       ({1'b1, ~b_fields.exp}),
       .carry_in(1'b1),
       .sum     (exp_diff_ab)
   );
@@ -126,8 +132,8 @@ module bhr_fp_add
   bhr_fp_prefix_add #(
       .WIDTH(EXP_WIDE_W)
   ) u_exp_sub_ba (
-      .a       ({1'b0, b_exp}),
-      .b       ({1'b1, ~a_exp}),
+      .a       ({1'b0, b_fields.exp}),
+      .b       ({1'b1, ~a_fields.exp}),
       .carry_in(1'b1),
       .sum     (exp_diff_ba)
   );
