@@ -36,6 +36,9 @@ Ports
    * - ``tri_res``
      - ``bhr_pipe_if.dst`` of ``tri_res_t``
      - Triangle test results
+   * - ``tri_hold``
+     - out, 1 bit, flop
+     - The triangle tester skips its pop in this cycle (see Candidates and verdicts)
    * - ``proc_req``
      - ``bhr_pipe_if.dst`` of ``proc_req_t``
      - Procedural leaves reached by a ray
@@ -115,9 +118,17 @@ nothing waits ahead of them. Candidates of different slots leave in any order.
 A verdict is taken into a one-entry register. It matches its slot if the slot's candidate had been taken on
 the candidate port before the verdict's own handshake and no earlier verdict for it is still in the register.
 Any other verdict is taken and discarded, which covers a verdict for a slot with no candidate and a second
-verdict for one candidate. A matched verdict enters the update stages in a cycle without a ``tri_res`` beat,
-and ``verdict_ready`` is low while the register is full and cannot move on. ``leaf_done`` follows 3 cycles
-after the verdict's handshake when nothing blocks it.
+verdict for one candidate, and it leaves the register in the next cycle. A matched verdict enters the update
+stages in a cycle without a ``tri_res`` beat, and ``verdict_ready`` is low while the register is full and
+cannot move on. ``leaf_done`` follows 3 cycles after the verdict's handshake when nothing blocks it.
+
+When a matched verdict waits behind a ``tri_res`` beat, the unit raises ``tri_hold`` for one cycle, once per
+waiting verdict. The triangle tester does not pop its queue in that cycle, so the cycle its latency later
+carries no result, and the verdict enters the update stages in the cycle after. Its queue and the credits in
+front of it absorb the missed pop. With the tester's latency of 39 cycles, ``verdict_ready`` is low for at
+most 39 + 2 = 41 consecutive cycles while a verdict waits at the port. The exception is a slot release that
+waits for the ``slot_free`` port (see Known limitations). A free cycle that passes during such a release
+allows one more hold.
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +256,10 @@ distances at ``tmin``, at the closest ``t``, beyond it, below ``tmin`` and NaN, 
 and ABORTED endings, verdicts without a candidate and duplicate verdicts, an abort while eight rays wait
 with the candidate port stalled, an abort of 24 waiting rays while a triangle result arrives in every cycle
 (each must end within 776 cycles, and the leaf traffic must have no idle cycle), and an owed verdict settled in each cycle from three before to three after
-its result is taken. The arbiter section saturates all sources and requires 300 results in 300 cycles. The
+its result is taken. A further section presents 16 verdicts and 4 strays while a triangle result arrives in
+every cycle that the holds leave, with the tester's latency modeled on ``tri_hold``. Each verdict must wait
+at most 41 cycles at the port (``make test TESTS=hit_full`` sees exactly 41 on every seed), every verdict
+must be applied, and there may be at most one held cycle per verdict. The arbiter section saturates all sources and requires 300 results in 300 cycles. The
 random sections run about 5,000 rays per seed with random backpressure on the hit and candidate ports, random
 verdict delays, stray and duplicate verdicts, aborts of random contexts and a reset in mid-traffic. Every
 result, candidate, ``leaf_done``, ``slot_free`` and ``closest_t`` is compared, a waiting source may see at
@@ -265,9 +279,12 @@ The testbench cannot tell from the ports alone which candidates had reached the 
 acted, so it accepts a candidate presented after its ray ended, as long as the slot is not released before
 that candidate's verdict.
 
-A matched verdict still enters the update stages only in a cycle without a ``tri_res`` beat, so under
-continuous triangle results ``verdict_ready`` can stay low without a bound. Only the abort path has a fixed
-bound.
+A verdict that settles the owed verdict of an aborted ray whose result was already taken releases the slot
+through a one-entry register, which waits for a cycle without another release on ``slot_free``. A matched
+verdict taken behind it waits as long, so under a traversal result taken on the hit port in every cycle
+``verdict_ready`` has no bound in that case. Outside it the checker ``bhr_hit_cand_chk`` asserts the bound
+(``a_verdict_wait_bound``) from the parameter ``TRI_LATENCY`` of ``bhr_hit``, which must equal the tester's
+latency.
 
 Synthesis figures of the unit are in the timing document. Its only failing paths at the shared port budget
 run from an input port to an output port of the unit through at most three gates (``source_valid`` to

@@ -16,6 +16,9 @@ module bhr_hit_tb
   localparam logic [1:0] TAG_TRAVERSAL = 2'd3;
   localparam int WAIT_LIMIT = 2000;
   localparam int OUT_BUFFER = 4;
+  // Cycles from the triangle tester's pop to its result (LATENCY of bhr_tri)
+  localparam int TRI_LATENCY = 39;
+  localparam int VERDICT_WAIT_BOUND = TRI_LATENCY + 2;
 
   typedef enum logic [2:0] {
     PH_FREE,
@@ -74,6 +77,9 @@ module bhr_hit_tb
   slot_init_t                       init_data;
   logic                             tri_valid;
   tri_res_t                         tri_data;
+  logic                             tri_hold;
+  logic          [ TRI_LATENCY-1:0] hold_line;
+  logic                             tri_gap;
   logic                             proc_valid;
   proc_req_t                        proc_data;
   logic                             finish_valid;
@@ -174,7 +180,8 @@ module bhr_hit_tb
   assign cfg.ring_rptr = '0;
 
   bhr_hit #(
-      .BUILD(BUILD)
+      .BUILD      (BUILD),
+      .TRI_LATENCY(TRI_LATENCY)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -192,6 +199,7 @@ module bhr_hit_tb
       .fault_res    (fault_res),
       .slot_init    (slot_init),
       .tri_res      (tri_res),
+      .tri_hold     (tri_hold),
       .proc_req     (proc_req),
       .finish       (finish),
       .leaf_done    (leaf_done),
@@ -205,6 +213,18 @@ module bhr_hit_tb
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Model the triangle tester's pop: a held cycle pops nothing, so the cycle the tester's latency
+  // later carries no triangle result
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_line <= '0;
+    end else begin
+      hold_line <= {hold_line[TRI_LATENCY-2:0], tri_hold};
+    end
+  end
+
+  assign tri_gap = hold_line[TRI_LATENCY-1];
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
@@ -458,6 +478,14 @@ module bhr_hit_tb
       end
     end else begin
       cycle++;
+      if (tri_valid && tri_gap) begin
+        errors++;
+        $error("triangle result in the cycle that a hold emptied");
+      end
+      if (!TRAVERSAL && tri_hold) begin
+        errors++;
+        $error("hold raised in the sort-only build");
+      end
       check_port();
       check_fairness();
       if (!TRAVERSAL) begin
@@ -872,7 +900,7 @@ module bhr_hit_tb
           slots[slot].steps_left--;
           proc_done = 1'b1;
         end
-      end else if (!tri_done) begin
+      end else if (!tri_done && !tri_gap) begin
         int kind;
         kind = $urandom_range(99);
         drive_tri(slot, kind >= 25, kind < 65, random_triangle(slot));
@@ -930,6 +958,7 @@ module bhr_hit_tb
     ref_hit_t record;
     step();
     record = '{front_face: 1'b1, inst_id: inst_id, prim_id: prim_id, v: ~u, u: u, t: t};
+    while (tri_gap) step();
     drive_tri(slot, 1'b1, opaque, record);
     if (opaque) begin
       wait_phase(slot, PH_READY, "leaf done");
@@ -1355,7 +1384,7 @@ module bhr_hit_tb
       for (int offset = 0; offset < BUSY && !driven; offset++) begin
         int slot;
         slot = (next_busy + offset) % BUSY;
-        if (slots[slot].phase == PH_READY) begin
+        if (slots[slot].phase == PH_READY && !tri_gap) begin
           drive_tri(slot, 1'b0, 1'b1, random_triangle(slot));
           next_busy = (slot + 1) % BUSY;
           driven = 1'b1;
@@ -1406,6 +1435,127 @@ module bhr_hit_tb
       if (slots[WAIT_FIRST+index].cand_seen && !slots[WAIT_FIRST+index].verdict_sent) begin
         plan_directed_verdict(WAIT_FIRST + index, VERDICT_ACCEPT, 32'h3f80_0000);
       end
+    end
+    drain();
+  endtask
+
+  // Verdicts while a triangle result arrives in every cycle the tester's pops allow
+  task automatic test_verdicts_under_traffic();
+    localparam int WAITERS = 16;
+    localparam int WAIT_FIRST = 200;
+    localparam int BUSY = 64;
+    localparam int STRAYS = 4;
+    localparam int LIMIT = 40 + (WAITERS + STRAYS) * (VERDICT_WAIT_BOUND + 4);
+    int next_busy;
+    int gaps;
+    int holds;
+    int stall;
+    int worst;
+    int settled;
+    int count;
+    $display("[%0d] verdicts under continuous triangle results, bound %0d cycles", cycle,
+             VERDICT_WAIT_BOUND);
+    quiet_phase();
+
+    // Give every waiter a candidate, triangle and procedural in turn
+    for (int index = 0; index < WAITERS; index++) begin
+      step();
+      drive_init(WAIT_FIRST + index, 2'(index), 8'(index % 2), 32'h0000_0000, 32'h4000_0000);
+    end
+    for (int index = 0; index < WAITERS; index++) begin
+      step();
+      while (tri_gap) step();
+      if (index % 2 == 0) begin
+        drive_proc(WAIT_FIRST + index, 32'(index), 32'(index));
+      end else begin
+        drive_tri(WAIT_FIRST + index, 1'b1, 1'b0, random_triangle(WAIT_FIRST + index));
+      end
+    end
+    for (int index = 0; index < BUSY; index++) begin
+      step();
+      drive_init(index, 2'(index), 8'h00, 32'h0000_0000, 32'h4000_0000);
+    end
+    for (int index = 0; index < WAITERS; index++) begin
+      wait_candidate(WAIT_FIRST + index);
+    end
+    repeat (4) step();
+
+    // Keep a triangle result on the port in every cycle that no hold emptied, send the verdicts
+    // and a few strays, and time every verdict the port keeps waiting
+    next_busy = 0;
+    gaps = 0;
+    holds = 0;
+    stall = 0;
+    worst = 0;
+    settled = 0;
+    for (count = 0; count < LIMIT; count++) begin
+      bit driven;
+      step();
+      if (count == 20) begin
+        for (int index = 0; index < WAITERS; index++) begin
+          plan_directed_verdict(WAIT_FIRST + index, verdict_kind_e'(index % 3), 32'h3f00_0000);
+          if (index % (WAITERS / STRAYS) == 0) begin
+            plan_directed_verdict(index, VERDICT_ACCEPT, 32'h3f00_0000);
+          end
+        end
+      end
+      driven = 1'b0;
+      for (int offset = 0; offset < BUSY && !driven && !tri_gap; offset++) begin
+        int slot;
+        slot = (next_busy + offset) % BUSY;
+        if (slots[slot].phase == PH_READY) begin
+          drive_tri(slot, 1'b1, 1'b1, random_triangle(slot));
+          next_busy = (slot + 1) % BUSY;
+          driven = 1'b1;
+        end
+      end
+      if (tri_gap) begin
+        holds++;
+      end else if (!driven) begin
+        gaps++;
+      end
+      if (verdict_valid && !verdict_ready) begin
+        stall++;
+        if (stall > worst) worst = stall;
+      end else begin
+        stall = 0;
+      end
+      settled = 0;
+      for (int index = 0; index < WAITERS; index++) begin
+        if (slots[WAIT_FIRST+index].verdict_sent && slots[WAIT_FIRST+index].phase == PH_READY) begin
+          settled++;
+        end
+      end
+      if (count > 20 && settled == WAITERS && verdict_plans.size() == 0 && !verdict_valid) begin
+        break;
+      end
+    end
+    $display(
+        "verdicts under traffic: %0d of %0d settled in %0d cycles, longest wait %0d cycles, %0d held cycles, %0d other idle cycles",
+        settled, WAITERS, count - 20, worst, holds, gaps);
+    if (settled != WAITERS || worst > VERDICT_WAIT_BOUND) begin
+      errors++;
+      $error("%0d of %0d verdicts settled, a verdict waited %0d cycles, bound %0d", settled,
+             WAITERS, worst, VERDICT_WAIT_BOUND);
+    end
+    if (holds == 0 || holds > WAITERS) begin
+      errors++;
+      $error("%0d held cycles for %0d verdicts", holds, WAITERS);
+    end
+    if (gaps != 0) begin
+      errors++;
+      $error(
+          "triangle traffic had %0d idle cycles besides the held ones, so the bound was not tested",
+          gaps);
+    end
+
+    // Finish every ray
+    for (int index = 0; index < WAITERS + BUSY; index++) begin
+      int slot;
+      slot = (index < BUSY) ? index : WAIT_FIRST + index - BUSY;
+      wait_phase(slot, PH_READY, "leaf done before the finish");
+      step();
+      drive_finish(slot, ST_HIT);
     end
     drain();
   endtask
@@ -1659,6 +1809,7 @@ module bhr_hit_tb
           test_endings();
           test_abort_waiting();
           test_abort_under_traffic();
+          test_verdicts_under_traffic();
           test_duplicate_verdict();
           test_release_race();
         end

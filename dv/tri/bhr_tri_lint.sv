@@ -14,6 +14,7 @@ module bhr_tri_lint
     input  fp32_t         closest_t    [NUM_SLOTS],
     output logic          result_valid,
     output tri_res_t      result_data,
+    input  logic          hold,
     output logic          perf_tri_test
 );
 
@@ -42,6 +43,7 @@ module bhr_tri_lint
       .inst_ray_wr (inst_ray_wr),
       .closest_t   (closest_t),
       .result      (result),
+      .hold        (hold),
       .evt         (evt)
   );
 

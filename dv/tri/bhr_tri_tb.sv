@@ -55,6 +55,7 @@ module bhr_tri_tb;
       .inst_ray_wr (inst_ray_wr),
       .closest_t   (closest_t),
       .result      (result),
+      .hold        (1'b0),
       .evt         (evt)
   );
 

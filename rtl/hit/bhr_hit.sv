@@ -3,7 +3,8 @@ module bhr_hit
   import bhr_pkg::*;
   import bhr_hit_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL
+    parameter build_e BUILD = BUILD_FULL,
+    parameter int TRI_LATENCY = 39
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +30,7 @@ module bhr_hit
     // Traversal
     bhr_pipe_if.dst slot_init,
     bhr_pipe_if.dst tri_res,
+    output logic    tri_hold,
     bhr_pipe_if.dst proc_req,
     bhr_pipe_if.dst finish,
     bhr_pipe_if.src leaf_done,
@@ -212,13 +214,16 @@ module bhr_hit
         .closest_t       (closest_t)
     );
 
-    bhr_hit_cand u_cand (
+    bhr_hit_cand #(
+        .TRI_LATENCY(TRI_LATENCY)
+    ) u_cand (
         .clk          (clk),
         .rst_n        (rst_n),
         .init_valid   (init_q_valid),
         .init_data    (init_q_data),
         .tri_valid    (tri_q_valid),
         .tri_data     (tri_q_data),
+        .tri_hold     (tri_hold),
         .queue_valid  (queue_valid),
         .queue_slot   (queue_slot),
         .proc_valid   (proc_q_valid),
@@ -278,6 +283,7 @@ module bhr_hit
     assign cand_valid = 1'b0;
     assign cand_data = '0;
     assign verdict_ready = 1'b0;
+    assign tri_hold = 1'b0;
     assign leaf_done.valid = 1'b0;
     assign leaf_done.data = '0;
     assign slot_free.valid = 1'b0;

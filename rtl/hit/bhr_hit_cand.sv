@@ -2,7 +2,9 @@
 module bhr_hit_cand
   import bhr_pkg::*;
   import bhr_hit_pkg::*;
-(
+#(
+    parameter int TRI_LATENCY = 39
+) (
     input logic clk,
     input logic rst_n,
 
@@ -11,10 +13,11 @@ module bhr_hit_cand
     input slot_init_t init_data,
 
     // Non-opaque triangle hits, stored at once and queued by the update path
-    input logic                  tri_valid,
-    input tri_res_t              tri_data,
-    input logic                  queue_valid,
-    input logic     [SLOT_W-1:0] queue_slot,
+    input  logic                  tri_valid,
+    input  tri_res_t              tri_data,
+    input  logic                  queue_valid,
+    input  logic     [SLOT_W-1:0] queue_slot,
+    output logic                  tri_hold,
 
     // Procedural leaves
     input logic      proc_valid,
@@ -84,6 +87,9 @@ module bhr_hit_cand
   logic                            verdict_advance;
   logic                            verdict_claim;
   logic                            verdict_resolve;
+  logic                            verdict_blocked;
+  logic                            tri_hold_q;
+  logic                            tri_held_q;
 
   // Presentation
   logic          [  NUM_SLOTS-1:0] present_request;
@@ -148,8 +154,9 @@ module bhr_hit_cand
 
   assign aborted = aborted_q;
 
-  // Take a verdict and note whether its slot had a candidate outstanding at that time
-  assign verdict_advance = verdict_q_valid && !tri_valid && !hold_valid;
+  // Take a verdict and note whether its slot had a candidate outstanding at that time. Only a
+  // matched verdict needs the update stages, so any other verdict leaves at once.
+  assign verdict_advance = verdict_q_valid && (!verdict_q_matched || (!tri_valid && !hold_valid));
   assign verdict_ready = open && (!verdict_q_valid || verdict_advance);
   assign verdict_take = verdict_valid && verdict_ready;
   assign verdict_matches = (state_q[verdict_data.slot] == CAND_OUTSTANDING) &&
@@ -173,6 +180,28 @@ module bhr_hit_cand
       verdict_q_matched <= verdict_matches;
     end
   end
+
+  // Hold the triangle tester's pop for one cycle when a matched verdict waits behind a triangle
+  // result. The missed pop reaches the update stages as a free cycle exactly the tester's latency
+  // plus the input register later, and the verdict enters then. A free cycle that passes while a
+  // slot release still blocks the verdict allows one more hold.
+  assign verdict_blocked = verdict_q_valid && verdict_q_matched && tri_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tri_hold_q <= 1'b0;
+      tri_held_q <= 1'b0;
+    end else begin
+      tri_hold_q <= verdict_blocked && !tri_held_q;
+      if (verdict_take || !tri_valid) begin
+        tri_held_q <= 1'b0;
+      end else if (verdict_blocked) begin
+        tri_held_q <= 1'b1;
+      end
+    end
+  end
+
+  assign tri_hold = tri_hold_q;
 
   // Act on the verdict, or settle the one owed to an aborted ray, or drop it
   assign verdict_claim = verdict_advance && verdict_q_matched;

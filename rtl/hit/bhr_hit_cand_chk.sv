@@ -3,7 +3,9 @@
 module bhr_hit_cand_chk
   import bhr_pkg::*;
   import bhr_hit_pkg::*;
-(
+#(
+    parameter int TRI_LATENCY = 39
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    queue_valid,
@@ -27,8 +29,17 @@ module bhr_hit_cand_chk
     input logic        [            NUM_SLOTS-1:0] aborted,
     input logic        [            NUM_SLOTS-1:0] under_abort,
     input logic                                    verdict_update,
-    input logic        [               SLOT_W-1:0] update_slot
+    input logic        [               SLOT_W-1:0] update_slot,
+    input logic                                    open,
+    input logic                                    verdict_valid,
+    input logic                                    verdict_ready
 );
+
+  // A verdict held off by the register waits for the tester's free cycle after one hold: the hold
+  // register, the tester's latency and the input register
+  localparam int VERDICT_WAIT_BOUND = TRI_LATENCY + 2;
+
+  int verdict_wait;
 
   // A slot has one candidate at a time
   a_single_triangle :
@@ -90,9 +101,26 @@ module bhr_hit_cand_chk
     end
   end
 
+  // Count the cycles a verdict waits at the port, restarting while a slot release waits for its
+  // port, which may hold the register without a bound
+  always_ff @(posedge clk) begin
+    if (!rst_n || !open || !verdict_valid || verdict_ready || hold_valid) begin
+      verdict_wait <= 0;
+    end else begin
+      verdict_wait <= verdict_wait + 1;
+    end
+  end
+
+  a_verdict_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_wait >= VERDICT_WAIT_BOUND |-> !open || !verdict_valid || verdict_ready || hold_valid)
+  else $error("verdict waited at the port beyond the bound of %0d cycles", VERDICT_WAIT_BOUND);
+
 endmodule
 
-bind bhr_hit_cand bhr_hit_cand_chk u_hit_cand_chk (
+bind bhr_hit_cand bhr_hit_cand_chk #(
+    .TRI_LATENCY(TRI_LATENCY)
+) u_hit_cand_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .queue_valid     (queue_valid),
@@ -116,6 +144,9 @@ bind bhr_hit_cand bhr_hit_cand_chk u_hit_cand_chk (
     .aborted         (aborted_q),
     .under_abort     (under_abort),
     .verdict_update  (update_valid),
-    .update_slot     (update_slot)
+    .update_slot     (update_slot),
+    .open            (open),
+    .verdict_valid   (verdict_valid),
+    .verdict_ready   (verdict_ready)
 );
 `endif

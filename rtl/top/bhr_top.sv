@@ -106,6 +106,7 @@ module bhr_top
   // Traversal loop
   bhr_pipe_if #(.T(slot_init_t)) slot_init ();
   bhr_pipe_if #(.T(tri_res_t)) tri_res ();
+  logic tri_hold;
   bhr_pipe_if #(.T(proc_req_t)) proc_req ();
   bhr_pipe_if #(.T(finish_t)) finish ();
   bhr_pipe_if #(.T(leaf_done_t)) leaf_done ();
@@ -229,6 +230,7 @@ module bhr_top
       .fault_res    (fault_res),
       .slot_init    (slot_init),
       .tri_res      (tri_res),
+      .tri_hold     (tri_hold),
       .proc_req     (proc_req),
       .finish       (finish),
       .leaf_done    (leaf_done),
@@ -316,6 +318,7 @@ module bhr_top
         .inst_ray_wr (inst_setup),
         .closest_t   (closest_t),
         .result      (tri_res),
+        .hold        (tri_hold),
         .evt         (evt)
     );
 
@@ -395,6 +398,7 @@ module bhr_top
       leaf_done.data,
       slot_free.valid,
       slot_free.data,
+      tri_hold,
       cfg.global_cfg
     };
     /* verilator lint_on UNUSEDSIGNAL */

@@ -9,6 +9,7 @@ module bhr_tri
           bhr_pipe_if.dst       inst_ray_wr,
     input fp32_t                closest_t   [NUM_SLOTS],
           bhr_pipe_if.src       result,
+    input logic                 hold,
           bhr_evt_if.tri_tester evt
 );
 
@@ -88,14 +89,15 @@ module bhr_tri
       .in_ready (queue_ready),
       .in_data  (in_data),
       .out_valid(queue_valid),
-      .out_ready(1'b1),
+      .out_ready(!hold),
       .out_data (queue_data),
       .count    (queue_count),
       .free     (queue_free)
   );
 
-  // Take one triangle a cycle and return its credit
-  assign pop = queue_valid;
+  // Take one triangle a cycle and return its credit. The hit unit's hold skips one pop, which leaves
+  // it a cycle without a result.
+  assign pop = queue_valid && !hold;
   assign tri_in.credit = pop;
   assign evt.perf_tri_test = pop;
 

@@ -14,6 +14,7 @@ module bhr_tri_chk
     input logic     [QUEUE_COUNT_W-1:0] queue_count,
     input logic     [QUEUE_COUNT_W-1:0] queue_free,
     input logic                         pop,
+    input logic                         hold,
     input logic                         credit,
     input logic                         perf_tri_test,
     input logic                         world_we,
@@ -81,7 +82,7 @@ module bhr_tri_chk
   else $error("credit or test event without a pop");
 
   a_pop_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) pop == (queue_count != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) pop == (queue_count != '0 && !hold))
   else $error("queue held an entry without a pop");
 
   // Ray RAMs: a slot is never read in the cycle it is written
@@ -136,6 +137,7 @@ bind bhr_tri bhr_tri_chk #(
     .queue_count  (queue_count),
     .queue_free   (queue_free),
     .pop          (pop),
+    .hold         (hold),
     .credit       (tri_in.credit),
     .perf_tri_test(evt.perf_tri_test),
     .world_we     (world_we),

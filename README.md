@@ -105,8 +105,9 @@ miss by 278 ps and 74 ps. One unit, the FP32 adder, was placed and routed with n
   but the harness does not state it yet.
 - Three mutants (m046, m049, m058) survive. Each reads as equivalent, but no proof has finished
   (`doc/verification.rst`, Mutants).
-- A verdict that is not for an aborted ray waits for a cycle without a triangle result, so under a triangle
-  result in every cycle it has no fixed bound (`doc/hit.rst`).
+- A verdict taken behind one that settles an aborted ray's owed verdict after its result was taken waits for
+  a cycle without a slot release, so under a traversal result taken in every cycle it has no fixed bound
+  (`doc/hit.rst`).
 - Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
   one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
 - The specification does not say whether a flush covers rays that the intake accepted before the flush but
