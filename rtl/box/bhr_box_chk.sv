@@ -52,6 +52,7 @@ bind bhr_box bhr_tester_chk #(
     .queue_count (queue_count),
     .queue_free  (queue_free),
     .pop         (pop),
+    .hold        (1'b0),
     .credit      (node_in.credit),
     .perf_event  (evt.perf_box_node),
     .world_we    (world_we),

@@ -111,6 +111,11 @@ package bhr_pkg;
   localparam int FP_FIX_LAT = 1;
   localparam int RAY_SETUP_LAT = 1 + FP_RCP_LAT + 1 + FP_MUL_LAT;
 
+  // Triangle tester, from the pop to the result: read and permute, then the operation chain of the
+  // test (subtract, shear product, shear subtract, edge products, edge subtract, two determinant
+  // adds, reciprocal, scale). The range check lies on the output path.
+  localparam int TRI_LAT = 2 + 5 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT;
+
   // Reciprocal table index width and outward widening of slab distances
   localparam int RCP_TABLE_BITS = 7;
   localparam int SLAB_WIDEN_ULPS = 4;

@@ -15,6 +15,7 @@ module bhr_tester_chk
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [QUEUE_COUNT_W-1:0] queue_free,
     input logic                     pop,
+    input logic                     hold,
     input logic                     credit,
     input logic                     perf_event,
     input logic                     world_we,
@@ -81,8 +82,8 @@ module bhr_tester_chk
   else $error("credit or %s event without a pop", ITEM);
 
   a_pop_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) pop == (queue_count != '0))
-  else $error("queue held an entry without a pop");
+  assert property (@(posedge clk) disable iff (!rst_n) pop == (queue_count != '0 && !hold))
+  else $error("queue held an entry without a pop or popped in a held cycle");
 
   // Ray RAMs: a slot is never read in the cycle it is written
   a_world_no_collision :

@@ -9,15 +9,13 @@ module bhr_tri
           bhr_pipe_if.dst       inst_ray_wr,
     input fp32_t                closest_t   [NUM_SLOTS],
           bhr_pipe_if.src       result,
+    input logic                 hold,
           bhr_evt_if.tri_tester evt
 );
 
   localparam int TESTER_QUEUE_DEPTH = 16;
 
-  // Cycles from the pop to the result: read and permute, then the operation chain of the test
-  // (subtract, shear product, shear subtract, edge products, edge subtract, two determinant adds,
-  // reciprocal, scale). The range check lies on the output path.
-  localparam int LATENCY = 2 + 5 * FP_ADD_LAT + 3 * FP_MUL_LAT + FP_RCP_LAT;
+  localparam int LATENCY = TRI_LAT;
 
   // The depth numerator runs beside the determinant and its reciprocal and waits for them
   localparam int DEPTH_WAIT = FP_RCP_LAT - FP_MUL_LAT;
@@ -88,14 +86,15 @@ module bhr_tri
       .in_ready (queue_ready),
       .in_data  (in_data),
       .out_valid(queue_valid),
-      .out_ready(1'b1),
+      .out_ready(!hold),
       .out_data (queue_data),
       .count    (queue_count),
       .free     (queue_free)
   );
 
-  // Take one triangle a cycle and return its credit
-  assign pop = queue_valid;
+  // Take one triangle a cycle and return its credit. The hit unit's hold skips one pop, which leaves
+  // it a cycle without a result.
+  assign pop = queue_valid && !hold;
   assign tri_in.credit = pop;
   assign evt.perf_tri_test = pop;
 

@@ -42,6 +42,7 @@ bind bhr_tri bhr_tester_chk #(
     .queue_count (queue_count),
     .queue_free  (queue_free),
     .pop         (pop),
+    .hold        (hold),
     .credit      (tri_in.credit),
     .perf_event  (evt.perf_tri_test),
     .world_we    (world_we),
