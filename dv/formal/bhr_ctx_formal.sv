@@ -151,20 +151,38 @@ module bhr_ctx_formal
     end
   end
 
-  // The memory port moves the ring's issue and completion pointers only for rays in flight, so both stay
-  // put in a cycle after one in which the context had none
-  logic                  was_idle;
+  // Pointer rules of the memory port
+  logic                  was_reset;
   logic [RING_PTR_W-1:0] last_iptr;
   logic [RING_PTR_W-1:0] last_wptr;
+  logic                  iptr_start;
 
   always_ff @(posedge clk) begin
-    was_idle  <= rst_n && count[0] == '0 && count[1] == '0;
+    was_reset <= !rst_n;
     last_iptr <= ring_iptr;
     last_wptr <= ring_wptr;
   end
 
+  assign iptr_start = ring_iptr == last_iptr + 1'b1 && ring_iptr != ring_wptr;
+
   always_comb begin
-    if (rst_n && was_idle) assume (ring_iptr == last_iptr && ring_wptr == last_wptr);
+    if (rst_n && was_reset) begin
+      // Leave reset with both pointers at zero (a_wptr, a_iptr of bhr_mem_writer)
+      assume (ring_wptr == '0 && ring_iptr == '0);
+    end else if (rst_n) begin
+      // RING_WPTR moves by one in exactly the cycles of a publication (a_wptr)
+      assume (ring_wptr == last_wptr + RING_PTR_W'(publish));
+      // RING_IPTR moves forward by one after a start, and a rewind takes it back to RING_WPTR
+      // (a_iptr, a_rewind)
+      assume (ring_iptr == last_iptr || iptr_start || ring_iptr == ring_wptr);
+      // The entry that a forward move shows was started a cycle before and is not yet published
+      // (a_publish_order), and its rays were counted in flight before the bin manager released
+      // them, so the context has rays in flight. The counting side is the bin manager's and this
+      // unit's rule, not a property of the memory port.
+      if (iptr_start) assume (count[0] != '0 || count[1] != '0);
+    end
+    // A publication carries the ray count of its entry, never zero (a_publish_order)
+    if (rst_n && publish) assume (publish_count != '0);
   end
 
   // A commit that moves the ring finds it empty in the cycle of the commit

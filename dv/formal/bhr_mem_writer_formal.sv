@@ -239,10 +239,27 @@ module bhr_mem_writer_formal
                     {publish_epoch, publish_count} == open_head[publish_ctx][ENTRY_W-CTX_W-1:0]));
 
   // RING_WPTR counts the publications of its context, and an entry starts only with room in its ring
+  logic                               was_running;
+  logic [NUM_CTX-1:0][RING_PTR_W-1:0] last_iptr;
+
+  always_ff @(posedge clk) begin
+    was_running <= rst_n;
+    last_iptr   <= ring_iptr;
+  end
+
   for (genvar c = 0; c < CTXS; c++) begin : g_ring
     a_wptr :
     assert property (@(posedge clk) !rst_n ||
                      ring_wptr[c] == published[c] + RING_PTR_W'(publish_valid && publish_ctx == CTX_W'(c)));
+
+    // RING_IPTR counts the starts, moving by one in the cycle after each, and any other move is a
+    // rewind to RING_WPTR
+    a_iptr :
+    assert property (@(posedge clk) !rst_n || ring_iptr[c] == issued[c]);
+
+    a_rewind :
+    assert property (@(posedge clk) !rst_n || !was_running || ring_iptr[c] == last_iptr[c] ||
+                     ring_iptr[c] == last_iptr[c] + 1'b1 || ring_iptr[c] == ring_wptr[c]);
 
     a_ring_room :
     assert property (@(posedge clk) !rst_n || !(start && pkt.data.ray.ctx == CTX_W'(c)) ||

@@ -97,7 +97,34 @@ module bhr_mem_writer_sva
     );
 
   // RING_WPTR counts the publications of its context, and an entry starts only with room in its ring
+  logic                               was_running;
+  logic [NUM_CTX-1:0][RING_PTR_W-1:0] last_iptr;
+
+  always_ff @(posedge clk) begin
+    was_running <= rst_n;
+    last_iptr   <= ring_iptr;
+  end
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ring
+    // RING_IPTR counts the starts, moving by one in the cycle after each, and any other move is a
+    // rewind to RING_WPTR
+    a_iptr :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_iptr[c] == issued[c])
+    else $error("RING_IPTR %0d of context %0d, expected %0d", ring_iptr[c], c, issued[c]);
+
+    a_rewind :
+    assert property (@(posedge clk) disable iff (!rst_n) was_running |->
+        ring_iptr[c] == last_iptr[c] || ring_iptr[c] == last_iptr[c] + 1'b1 ||
+        ring_iptr[c] == ring_wptr[c])
+    else
+      $error(
+          "RING_IPTR of context %0d moved from %0d to %0d, not to RING_WPTR %0d",
+          c,
+          last_iptr[c],
+          ring_iptr[c],
+          ring_wptr[c]
+      );
+
     a_wptr :
     assert property (@(posedge clk) disable iff (!rst_n)
         ring_wptr[c] == published[c] + RING_PTR_W'(publish_valid && publish_ctx == CTX_W'(c)))
