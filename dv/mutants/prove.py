@@ -38,6 +38,61 @@ depth 1
 timeout 600
 """
 
+# The same register-matched proof with the equivalence passes of Yosys, for a design on which eqy
+# stops with an internal error of the tool. Every module but the mutated one and its harness becomes a
+# black box at its elaborated widths. The passes merge the two copies of each black box, so its inputs
+# are proved equal and its outputs are shared, and only the mutated module's own logic is compared.
+EQUIV_SCRIPT = """\
+read_slang {gold} --top {top} --best-effort-hierarchy {blackboxes}
+prep -top {top}
+blackbox * {top} %d {module} %d {module}$* %d
+flatten
+memory_map
+opt_clean
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top} --best-effort-hierarchy {blackboxes}
+prep -top {top}
+blackbox * {top} %d {module} %d {module}$* %d
+flatten
+memory_map
+opt_clean
+rename {top} gate
+design -copy-from gold -as gold gold
+equiv_make gold gate equiv
+hierarchy -top equiv
+async2sync
+equiv_simple -seq 1
+equiv_induct
+equiv_status -assert
+"""
+
+# A mutant that differs from the design only in states never reached after reset is proved on a
+# miter of the two modules, reset in the first cycle, at the sizes of the module's harness. Every
+# register of both copies powers up at zero, so that the registers that have no reset start equal in
+# both. ABC's dprove matches the registers of the two copies by induction on the reachable states and
+# proves what is left, so the proof is not bounded. It answers equivalent, not equivalent or undecided,
+# and only the first passes.
+MITER_SCRIPT = """\
+read_slang {sources} --top {top} {blackboxes}
+prep -top {top}
+flatten
+memory_map
+opt -fast
+setundef -init -zero
+async2sync
+setundef -undriven -anyseq
+opt -full
+techmap
+opt -fast
+simplemap
+dffunmap
+aigmap
+opt_clean
+stat
+write_aiger -I -B -zinit miter.aig
+"""
+FROM_RESET = "equivalent: from reset"
 
 
 def find_line(lines, row):
@@ -102,6 +157,119 @@ def unit_sources(path):
     return sources, top
 
 
+def apply_row(row, target):
+    """Write the row's new text over its line in target; the line number, or None when it is gone."""
+    lines = target.read_text().split("\n")
+    number = find_line(lines, row)
+    if number is None:
+        return None
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+    return number
+
+
+def black_boxes(sources, unit_folder):
+    """Modules of other units that take no parameters. A black box takes the port widths of its
+    default parameters, which would cut off the ports of a wider instance."""
+    modules = []
+    for source in sources:
+        if source.parent == unit_folder or source.parts[0] == "dv":
+            continue
+        for match in re.finditer(r"^\s*module\s+(\w+)(.*?)\);", source.read_text(), re.M | re.S):
+            if not re.search(r"(?<!local)parameter\b", match.group(2)):
+                modules.append(match.group(1))
+    return " ".join(f"--blackboxed-module {name}" for name in modules)
+
+
+def run_logged(command, folder, log_name, timeout=None):
+    """Run a prover in folder and keep its output; None when it ran out of time."""
+    try:
+        result = subprocess.run(command, cwd=folder, text=True, capture_output=True, timeout=timeout)
+    except subprocess.TimeoutExpired as expired:
+        (folder / log_name).write_text(f"{expired.stdout or ''}{expired.stderr or ''}\ntimed out\n")
+        return None
+    (folder / log_name).write_text(result.stdout + result.stderr)
+    return result
+
+
+def prove_registers(row, folder, sources, top, number, blackboxes):
+    """Register-matched proof with eqy, or with the Yosys equivalence passes when eqy errs."""
+    gold = " ".join(f"gold/{source.name}" for source in sources)
+    gate = " ".join(f"gate/{source.name}" for source in sources)
+    config = CONFIG.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes)
+    (folder / f"{row['id']}.eqy").write_text(config)
+    print(f"prove {row['id']}: {top} against its mutant, {row['file']}:{number}", flush=True)
+    result = run_logged(["eqy", "-j", str(JOBS), "-f", f"{row['id']}.eqy", "-d", "work"], folder, "eqy.log")
+    if result is not None and "Resizing cell port" in result.stdout:
+        print(f"prove {row['id']}: a black box resized the ports of an instance, so the proof does not count")
+        return False, "eqy.log"
+    if result is not None and result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return True, "eqy.log"
+
+    # Prove again with the equivalence passes only where eqy itself failed, not where a partition did
+    if result is None or "encountered an error" not in result.stdout or "Could not prove" in result.stdout:
+        return False, "eqy.log"
+    print(f"prove {row['id']}: eqy stopped on an error of the tool, proving with the Yosys equivalence "
+          f"passes", flush=True)
+    (folder / "equiv.ys").write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes,
+                                                         module=Path(row["file"]).stem))
+    result = run_logged(["yosys", "-l", "equiv.log", "-q", "equiv.ys"], folder, "equiv.out", timeout=1800)
+    if result is None:
+        return False, "equiv.log"
+    log = (folder / "equiv.log").read_text() if (folder / "equiv.log").exists() else ""
+    if "Resizing cell port" in log:
+        print(f"prove {row['id']}: a black box resized the ports of an instance, so the proof does not count")
+        return False, "equiv.log"
+    proved = result.returncode == 0 and re.search(r"Found \d+ \$equiv cells .*\n.*Of those cells \d+ are proven and 0 are unproven", log) is not None
+    return proved, "equiv.log"
+
+
+def prove_from_reset(row, folder, sources, number, blackboxes):
+    """Miter of the design and the mutant from reset, proved by PDR in the module's harness."""
+    module = Path(row["file"]).stem
+    harness = HARNESSES / f"{module}_miter.sv"
+    if not harness.exists():
+        print(f"prove {row['id']}: no miter harness {harness} for a proof from reset")
+        return False, None
+    files = []
+    for source in sources:
+        if source.name == Path(row["file"]).name:
+            for side in ("gold", "gate"):
+                text = (folder / side / source.name).read_text()
+                text, count = re.subn(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_{side}", text,
+                                      count=1, flags=re.M)
+                if count != 1:
+                    print(f"prove {row['id']}: module {module} not found in {row['file']}")
+                    return False, None
+                (folder / f"{module}_{side}.sv").write_text(text)
+                files.append(f"{module}_{side}.sv")
+        else:
+            shutil.copy2(source, folder / source.name)
+            files.append(source.name)
+    shutil.copy2(harness, folder / harness.name)
+    files.append(harness.name)
+    top = harness.stem
+    (folder / "miter.ys").write_text(MITER_SCRIPT.format(sources=" ".join(files), top=top,
+                                                         blackboxes=blackboxes))
+    print(f"prove {row['id']}: {top} from reset, {row['file']}:{number}", flush=True)
+    result = run_logged(["yosys", "-q", "-l", "miter.log", "miter.ys"], folder, "miter.out", timeout=900)
+    if result is None or result.returncode != 0 or not (folder / "miter.aig").exists():
+        return False, "miter.log"
+    if "Resizing cell port" in (folder / "miter.log").read_text():
+        print(f"prove {row['id']}: a black box resized the ports of an instance, so the proof does not count")
+        return False, "miter.log"
+
+    # The harness assumes nothing, and dprove would not honour a constraint, so the file must hold none
+    header = (folder / "miter.aig").read_bytes().split(b"\n", 1)[0].split()
+    if len(header) < 7 or int(header[6]) == 0 or (len(header) > 7 and int(header[7]) != 0):
+        print(f"prove {row['id']}: the miter has no assertion or has a constraint, so it proves nothing")
+        return False, "miter.log"
+    result = run_logged(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove -v"], folder,
+                        "dprove.log", timeout=1200)
+    return result is not None and "Networks are equivalent" in result.stdout, "dprove.log"
+
+
 def prove(row, out):
     folder = out / row["id"]
     if folder.exists():
@@ -117,42 +285,19 @@ def prove(row, out):
         shutil.copy2(source, folder / "gate" / source.name)
 
     # Apply the row to the gate copy
-    target = folder / "gate" / Path(row["file"]).name
-    lines = target.read_text().split("\n")
-    number = find_line(lines, row)
+    number = apply_row(row, folder / "gate" / Path(row["file"]).name)
     if number is None:
         print(f"prove {row['id']}: line {row['line']} of {row['file']} no longer reads as in the table")
         return False
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    target.write_text("\n".join(lines))
 
-    # Keep the unit and the harness, black-box the other units. A black box takes the port widths of
-    # its default parameters, which would cut off the ports of a wider instance, so only modules
-    # without parameters (the FP32 library among them) become black boxes.
-    unit_folder = Path(row["file"]).parent
-    modules = []
-    for source in sources:
-        if source.parent == unit_folder or source.parts[0] == "dv":
-            continue
-        for match in re.finditer(r"^\s*module\s+(\w+)(.*?)\);", source.read_text(), re.M | re.S):
-            if not re.search(r"(?<!local)parameter\b", match.group(2)):
-                modules.append(match.group(1))
-    blackboxes = " ".join(f"--blackboxed-module {name}" for name in modules)
-    config = CONFIG.format(gold=" ".join(f"gold/{source.name}" for source in sources),
-                           gate=" ".join(f"gate/{source.name}" for source in sources), top=top,
-                           blackboxes=blackboxes)
-    (folder / f"{row['id']}.eqy").write_text(config)
-    print(f"prove {row['id']}: {top} against its mutant, {row['file']}:{number}", flush=True)
-    result = subprocess.run(["eqy", "-j", str(JOBS), "-f", f"{row['id']}.eqy", "-d", "work"], cwd=folder,
-                            text=True, capture_output=True)
-    (folder / "eqy.log").write_text(result.stdout + result.stderr)
-    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
-    if "Resizing cell port" in result.stdout:
-        print(f"prove {row['id']}: a black box resized the ports of an instance, so the proof does not count")
-        proved = False
-    print(f"prove {row['id']}: {'equivalent' if proved else 'NOT proved equivalent'}, "
-          f"log {folder / 'eqy.log'}", flush=True)
+    # Keep the unit and the harness, black-box the other units
+    blackboxes = black_boxes(sources, Path(row["file"]).parent)
+    if row["status"].startswith(FROM_RESET):
+        proved, log = prove_from_reset(row, folder, sources, number, blackboxes)
+    else:
+        proved, log = prove_registers(row, folder, sources, top, number, blackboxes)
+    where = f", log {folder / log}" if log else ""
+    print(f"prove {row['id']}: {'equivalent' if proved else 'NOT proved equivalent'}{where}", flush=True)
     return proved
 
 
