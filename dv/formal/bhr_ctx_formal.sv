@@ -185,6 +185,29 @@ module bhr_ctx_formal
     if (rst_n && publish) assume (publish_count != '0);
   end
 
+  // Helper invariants, so that induction needs no more than three cycles
+  logic [RING_PTR_W-1:0] last_rptr;
+
+  always_ff @(posedge clk) last_rptr <= ring_rptr;
+
+  h_ring_empty :
+  assert property (@(posedge clk) !rst_n || u_dut.ring_empty_q == u_ref.ring_empty_q);
+
+  h_ring_history :
+  assert property (@(posedge clk) !rst_n || was_reset ||
+                   u_ref.ring_empty_q == (last_wptr == last_rptr && last_iptr == last_wptr));
+
+  h_shadow :
+  assert property (@(posedge clk) !rst_n || (u_dut.shadow_ring.base == u_ref.shadow_base &&
+                                             u_dut.shadow_ring.log2_entries == u_ref.size));
+
+  h_retire :
+  assert property (@(posedge clk) !rst_n || (u_dut.retire_wait_q == u_ref.retire_wait &&
+                   (!u_ref.retire_wait || u_dut.retire_epoch_q == u_ref.retire_old)));
+
+  h_counts :
+  assert property (@(posedge clk) !rst_n || (!count[0][INFLIGHT_W] && !count[1][INFLIGHT_W]));
+
   // A commit that moves the ring finds it empty in the cycle of the commit
   a_commit_ring_empty :
   assert property (@(posedge clk) !rst_n || !commit || !u_dut.ring_change ||
