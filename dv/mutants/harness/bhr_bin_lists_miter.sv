@@ -3,9 +3,9 @@ module bhr_bin_lists_miter
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter  int DEPTH = 4,
-    parameter  int BINS = 2,
-    parameter  int RELEASES = 1,
+    parameter int DEPTH = 4,
+    parameter int BINS = 2,
+    parameter int RELEASES = 1,
     localparam int INDEX_W = $clog2(DEPTH),
     localparam int LIST_W = $clog2(BINS) + 1,
     localparam int SLOTS = RELEASES + 1
@@ -13,44 +13,44 @@ module bhr_bin_lists_miter
     input logic clk,
     input logic rst_n,
 
-    input logic                                 in_valid,
-    input keyed_ray_t                           in_data,
-    input logic                                 store_ready,
-    input logic       [NUM_CTX-1:0][1:0]            threshold16,
-    input logic       [NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
-    input logic       [NUM_CTX-1:0]                 epoch,
-    input logic       [NUM_CTX-1:0]                 abort,
-    input logic       [NUM_CTX-1:0]                 flush,
-    input logic       [NUM_CTX-1:0]                 commit,
-    input logic       [STORE_IDX_W:0]               store_hwm,
-    input logic                                 alloc_ready,
-    input logic       [INDEX_W-1:0]             alloc_entry,
-    input logic                                 entry_freed
+    input logic                                       in_valid,
+    input keyed_ray_t                                 in_data,
+    input logic                                       store_ready,
+    input logic       [  NUM_CTX-1:0][1:0]            threshold16,
+    input logic       [  NUM_CTX-1:0][1:0][AGE_W-1:0] age_limit,
+    input logic       [  NUM_CTX-1:0]                 epoch,
+    input logic       [  NUM_CTX-1:0]                 abort,
+    input logic       [  NUM_CTX-1:0]                 flush,
+    input logic       [  NUM_CTX-1:0]                 commit,
+    input logic       [STORE_IDX_W:0]                 store_hwm,
+    input logic                                       alloc_ready,
+    input logic       [  INDEX_W-1:0]                 alloc_entry,
+    input logic                                       entry_freed
 );
 
   // Outputs of one design
   typedef struct packed {
-    logic                                in_ready;
-    logic                                write_valid;
-    word_t                               write_word;
-    logic [INDEX_W:0]                    open_rays;
-    logic                                intake_wait;
-    logic                                append_valid;
-    logic [INDEX_W-1:0]                  append_entry;
-    logic [INDEX_W-1:0]                  append_next;
-    logic                                list_opened;
-    logic [LIST_W-1:0]                   intake_list;
-    logic [SLOTS-1:0]                    release_valid;
-    logic [SLOTS-1:0][CTX_W-1:0]         release_ctx;
-    logic [SLOTS-1:0][INDEX_W-1:0]       release_head;
-    logic [SLOTS-1:0][INDEX_W-1:0]       release_tail;
-    logic [SLOTS-1:0][PKT_COUNT_W-1:0]   release_count;
-    logic [SLOTS-1:0][LIST_W-1:0]        release_list;
-    reason_e [SLOTS-1:0]                 release_reason;
-    logic [NUM_CTX-1:0]                  flush_busy;
-    logic                                age_release;
-    logic                                due_overflow;
-    logic                                order_overflow;
+    logic                              in_ready;
+    logic                              write_valid;
+    word_t                             write_word;
+    logic [INDEX_W:0]                  open_rays;
+    logic                              intake_wait;
+    logic                              append_valid;
+    logic [INDEX_W-1:0]                append_entry;
+    logic [INDEX_W-1:0]                append_next;
+    logic                              list_opened;
+    logic [LIST_W-1:0]                 intake_list;
+    logic [SLOTS-1:0]                  release_valid;
+    logic [SLOTS-1:0][CTX_W-1:0]       release_ctx;
+    logic [SLOTS-1:0][INDEX_W-1:0]     release_head;
+    logic [SLOTS-1:0][INDEX_W-1:0]     release_tail;
+    logic [SLOTS-1:0][PKT_COUNT_W-1:0] release_count;
+    logic [SLOTS-1:0][LIST_W-1:0]      release_list;
+    reason_e [SLOTS-1:0]               release_reason;
+    logic [NUM_CTX-1:0]                flush_busy;
+    logic                              age_release;
+    logic                              due_overflow;
+    logic                              order_overflow;
   } outputs_t;
 
   outputs_t gold;
