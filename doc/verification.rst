@@ -266,18 +266,41 @@ You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="
 
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
-runner proves it again with eqy on every run (``dv/mutants/prove.py``). The proof reads the unit and the
-units below it from the unit's lint file list. Modules of other units that take no parameters, such as the
-FP32 library, are black boxes, the same in both designs, and a proof in which a black box changed the width
-of a port does not count. A module with interface ports is proved inside its own harness in
-``dv/mutants/harness/`` where there is one, and inside the unit's lint harness otherwise. The registers of
-the two designs are matched by name, and the logic between them is proved by SMT induction of depth 1
-(600 s at most), so the proof is not bounded. A proof that fails, errs or runs out of time fails the row. A
-non-equivalent change of an output field of ``bhr_ray_setup`` was checked to fail it.
+runner proves it again on every run (``dv/mutants/prove.py``). The proof reads the unit and the units below
+it from the unit's lint file list. Modules of other units that take no parameters, such as the FP32 library,
+are black boxes, the same in both designs, and a proof in which a black box changed the width of a port does
+not count. A module with interface ports is proved inside its own harness in ``dv/mutants/harness/`` where
+there is one, and inside the unit's lint harness otherwise. The registers of the two designs are matched by
+name, and eqy proves the logic between them by SMT induction of depth 1 (600 s at most), so the proof is not
+bounded. A proof that fails, errs or runs out of time fails the row. A non-equivalent change of an output
+field of ``bhr_ray_setup`` was checked to fail it.
+
+On some designs eqy stops on an internal assertion of Yosys (``count_id(cell->name) == 0``) while it builds
+the model of one partition, the one that holds the input queue of ``bhr_box`` and of ``bhr_inst``. Where eqy
+stops on an error of the tool itself, and on no partition that it could not prove, the runner proves the row
+again with the equivalence passes of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
+``equiv_status -assert``, 30 minutes at most). That proof keeps the hierarchy and turns every module other
+than the mutated one and its harness into a black box at its elaborated widths. The two copies of each black
+box are merged, so that their inputs are proved equal and their outputs are shared, and only the mutated
+module's own logic is compared. The change of ``m046``'s line to ``exp < -120``, which is not equivalent, was checked
+to fail it.
 
 Because the matched registers may start from any value, a mutant that differs from the design only in states
-that the design never reaches cannot be proved this way. At most two such survivors in the whole table may be
-``waived:``, with the argument written out in the status. A waived row is not proved.
+that the design never reaches cannot be proved register for register. Its status reads ``equivalent: from
+reset,`` with the reason, and it is proved on a miter from reset. The harness
+``dv/mutants/harness/<module>_miter.sv`` holds the design and the mutant side by side at small sizes, resets
+both in the first cycle and drives them from the same free inputs afterwards, a reset included. It asserts
+that the outputs agree wherever the consumers read them, so a data output is compared only with its valid
+bit set. The runner writes the two copies of the mutated module under new names, maps the miter to an AIGER
+file with Yosys and runs ``dprove`` of ABC on it. ``dprove`` matches the registers of the two copies by
+induction over the states reached from reset and proves what is left, and it answers equivalent, not
+equivalent or undecided. Only equivalent passes, so the proof is not bounded. Every register of both copies
+powers up at zero, so that the registers without reset start equal in the two designs. The proof does not
+cover power-up values that differ between the design and the mutant. A row that resets ``list_open`` to 1
+in place of ``list_due``, which is not equivalent, was checked to fail.
+
+At most two survivors that neither a test nor a proof settles may be ``waived:``, with the argument written
+out in the status. A waived row is not proved.
 
 Drawing rows
 ~~~~~~~~~~~~
@@ -386,9 +409,9 @@ text is as near.
    * - Box tester, ``rtl/box``
      - 4
      - 1
-     - 0
-     - 2
      - 1
+     - 2
+     - 0
    * - Triangle tester, ``rtl/tri``
      - 4
      - 4
@@ -398,9 +421,9 @@ text is as near.
    * - Instance transformer, ``rtl/inst``
      - 4
      - 3
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - Hit unit, ``rtl/hit``
      - 4
      - 4
@@ -416,9 +439,9 @@ text is as near.
    * - Bin manager, ``rtl/bin``
      - 4
      - 3
-     - 0
-     - 0
      - 1
+     - 0
+     - 0
    * - Node cache, ``rtl/ncache``
      - 4
      - 4
@@ -443,14 +466,25 @@ register, and the status of each gives the argument. ``m040`` lets a widened dis
 into NaN patterns, which the following four-way minimum and maximum rank beyond the infinities. ``m047``
 changes a tie in ``max_of_four`` between two widened near distances, which are equal whenever their keys are.
 
-Three survivors are open. They are on the known-issues list, so ``make mutants`` counts them apart. ``m046`` (``exp <= -126`` in ``scale_plane``
-of ``bhr_box``) and ``m049`` (the default of ``result.data`` in ``bhr_inst``, whose every field is assigned
-below it) are equivalent, but neither proof finishes. In both units Yosys stops on an internal assertion
-(``count_id(cell->name) == 0``) while it builds the model of the partition that holds the input queue
-(``u_queue``), and the SAT strategy was stopped on that partition after several minutes without a result.
-``m058`` resets ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read
-only for an open list, so the mutant is equivalent from reset on. It is not equivalent register for
-register, and both waivers are taken.
+Three more rows are proved equivalent and are no longer on the known-issues list. ``m046`` (``exp <= -126``
+in ``scale_plane`` of ``bhr_box``) and ``m049`` (the default of ``result.data`` in ``bhr_inst``, whose every
+field is assigned below it) are equivalent register for register, but eqy stops on the internal assertion
+described above in the partition of the input queue (``u_queue``) of both units. They are proved by the
+Yosys equivalence passes with every module but ``bhr_box`` or ``bhr_inst`` a black box: 31,328 matched
+signals for ``m046`` and 6,906 for ``m049``, all proved. ``m058`` resets ``list_due`` of a bin list to 1. A
+list clears that bit when it opens, and the bit is read only for an open list, so the mutant is equivalent
+from reset on but not register for register. It is proved on the miter ``bhr_bin_lists_miter`` with 4
+store entries, 2 bins and one release slot. ``dprove`` matched the registers of the two copies by
+induction with one step and reported the networks equivalent. Both waivers stay with ``m040`` and ``m047``.
+
+In ``make mutants MUTANT_IDS="m046 m049 m058"`` with ``JOBS=2`` on the shared machine under a load of about
+20 to 40, the baseline of the five named tests (ten runs) passed, and the three mutants survived their tests
+and were proved equivalent: ``m049`` in 111 seconds, ``m058`` in 146 seconds and ``m046`` in 746 seconds,
+tests included. After the baseline, the mutants took 746 seconds in all, the time of the longest row. The
+proof of ``m049`` took 87 seconds of eqy up to its error and 19 seconds of the Yosys passes, that of
+``m058`` 29 seconds to build the miter and 38 seconds of ``dprove``, and that of ``m046`` 264 seconds of eqy
+and 427 seconds (104 seconds of processor time) of the Yosys passes. The other rows of the table were not
+run again.
 
 In the run of ``.ci/run`` on eight jobs, ``make mutants`` took 549 seconds: 50 killed, 3 proved
 equivalent, 2 waived and 2 listed survivors, with ``m056`` and ``m058`` not run because their lines could not
@@ -1119,7 +1153,10 @@ reset can come in any later cycle.
 
 An unbounded proof uses the PDR engine of ABC, which either finds an inductive invariant or a
 counterexample. Plain k-induction with the SMT engine failed on the FIFO and the context without extra
-invariants, which is why PDR is used. A bounded proof checks every cycle up to its depth from reset,
+invariants, which is why PDR is used. The context's proof now states those invariants as helper
+assertions (``h_*``), which tie the unit's ring, retire and shadow state to the reference model, and it is
+proved by k-induction of depth 3. PDR took over 100 seconds of processor time on it and ran out of its
+300 seconds on a loaded machine. A bounded proof checks every cycle up to its depth from reset,
 and the depth is written in its ``.sby`` file and in the table below. Each ``.sby`` file also has a cover
 task that must reach named states, which shows that the assumptions leave the cases of the proof open.
 
@@ -1209,20 +1246,22 @@ Results
    * - Ring entries of a context are published in the order they started, and RING_WPTR counts the
        publications. An entry starts only with room in its ring. Each entry's burst has the right ID and
        length, and its header beat comes in start order. A publication follows an OKAY response of its
-       context (``bhr_mem_writer.bounded``).
+       context. RING_IPTR moves forward by one in the cycle after a start, and any other move of it is a
+       rewind to RING_WPTR (``bhr_mem_writer.bounded``).
      - ``bhr_mem_writer``
      - Two contexts, rings of four entries, packets of one or two rays, OKAY responses
      - 16 cycles
      - Pass
      - 47 s
    * - The in-flight count of each epoch is exact. A commit fires in exactly the cycles that the commit
-       rule allows, so only when the other bank has no ray in flight. EPOCH, COMMIT_PENDING, ABORT_BUSY,
-       the retire, the active ring and RING_RPTR follow the specification (``bhr_ctx.prove``).
+       rule allows, so only when the other bank has no ray in flight, and a commit that moves the ring
+       finds it empty in its own cycle. EPOCH, COMMIT_PENDING, ABORT_BUSY, the retire, the active ring
+       and RING_RPTR follow the specification (``bhr_ctx.prove``).
      - ``bhr_ctx_context``
      - One context at full size
-     - Unbounded
-     - Fail (``a_commit_rule``, ``a_retire``)
-     - Under 1 s
+     - Unbounded (k-induction, depth 3)
+     - Pass
+     - 11 s
    * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
        in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
      - ``bhr_bin_free``
@@ -1260,16 +1299,35 @@ every task passed. After that run the context manager changed, and ``bhr_ctx.pro
 ``bhr_ctx.cover`` were run again on their own, as described below. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
 same tasks took 2 to 83 seconds each in the loaded run.
 
-``bhr_ctx.prove`` passed in 42 seconds until the commit rule started to read the ring's empty state from
-a register of the cycle before. The specification lets a commit fire in the cycle after the ring empties,
-so the reference model now reads the ring state of the cycle before too, and ``formal_ctx`` passes again.
-A second assertion checks that a commit which moves the ring finds it empty in its own cycle. It holds only
-if the ring pointers move as the memory port moves them, and the harness states that rule only in part: it
-refuses RING_RPTR writes that move backward or past RING_WPTR, as the register block does, and keeps the
-pointers still in a cycle after one with no ray in flight. The proof still finds a counterexample in ten
-cycles, in which the pointers move for a packet whose last ray was returned a cycle before. The memory port
-never does that, but until the harness states it the proof is open, and ``bhr_ctx.prove`` is on the
-known-issues list. ``bhr_ctx.cover`` passes.
+``bhr_ctx.prove`` checks that a commit which moves the ring finds it empty in its own cycle, although the
+commit rule reads the ring's empty state from a register of the cycle before. That holds only if the ring
+pointers move as the memory port moves them, so the harness assumes the port's pointer rules. Each rule is
+a property that ``bhr_mem_writer.bounded`` proves and the writer's checker asserts in ``formal_mem_sort``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption of ``bhr_ctx_formal``
+     - Property of the packet writer
+   * - Both pointers are 0 in the first cycle after reset.
+     - ``a_wptr``, ``a_iptr``
+   * - RING_WPTR moves by one in exactly the cycles of a publication.
+     - ``a_wptr``
+   * - RING_IPTR holds, moves forward by one after a start, or moves back to RING_WPTR.
+     - ``a_iptr``, ``a_rewind``
+   * - A publication carries a ray count that is not zero.
+     - ``a_publish_order`` (the count of the entry started, from a packet of at least one ray)
+   * - In the cycle that RING_IPTR moves forward, the context has rays in flight.
+     - ``a_publish_order`` (the entry that started a cycle before cannot yet be published)
+
+The last rule also needs the rays of a started packet to be counted and not retired. That is the
+accounting of the bin manager (every ray leaves once, by a packet or the abort stream) and of this unit,
+not a property of the memory port, and no proof joins the two. The register block's rule for RING_RPTR
+writes is an assumption of the same kind. The writer's proof is bounded at 16 cycles with OKAY
+responses only, so ``a_rewind`` is checked there only where no rewind happens and is exercised by the
+error injection of ``tb_mem_sort``. The earlier partial rule, which kept both pointers still in a cycle
+after one with no ray in flight, is not a property of the port and was removed. Without the last rule of
+the table the induction fails on ``a_commit_ring_empty``, so the proof depends on it.
 
 The cover tasks (``*.cover``, ``bhr_mem.full_cover`` and ``bhr_mem.sort_cover``) all pass, the earlier
 ones in 3 to 12 seconds each, ``bhr_bin.cover`` in 21 seconds and ``bhr_ncache_mshr.cover`` in 57
@@ -1298,7 +1356,9 @@ Assumptions and reductions
        taken. Rings of four entries at address 0, read by a model of software one entry at a time. The
        slave answers only a burst whose address and last beat it has taken, always with OKAY.
    * - ``bhr_ctx_context``
-     - Register writes use aligned offsets. The in-flight counts stay within 0 to 4,095.
+     - Register writes use aligned offsets, and a RING_RPTR write never moves it backward or past
+       RING_WPTR. The in-flight counts stay within 0 to 4,095, and a ray leaves only after it was
+       counted. The ring pointers move as the memory port moves them (see below).
    * - ``bhr_bin_free``
      - The store frees only entries it holds, and uses the list only after the fill.
    * - ``bhr_bin``
@@ -1331,7 +1391,8 @@ and so are checked against the testbench. The helper assertions and the order-qu
 are proof devices and are not in the checkers. The checkers run in the units' own testbenches, with
 their file lists extended in ``dv/formal``. The writer's checker also follows a context through a write
 error, where its open entries are dropped when the writer rewinds its issue pointer, because the
-testbench injects errors. The bin manager's checker cannot number the rays as the harness does, so it
+testbench injects errors. There it checks ``a_iptr`` and ``a_rewind`` through real rewinds, which the
+bounded proof with OKAY responses never reaches. The bin manager's checker cannot number the rays as the harness does, so it
 keeps the tags of every list in arrival order and checks each leaving ray against the head of its list.
 It judges the order at the clock edge, before the lists move, and asserts the verdict one cycle later.
 To show that these two checks can fail, a copy of the checker that never freed an entry and put each
@@ -1513,6 +1574,9 @@ What the proofs leave out
   between spills and ring entries never happens and is not proved either.
 - Of the context manager, only one context's count, commit, abort and retire logic is proved. The APB
   decoding of ``bhr_ctx``, the fault records, the counters, the ring watermark and the interrupt are not.
+- The context proof assumes the memory port's pointer rules. The port side of each rule is proved only
+  within the writer's 16-cycle bound, and the rule that a started packet's rays are still counted joins
+  the bin manager's accounting to the port's, which no proof does.
 
 Coverage
 --------
