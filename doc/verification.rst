@@ -1252,7 +1252,7 @@ Results
      - Two contexts, rings of four entries, packets of one or two rays, OKAY responses
      - 16 cycles
      - Pass
-     - 47 s
+     - 85 s
    * - The in-flight count of each epoch is exact. A commit fires in exactly the cycles that the commit
        rule allows, so only when the other bank has no ray in flight, and a commit that moves the ring
        finds it empty in its own cycle. EPOCH, COMMIT_PENDING, ABORT_BUSY, the retire, the active ring
@@ -1261,7 +1261,7 @@ Results
      - One context at full size
      - Unbounded (k-induction, depth 3)
      - Pass
-     - 11 s
+     - 6 s
    * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
        in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
      - ``bhr_bin_free``
@@ -1292,12 +1292,14 @@ Results
      - Pass
      - 118 s
 
-In the run of ``.ci/run`` on the design as it stands, ``make formal`` with ``JOBS=8`` took 104 seconds: 26
-tasks passed and ``bhr_ctx.prove`` failed as the known issue described below. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks are their wall time in one run of ``make
-formal`` with ``JOBS=2`` on a machine that other jobs kept loaded, 7 minutes for all 26 tasks, in which
-every task passed. After that run the context manager changed, and ``bhr_ctx.prove`` and
-``bhr_ctx.cover`` were run again on their own, as described below. The other times come from an earlier run with ``JOBS=8``, 56 seconds in all, and the
-same tasks took 2 to 83 seconds each in the loaded run.
+In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 25, all 27 tasks passed in
+8 min 51 s. The times of ``bhr_ctx.prove`` and ``bhr_mem_writer.bounded`` in the table come from that run,
+in which the writer's proof with its two new assertions took 85 seconds (47 seconds before them, on a
+less loaded machine), the ``bhr_bin`` tasks 51 and 86 seconds and the ``bhr_ncache_mshr`` tasks 113 and
+202 seconds. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks in the table are their wall time
+in an earlier run of ``make formal`` with ``JOBS=2`` on a loaded machine, 7 minutes for all 26 tasks of
+that time. The other times come from a run with ``JOBS=8``, 56 seconds in all, and the same tasks took 2
+to 83 seconds each in the loaded runs.
 
 ``bhr_ctx.prove`` checks that a commit which moves the ring finds it empty in its own cycle, although the
 commit rule reads the ring's empty state from a register of the cycle before. That holds only if the ring
