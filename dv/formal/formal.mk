@@ -15,7 +15,8 @@ FORMAL_PROOFS := \
   bhr_ctx.prove bhr_ctx.cover \
   bhr_bin_free.depth4 bhr_bin_free.depth8 bhr_bin_free.cover \
   bhr_bin.bounded bhr_bin.cover \
-  bhr_ncache_mshr.bounded bhr_ncache_mshr.cover
+  bhr_ncache_mshr.bounded bhr_ncache_mshr.cover \
+  bhr_ncache_bank.bounded bhr_ncache_bank.cover
 
 .PHONY: formal formal-list
 

@@ -60,3 +60,10 @@ formal_ncache_mshr_F := dv/formal/bhr_ncache_mshr_sva.f
 formal_ncache_mshr_TOP := bhr_ncache_tb
 formal_ncache_mshr_SEEDS := $(FORMAL_SEEDS)
 formal_ncache_mshr_ARGS := +test=random
+
+# The random node cache test installs into every way and evicts
+TESTS += formal_ncache_bank
+formal_ncache_bank_F := dv/formal/bhr_ncache_bank_sva.f
+formal_ncache_bank_TOP := bhr_ncache_tb
+formal_ncache_bank_SEEDS := $(FORMAL_SEEDS)
+formal_ncache_bank_ARGS := +test=random

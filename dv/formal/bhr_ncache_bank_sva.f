@@ -1,0 +1,2 @@
+-f dv/ncache/ncache_tb.f
+dv/formal/bhr_ncache_bank_sva.sv
