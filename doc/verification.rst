@@ -1291,6 +1291,12 @@ Results
      - 7 cycles
      - Pass
      - 118 s
+   * - A line is valid in at most one way of its set, in every cycle (``bhr_ncache_bank.bounded``).
+     - ``bhr_ncache_bank``
+     - Full size (64 sets, 4 ways), lines of sets 0 and 1 with 8 tags each, MSHRs 0 and 1
+     - 12 cycles
+     - Pass
+     - 100 s
 
 In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 25, all 27 tasks passed in
 8 min 51 s. The times of ``bhr_ctx.prove`` and ``bhr_mem_writer.bounded`` in the table come from that run,
@@ -1338,7 +1344,8 @@ cycle, a full skid buffer that drains, the last grant a requester may lose, a fu
 oldest request is not entry 0, four bursts waiting for their data, a commit held by rays of the other
 bank, a retire after the commit cycle, a free list emptied and refilled, two entries of each of two
 contexts in flight while one is published, a bin manager packet of two rays and one of the second
-epoch, and two open MSHRs of one line.
+epoch, two open MSHRs of one line, and an install that evicts a way of a full set and one that finds
+its line present (``bhr_ncache_bank.cover``, 6 seconds, within 7 cycles).
 
 Assumptions and reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1374,6 +1381,10 @@ Assumptions and reductions
        read completed without error, and carries its line. A read completes once, only for an MSHR
        that opened it. A reissue comes only with ``reissue_ok``, from one bank at a time, and a replay
        or install head is popped only while valid.
+   * - ``bhr_ncache_bank``
+     - Operations of any kind, context and MSHR 0 or 1, for lines of sets 0 and 1 with 8 tags each, so
+       that installs evict. ``commit`` and the two MSHRs' blocked masks are free. Nothing enters the
+       hold queue, and the data array's read data is cut, so fill data is not checked.
 
 In the ``bhr_mem`` proofs the outputs of the four-entry order queue are cut and tied by assumptions to a
 reference queue. The ``bhr_fifo`` proof shows that the FIFO behaves as that queue, and its logic does not
@@ -1426,6 +1437,10 @@ arrival at the front of its list was run once on ``bhr_bin_tb`` (seed 1): ``a_wr
      - Pass
    * - ``formal_ncache_mshr``
      - ``bhr_ncache_tb``, random test with commits and fill errors
+     - 1, 2
+     - Pass
+   * - ``formal_ncache_bank``
+     - ``bhr_ncache_tb``, random test, every set of both banks checked in every cycle
      - 1, 2
      - Pass
 
@@ -1562,9 +1577,10 @@ What the proofs leave out
   only in simulation. Aborts are not in the proof, and age releases need more cycles than the bound
   (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
   reached.
-- The MSHR table has no size parameters, so it is proved at full size and only to the depth in the
-  table. The rule that a line is never valid in two ways of a set is not proved. It is checked in
-  simulation by ``bhr_ncache_bank_chk``.
+- The MSHR table and the bank have no size parameters, so they are proved at full size and only to the
+  depths in the table. The bank's proof uses two sets and 8 tags of each. A copy of the bank that
+  installs into an empty or the pseudo-LRU way without looking for the line was checked to fail it in
+  5 cycles.
 - A progress bound is proved only for the free list (an entry is offered within two cycles). The bin
   manager's release by age and the MSHRs' hold-back of a spare entry have bounds in their documents, but
   they lie beyond the depths that the bounded proofs reach.
