@@ -1252,7 +1252,7 @@ Results
      - Two contexts, rings of four entries, packets of one or two rays, OKAY responses
      - 16 cycles
      - Pass
-     - 85 s
+     - 52 s
    * - The in-flight count of each epoch is exact. A commit fires in exactly the cycles that the commit
        rule allows, so only when the other bank has no ray in flight, and a commit that moves the ring
        finds it empty in its own cycle. EPOCH, COMMIT_PENDING, ABORT_BUSY, the retire, the active ring
@@ -1261,7 +1261,7 @@ Results
      - One context at full size
      - Unbounded (k-induction, depth 3)
      - Pass
-     - 6 s
+     - 3 s
    * - The fill ends within DEPTH cycles. An offered entry is in the list, ``count`` equals the entries
        in the list, and a listed entry is offered within two cycles (``bhr_bin_free.depth4``).
      - ``bhr_bin_free``
@@ -1296,16 +1296,16 @@ Results
      - Full size (64 sets, 4 ways), lines of sets 0 and 1 with 8 tags each, MSHRs 0 and 1
      - 12 cycles
      - Pass
-     - 100 s
+     - 175 s
 
-In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 25, all 27 tasks passed in
-8 min 51 s. The times of ``bhr_ctx.prove`` and ``bhr_mem_writer.bounded`` in the table come from that run,
-in which the writer's proof with its two new assertions took 85 seconds (47 seconds before them, on a
-less loaded machine), the ``bhr_bin`` tasks 51 and 86 seconds and the ``bhr_ncache_mshr`` tasks 113 and
-202 seconds. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks in the table are their wall time
-in an earlier run of ``make formal`` with ``JOBS=2`` on a loaded machine, 7 minutes for all 26 tasks of
-that time. The other times come from a run with ``JOBS=8``, 56 seconds in all, and the same tasks took 2
-to 83 seconds each in the loaded runs.
+In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 20 to 25, all 29 tasks passed
+in 6 min 54 s. The times of ``bhr_ctx.prove``, ``bhr_mem_writer.bounded`` and ``bhr_ncache_bank.bounded`` in
+the table come from that run, in which the ``bhr_bin`` tasks took 39 and 54 seconds and the
+``bhr_ncache_mshr`` tasks 82 and 215 seconds. The writer's proof took 47 seconds before its two new
+assertions, on a less loaded machine. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks in the
+table are their wall time in an earlier run of ``make formal`` with ``JOBS=2`` on a loaded machine, 7
+minutes for the 26 tasks of that time. The other times come from a run with ``JOBS=8``, 56 seconds in all,
+and the same tasks took 2 to 83 seconds each in the loaded runs.
 
 ``bhr_ctx.prove`` checks that a commit which moves the ring finds it empty in its own cycle, although the
 commit rule reads the ring's empty state from a register of the cycle before. That holds only if the ring
@@ -1345,7 +1345,7 @@ oldest request is not entry 0, four bursts waiting for their data, a commit held
 bank, a retire after the commit cycle, a free list emptied and refilled, two entries of each of two
 contexts in flight while one is published, a bin manager packet of two rays and one of the second
 epoch, two open MSHRs of one line, and an install that evicts a way of a full set and one that finds
-its line present (``bhr_ncache_bank.cover``, 6 seconds, within 7 cycles).
+its line present (``bhr_ncache_bank.cover``, 11 seconds, within 7 cycles).
 
 Assumptions and reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
