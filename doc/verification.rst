@@ -282,8 +282,8 @@ again with the equivalence passes of Yosys (``equiv_make``, ``equiv_simple``, ``
 ``equiv_status -assert``, 30 minutes at most). That proof keeps the hierarchy and turns every module other
 than the mutated one and its harness into a black box at its elaborated widths. The two copies of each black
 box are merged, so that their inputs are proved equal and their outputs are shared, and only the mutated
-module's own logic is compared. The change of ``m046``'s line to ``exp < -120``, which is not equivalent, was checked
-to fail it.
+module's own logic is compared. The change of ``m046``'s line to ``exp < -120``, which is not equivalent,
+was checked to fail it.
 
 Because the matched registers may start from any value, a mutant that differs from the design only in states
 that the design never reaches cannot be proved register for register. Its status reads ``equivalent: from
@@ -1332,7 +1332,7 @@ The last rule also needs the rays of a started packet to be counted and not reti
 accounting of the bin manager (every ray leaves once, by a packet or the abort stream) and of this unit,
 not a property of the memory port, and no proof joins the two. The register block's rule for RING_RPTR
 writes is an assumption of the same kind. The writer's proof is bounded at 16 cycles with OKAY
-responses only, so ``a_rewind`` is checked there only where no rewind happens and is exercised by the
+responses only, so ``a_rewind`` is checked there only where no rewind happens, and it runs through the
 error injection of ``tb_mem_sort``. The earlier partial rule, which kept both pointers still in a cycle
 after one with no ray in flight, is not a property of the port and was removed. Without the last rule of
 the table the induction fails on ``a_commit_ring_empty``, so the proof depends on it.
@@ -1404,8 +1404,9 @@ and so are checked against the testbench. The helper assertions and the order-qu
 are proof devices and are not in the checkers. The checkers run in the units' own testbenches, with
 their file lists extended in ``dv/formal``. The writer's checker also follows a context through a write
 error, where its open entries are dropped when the writer rewinds its issue pointer, because the
-testbench injects errors. There it checks ``a_iptr`` and ``a_rewind`` through real rewinds, which the
-bounded proof with OKAY responses never reaches. The bin manager's checker cannot number the rays as the harness does, so it
+testbench injects errors. There ``a_iptr`` and ``a_rewind`` also run through the write errors, which the
+bounded proof with OKAY responses never reaches. The run does not count the rewinds that it reaches. The
+bin manager's checker cannot number the rays as the harness does, so it
 keeps the tags of every list in arrival order and checks each leaving ray against the head of its list.
 It judges the order at the clock edge, before the lists move, and asserts the verdict one cycle later.
 To show that these two checks can fail, a copy of the checker that never freed an entry and put each
