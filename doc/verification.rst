@@ -478,13 +478,13 @@ store entries, 2 bins and one release slot. ``dprove`` matched the registers of 
 induction with one step and reported the networks equivalent. Both waivers stay with ``m040`` and ``m047``.
 
 In ``make mutants MUTANT_IDS="m046 m049 m058"`` with ``JOBS=2`` on the shared machine under a load of about
-20 to 40, the baseline of the five named tests (ten runs) passed, and the three mutants survived their tests
-and were proved equivalent: ``m049`` in 111 seconds, ``m058`` in 146 seconds and ``m046`` in 746 seconds,
-tests included. After the baseline, the mutants took 746 seconds in all, the time of the longest row. The
-proof of ``m049`` took 87 seconds of eqy up to its error and 19 seconds of the Yosys passes, that of
-``m058`` 29 seconds to build the miter and 38 seconds of ``dprove``, and that of ``m046`` 264 seconds of eqy
-and 427 seconds (104 seconds of processor time) of the Yosys passes. The other rows of the table were not
-run again.
+15 to 20, the target took 5 min 26 s. The baseline of the five named tests (ten runs) passed, and the three
+mutants survived their tests and were proved equivalent: ``m049`` in 62 seconds, ``m058`` in 69 seconds and
+``m046`` in 234 seconds, tests included. The proof of ``m049`` took 50 seconds of eqy up to its error and 5
+seconds of the Yosys passes, that of ``m058`` 5 seconds to build the miter and 6 seconds of ``dprove``, and
+that of ``m046`` 77 seconds of eqy and 94 seconds of the Yosys passes. An earlier run of the same rows under
+a load of 20 to 40 took 746 seconds for the mutants, most of it the 427 seconds of the Yosys passes on
+``m046``. The other rows of the table were not run again.
 
 In the run of ``.ci/run`` on eight jobs, ``make mutants`` took 549 seconds: 50 killed, 3 proved
 equivalent, 2 waived and 2 listed survivors, with ``m056`` and ``m058`` not run because their lines could not
