@@ -152,9 +152,10 @@ Write responses of one ID return in issue order. On OKAY the oldest entry of the
 cycle. ``ring_wptr`` and ``ring_iptr`` are registers.
 
 On SLVERR or DECERR the context stops taking packets and, two cycles after the response, raises
-``evt.mem_fault`` with kind PACKET, the response as received and the entry's address. The address is formed
-in the second cycle from registered values, which keeps ``cfg.ring`` off the response path. It waits for the responses of its other entries in flight, which are not
-published whatever they say, and reports every further error response in the same way. It then returns
+``evt.mem_fault`` with kind PACKET, the response as received and the entry's address. The ring base and
+the entry's index in the ring are registered with the response, and the address is their sum, added in the
+second cycle. It waits for the responses of its other entries in flight, which are not published whatever
+they say, and reports every further error response in the same way. It then returns
 every ray of the failed entry and of each later entry as a FAULT result (``tag``, ``ctx``, ``epoch``,
 ``inst_id`` 0xFFFFFFFF, every other field zero), one ray per cycle, sets the issue pointer back to
 ``ring_wptr`` and resumes. The next packet of the context is written to the failed entry. The contexts

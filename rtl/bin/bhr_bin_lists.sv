@@ -588,7 +588,8 @@ module bhr_bin_lists
     due_pops = (emptied > retired) ? emptied - retired : '0;
   end
 
-  // Flushes still releasing
+  // Flushes still releasing. The pulse itself is left out, so the output comes from registers alone
+  // and the context manager covers the pulse cycle with its own copy of the command.
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_flush_busy
     logic [LISTS-1:0] owned;
 
@@ -596,7 +597,7 @@ module bhr_bin_lists
       assign owned[i] = list_owner[i] == CTX_W'(c);
     end
 
-    assign flush_busy[c] = flush[c] || ((list_flush & owned) != '0);
+    assign flush_busy[c] = (list_flush & owned) != '0;
   end
 
   // Serialize age releases into one event per cycle, counted a cycle late off the release path

@@ -83,12 +83,15 @@ module bhr_mem_writer
     logic epoch;
   } fault_meta_t;
 
-  // Byte address of a ring entry
+  // Entry index and byte address of a ring entry
+  function automatic logic [ENTRY_ADDR_W-1:0] entry_index(logic [RING_LOG2_W-1:0] log2_entries,
+                                                          ring_ptr_t seq);
+    return ENTRY_ADDR_W'(seq & ~(ring_ptr_t'('1) << log2_entries));
+  endfunction
+
   function automatic addr_t entry_address(logic [ENTRY_ADDR_W-1:0] base,
                                           logic [RING_LOG2_W-1:0] log2_entries, ring_ptr_t seq);
-    logic [ENTRY_ADDR_W-1:0] index;
-    index = ENTRY_ADDR_W'(seq & ~(ring_ptr_t'('1) << log2_entries));
-    return {base + index, RING_ENTRY_OFFSET_W'(0)};
+    return {base + entry_index(log2_entries, seq), RING_ENTRY_OFFSET_W'(0)};
   endfunction
 
   // Ring and table state
@@ -364,12 +367,14 @@ module bhr_mem_writer
     end
   end
 
-  // Report every failed entry, its address a cycle later. The ring cannot change meanwhile, because
-  // a commit that moves it waits for the ring to empty.
+  // Report every failed entry, its address a cycle later. The ring base and the entry index are taken
+  // with the response, so the address is one add from registers. The ring cannot change meanwhile,
+  // because a commit that moves it waits for the ring to empty.
   logic error_q_valid;
   logic [CTX_W-1:0] error_q_ctx;
   axi_resp_e error_q_resp;
-  ring_ptr_t error_q_seq;
+  logic [ENTRY_ADDR_W-1:0] error_q_base;
+  logic [ENTRY_ADDR_W-1:0] error_q_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -383,19 +388,16 @@ module bhr_mem_writer
 
   always_ff @(posedge clk) begin
     if (b_expected && b_error) begin
-      error_q_ctx  <= b_ctx;
-      error_q_resp <= b_resp;
-      error_q_seq  <= resp_ptr[b_ctx];
+      error_q_ctx   <= b_ctx;
+      error_q_resp  <= b_resp;
+      error_q_base  <= cfg.ring[b_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W];
+      error_q_index <= entry_index(cfg.ring[b_ctx].log2_entries, resp_ptr[b_ctx]);
     end
     if (error_q_valid) begin
-      fault.ctx <= error_q_ctx;
+      fault.ctx  <= error_q_ctx;
       fault.kind <= FAULT_PACKET;
       fault.resp <= error_q_resp;
-      fault.addr <= entry_address(
-          cfg.ring[error_q_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W],
-          cfg.ring[error_q_ctx].log2_entries,
-          error_q_seq
-      );
+      fault.addr <= {error_q_base + error_q_index, RING_ENTRY_OFFSET_W'(0)};
     end
   end
 
