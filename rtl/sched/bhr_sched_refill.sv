@@ -65,13 +65,18 @@ module bhr_sched_refill
   logic  [REFILL_ID_W-1:0] issue_id;
   logic  [     SLOT_W-1:0] issue_slot;
   logic  [    GROUP_W-1:0] issue_group;
+  logic                    area_valid;
+  logic                    area_free;
+  logic  [REFILL_ID_W-1:0] area_id;
+  logic  [     AREA_W-1:0] area_offset;
   read_t                   read_request;
   read_t                   ar_out;
 
-  assign issue_free = !issue_valid || ar_free;
+  assign area_free  = !area_valid || ar_free;
+  assign issue_free = !issue_valid || area_free;
   assign refill_pop = refill_filled && state[refill_head].spills == '0 && id_found && issue_free;
 
-  // Form the address a cycle after the pop, from registers
+  // Register the pop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_valid <= 1'b0;
@@ -88,9 +93,26 @@ module bhr_sched_refill
     end
   end
 
+  // Register the group's offset in the spill area, then add the base. The multiply and both adds do
+  // not fit one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      area_valid <= 1'b0;
+    end else if (area_free) begin
+      area_valid <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid && area_free) begin
+      area_id     <= issue_id;
+      area_offset <= area_of(spill_stride, issue_slot) + AREA_W'(issue_group);
+    end
+  end
+
   assign read_request = '{
-          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(issue_id),
-          addr: group_address(spill_base, spill_stride, issue_slot, issue_group)
+          id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(area_id),
+          addr: spill_base + ADDR_W'({area_offset, {GROUP_BYTES_W{1'b0}}})
       };
 
   // Skid buffer, so that the read address channel's ready reaches no further than a register
@@ -99,7 +121,7 @@ module bhr_sched_refill
   ) u_ar (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_valid),
+      .in_valid (area_valid),
       .in_ready (ar_free),
       .in_data  (read_request),
       .out_valid(axi.ar_valid),
