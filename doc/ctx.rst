@@ -37,17 +37,19 @@ Ports
 APB access
 ----------
 
-An access takes two cycles. The request is captured in every cycle in which ``psel`` is high and the access
-does not complete (the setup cycle, or each waiting cycle during initialization), with its decoded read data,
-its error response, ``pwdata`` and ``pstrb``. The access completes in the next cycle in which ``pready`` is
-high, and everything that acts then comes from those flops, so no path runs from an APB input to a register
-write, a counter or an output. A read therefore returns the register state of the last capture cycle, and a
-write takes effect at the end of the access cycle. ``pready`` is low while ``rst_n`` is low and rises one
-cycle after ``evt.store_init_done``, in the same cycle as every bit of ``cfg.init_done``, so the ray intake
-and the APB port open together. An address whose bits 1:0 are not zero counts as unmapped.
+An access takes three cycles, because ``pready`` is low in its first access cycle. The request (``paddr``,
+``pwrite``, ``pwdata`` and ``pstrb``) is captured in every cycle in which ``psel`` is high and the access does
+not complete. In the next cycle the captured address is decoded, and the read data, the error response and
+the target of a write are registered. The access completes in the cycle after that, once ``pready`` is high,
+and everything that acts then comes from those flops, so no path runs from an APB input to anything but the
+capture flops. A read therefore returns the register state of the cycle before completion, and a write takes
+effect at the end of the access cycle. ``pready`` is high only in the cycle in which an access completes. It
+is low while ``rst_n`` is low and until one cycle after ``evt.store_init_done``, when every bit of
+``cfg.init_done`` rises, so the ray intake and the APB port open together. An access held on the port through
+initialization completes in that cycle. An address whose bits 1:0 are not zero counts as unmapped.
 
 The write to RING_RPTR is checked against the read pointer and the RING_WPTR of the cycle before completion.
-The merged new pointer is captured with the request, and the write is refused unless the new pointer lies
+The merged new pointer is formed in the decode cycle, and the write is refused unless the new pointer lies
 from the old pointer to RING_WPTR in ring order. Two 32-bit compares decide that, which is the same as
 refusing a step ``d`` = new minus old greater than the gap ``g`` = RING_WPTR minus old, both modulo 2^32. A
 write to FAULT_INFO clears the record whatever its data and strobes.
@@ -102,8 +104,9 @@ freeze is dropped at the register.
 Interrupt
 ---------
 
-``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, gated by ``rst_n``. The fault bits follow the fault counts
-directly. The ring bits compare RING_WPTR minus RING_RPTR with the active RING_WATERMARK over two registered
+``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered and then gated by ``rst_n``, so it follows the
+status and the enables one cycle later and is low from the first cycle of a reset. The fault bits follow the
+fault counts directly. The ring bits compare RING_WPTR minus RING_RPTR with the active RING_WATERMARK over two registered
 steps, so a ring bit follows a pointer change two cycles later. A retire that arrives in the cycle that
 clears its bit leaves the bit set.
 
@@ -120,7 +123,7 @@ Choices where the specification is open
    * - RING_SIZE above 16
      - Stored as written and passed to the active ring unchanged
    * - Sampling point of reads and checks
-     - The setup cycle, as described under APB access
+     - The cycle before completion, as described under APB access
    * - Two faults of one context in one cycle
      - The memory port's fault is the first
 

@@ -261,6 +261,8 @@ module bhr_ctx_tb;
   logic [31:0] m_perf[NUM_PERF];
   logic [NUM_PERF-1:0] m_perf_events;
   bit m_ready;
+  int m_held;
+  bit m_irq;
 
   // Counters of model events, used by the directed checks
   int commits_seen[CTXS];
@@ -312,6 +314,8 @@ module bhr_ctx_tb;
     for (int i = 0; i < NUM_PERF; i++) m_perf[i] = 0;
     m_perf_events = '0;
     m_ready = 0;
+    m_held = 0;
+    m_irq = 0;
   endfunction
 
   function automatic bit ring_differs(input int c);
@@ -462,11 +466,15 @@ module bhr_ctx_tb;
 
       // Outputs against the model
       checks++;
-      if (pready !== m_ready) fail($sformatf("pready %b, model %b", pready, m_ready));
-      if (cfg.init_done !== {CTXS{m_ready}}) fail("init_done differs from pready");
+      // An access completes after one wait state, once the port is open
+      if (pready !== (m_ready && m_held >= 2))
+        fail($sformatf("pready %b, model %b after %0d cycles held", pready, m_ready, m_held));
+      if (cfg.init_done !== {CTXS{m_ready}}) fail("init_done differs from the model");
+
+      // The interrupt follows the status of the cycle before
       irq_status = model_irq_status();
-      if (irq !== |(irq_status & m_global[9][11:0]))
-        fail($sformatf("irq %b, model status 0x%0h", irq, irq_status));
+      if (irq !== m_irq) fail($sformatf("irq %b, model %b", irq, m_irq));
+      m_irq = |(irq_status & m_global[9][11:0]);
       for (int c = 0; c < CTXS; c++) begin
         fire[c] = model_fire(c);
         if (fire[c]) begin
@@ -649,6 +657,7 @@ module bhr_ctx_tb;
 
       if (evt.store_init_done) m_ready = 1;
       if (access) expected_error = 0;
+      m_held = (psel && !access) ? m_held + 1 : 0;
     end
   end
 
@@ -1025,12 +1034,14 @@ module bhr_ctx_tb;
     retire_rays(c, !cfg.epoch[c], 1);
     drained = cycle - 1;
 
-    // Retire at the edge where the count reaches zero, commit in the next cycle
-    expect_equal("irq in the cycle after the drain", irq, 1);
+    // Retire at the edge where the count reaches zero, commit in the next cycle, irq one cycle later
+    expect_equal("irq in the cycle after the drain", irq, 0);
     expect_equal("commit in the cycle after the drain", cfg.commit[c], 1);
     checks++;
     if (last_retire_cycle[c] != drained) fail("retire not in the drain cycle");
-    idle(2);
+    idle(1);
+    expect_equal("irq two cycles after the drain", irq, 1);
+    idle(1);
     checks++;
     if (last_commit_cycle[c] != drained + 1) fail("second commit not in the cycle after the drain");
 
@@ -1197,7 +1208,9 @@ module bhr_ctx_tb;
     fault_event(0, c, FAULT_SPILL, AXI_SLVERR, 40'hab_cdef_0120);
     @(negedge clk);
     clear_events();
-    expect_equal("irq on fault", irq, 1);
+    expect_equal("irq in the cycle after the fault", irq, 0);
+    idle(1);
+    expect_equal("irq two cycles after the fault", irq, 1);
     expect_read(creg(c, 8'h80), 32'hcdef_0120);
     expect_read(creg(c, 8'h84), 32'h0000_00ab);
     expect_read(creg(c, 8'h88), 32'h0001_0013);
@@ -1210,6 +1223,7 @@ module bhr_ctx_tb;
 
     // Clear with any write, then two faults of one cycle
     write_reg(creg(c, 8'h88), 32'h0, 4'h0);
+    idle(1);
     expect_equal("irq after clear", irq, 0);
     expect_read(creg(c, 8'h88), 32'h0);
     expect_read(creg(c, 8'h80), 32'h0);

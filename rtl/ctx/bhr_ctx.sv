@@ -53,19 +53,49 @@ module bhr_ctx
     else if (evt.store_init_done) ready_q <= 1'b1;
   end
 
-  // Access phases. Under the APB protocol a captured request stays on the port until pready, so
-  // completion is known from flops, and psel and penable only enable the capture.
+  // Access phases. A request is captured while psel is high and the access does not complete, decoded
+  // from those flops in the next cycle, and completed from the decoded flops in the cycle after, so
+  // every access has one wait state. Under the APB protocol a captured request stays on the port until
+  // pready, so psel only enables the capture.
   logic captured_q;
+  logic decoded_q;
   logic access;
   logic capture;
+  logic decode;
 
-  assign access  = captured_q && pready;
+  assign access  = decoded_q && ready_q;
   assign capture = psel && !access;
+  assign decode  = captured_q && !access;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) captured_q <= 1'b0;
-    else if (capture) captured_q <= 1'b1;
-    else if (access) captured_q <= 1'b0;
+    if (!rst_n) begin
+      captured_q <= 1'b0;
+      decoded_q  <= 1'b0;
+    end else begin
+      if (capture) captured_q <= 1'b1;
+      else if (access) captured_q <= 1'b0;
+      decoded_q <= decode;
+    end
+  end
+
+  // Capture the request
+  logic [APB_ADDR_W-1:0] addr_q;
+  logic [31:0] pwdata_q;
+  logic [3:0] pstrb_q;
+  logic pwrite_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr_q   <= '0;
+      pwdata_q <= '0;
+      pstrb_q  <= '0;
+      pwrite_q <= 1'b0;
+    end else if (capture) begin
+      addr_q   <= paddr;
+      pwdata_q <= pwdata;
+      pstrb_q  <= pstrb;
+      pwrite_q <= pwrite;
+    end
   end
 
   // Per-context state
@@ -76,20 +106,19 @@ module bhr_ctx
   logic [NUM_CTX-1:0] fault_pending;
   logic [NUM_CTX-1:0] retire_now;
   logic [NUM_CTX-1:0][QUOTA_W-1:0] quota;
-  logic [7:0] offset_q;
-  logic [31:0] pwdata_q;
-  logic [3:0] pstrb_q;
-  logic pwrite_q;
+  logic [7:0] offset;
+
+  assign offset = addr_q[7:0];
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     bhr_ctx_context u_context (
         .clk(clk),
         .rst_n(rst_n),
         .write_en(ctx_write_en[c]),
-        .write_offset(offset_q),
+        .write_offset(offset),
         .write_data(pwdata_q),
         .write_strb(pstrb_q),
-        .read_offset(paddr[7:0]),
+        .read_offset(offset),
         .read_data(ctx_read_data[c]),
         .accept(evt.accept_valid && (evt.accept_ctx == CTX_W'(c))),
         .accept_epoch(evt.accept_epoch),
@@ -133,23 +162,29 @@ module bhr_ctx
 
   assign irq_status = {retired_q, fault_pending, ring_level};
 
-  // Decode the access in the cycles before it completes
+  // Decode the captured access
   logic [2:0] block;
   logic [1:0] ctx_index;
   logic in_global;
   logic in_ctx;
+  logic misaligned;
   logic mapped;
   logic read_only;
   logic shadow;
   logic rptr_access;
   logic [31:0] read_value;
   logic [RING_PTR_W-1:0] rptr_now;
+  logic [RING_PTR_W-1:0] wptr_now;
+  logic [RING_PTR_W-1:0] rptr_new;
 
-  assign block = paddr[10:8];
+  assign block = addr_q[10:8];
   assign ctx_index = 2'(block - 3'd1);
-  assign in_global = (paddr[11:8] == 4'd0);
-  assign in_ctx = !paddr[11] && (block >= 3'd1) && (block <= 3'(NUM_CTX));
+  assign in_global = (addr_q[11:8] == 4'd0);
+  assign in_ctx = !addr_q[11] && (block >= 3'd1) && (block <= 3'(NUM_CTX));
+  assign misaligned = addr_q[1:0] != 2'b00;
   assign rptr_now = cfg.ring_rptr[ctx_index];
+  assign wptr_now = evt.ring_wptr[ctx_index];
+  assign rptr_new = merge(rptr_now, pwdata_q, pstrb_q);
 
   always_comb begin
     mapped = 1'b0;
@@ -159,7 +194,7 @@ module bhr_ctx
     read_value = '0;
     if (in_global) begin
       mapped = 1'b1;
-      case (paddr)
+      case (addr_q)
         REG_ID: begin
           read_only  = 1'b1;
           read_value = BHR_ID_VALUE;
@@ -176,10 +211,10 @@ module bhr_ctx
         REG_IRQ_ENABLE: read_value = 32'(irq_enable_q);
         REG_PERF_CTRL: read_value = {30'b0, freeze_q, 1'b0};
         default: begin
-          if ((paddr >= REG_PERF_BASE) && (paddr <= REG_PERF_LAST)) begin
+          if ((addr_q >= REG_PERF_BASE) && (addr_q <= REG_PERF_LAST)) begin
             read_only = 1'b1;
             for (int i = 0; i < NUM_PERF; i++) begin
-              if (paddr == REG_PERF_BASE + 12'(4 * i)) read_value = perf_counts[i];
+              if (addr_q == REG_PERF_BASE + 12'(4 * i)) read_value = perf_counts[i];
             end
           end else begin
             mapped = 1'b0;
@@ -189,99 +224,67 @@ module bhr_ctx
     end else if (in_ctx) begin
       mapped = 1'b1;
       read_value = ctx_read_data[ctx_index];
-      case (paddr[7:0])
+      case (addr_q[7:0])
         CREG_QUOTA, CREG_CMD, CREG_FAULT_INFO: ;
         CREG_RING_RPTR: rptr_access = 1'b1;
         CREG_STATUS, CREG_EPOCH_SEQ, CREG_RETIRED_SEQ, CREG_INFLIGHT0, CREG_INFLIGHT1,
         CREG_RING_WPTR, CREG_FAULT_ADDR_LO, CREG_FAULT_ADDR_HI:
         read_only = 1'b1;
         default: begin
-          if (paddr[7:0] <= CREG_RING_WATERMARK) shadow = 1'b1;
+          if (addr_q[7:0] <= CREG_RING_WATERMARK) shadow = 1'b1;
           else mapped = 1'b0;
         end
       endcase
     end
   end
 
-  // Capture read data, errors and the new read pointer. The port outputs and the writes come from
-  // these flops, because the port budget leaves no time for logic behind psel, paddr or pwdata.
+  // Check a new read pointer. It must lie between the old one and the completion pointer, in ring
+  // order, which two compares decide without a subtraction.
+  logic rptr_in_range;
+
+  always_comb begin
+    if (rptr_now <= wptr_now) begin
+      rptr_in_range = (rptr_new >= rptr_now) && (rptr_new <= wptr_now);
+    end else begin
+      rptr_in_range = (rptr_new >= rptr_now) || (rptr_new <= wptr_now);
+    end
+  end
+
+  // Register the response and the write target in the cycle before completion. The port outputs and
+  // the writes come from these flops alone.
   logic [31:0] read_data_q;
-  logic misaligned_q;
   logic error_q;
-  logic rptr_write_q;
-  logic [RING_PTR_W-1:0] rptr_new_q;
   logic global_q;
   logic [NUM_CTX-1:0] ctx_select_q;
-  logic [NUM_CTX-1:0][RING_PTR_W-1:0] wptr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_data_q <= '0;
-      misaligned_q <= 1'b0;
       error_q <= 1'b0;
-      rptr_write_q <= 1'b0;
-      rptr_new_q <= '0;
       global_q <= 1'b0;
       ctx_select_q <= '0;
-      offset_q <= '0;
-      pwdata_q <= '0;
-      pstrb_q <= '0;
-      pwrite_q <= 1'b0;
-    end else if (capture) begin
-      read_data_q <= read_value;
-      misaligned_q <= paddr[1:0] != 2'b00;
-      error_q <= !mapped || (paddr[1:0] != 2'b00) || (pwrite && read_only) ||
-          (pwrite && shadow && commit_pending[ctx_index]);
-      rptr_write_q <= pwrite && rptr_access;
-      rptr_new_q <= merge(rptr_now, pwdata, pstrb);
+    end else if (decode) begin
+      read_data_q <= misaligned ? '0 : read_value;
+      error_q <= !mapped || misaligned || (pwrite_q && read_only) ||
+          (pwrite_q && shadow && commit_pending[ctx_index]) ||
+          (pwrite_q && rptr_access && !rptr_in_range);
       global_q <= in_global;
       ctx_select_q <= in_ctx ? NUM_CTX'(1) << ctx_index : '0;
-      offset_q <= paddr[7:0];
-      pwdata_q <= pwdata;
-      pstrb_q <= pstrb;
-      pwrite_q <= pwrite;
     end else if (access) begin
       error_q <= 1'b0;
-      rptr_write_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    wptr_q <= evt.ring_wptr;
-  end
-
-  // Complete the access. A new read pointer must lie between the old one and the completion pointer
-  // of the cycle before, in ring order, which two compares decide without a subtraction.
-  logic [RING_PTR_W-1:0] rptr_selected;
-  logic [RING_PTR_W-1:0] wptr_selected;
-  logic rptr_in_range;
-  logic rptr_bad;
+  // Complete the access
   logic write_ok;
 
-  always_comb begin
-    rptr_selected = '0;
-    wptr_selected = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (ctx_select_q[c]) begin
-        rptr_selected = cfg.ring_rptr[c];
-        wptr_selected = wptr_q[c];
-      end
-    end
-    if (rptr_selected <= wptr_selected) begin
-      rptr_in_range = (rptr_new_q >= rptr_selected) && (rptr_new_q <= wptr_selected);
-    end else begin
-      rptr_in_range = (rptr_new_q >= rptr_selected) || (rptr_new_q <= wptr_selected);
-    end
-  end
-
-  assign rptr_bad = rptr_write_q && !rptr_in_range;
-  assign write_ok = access && pwrite_q && !error_q && !rptr_bad;
+  assign write_ok = access && pwrite_q && !error_q;
   assign ctx_write_en = write_ok ? ctx_select_q : '0;
 
   // Gate the port with the reset itself, so it is closed from the first cycle of a reset
-  assign pready = rst_n && ready_q;
-  assign pslverr = error_q || rptr_bad;
-  assign prdata = misaligned_q ? '0 : read_data_q;
+  assign pready = rst_n && access;
+  assign pslverr = error_q;
+  assign prdata = read_data_q;
 
   // Global register writes
   logic global_write;
@@ -290,10 +293,10 @@ module bhr_ctx
   logic [31:0] global_new;
 
   assign global_write = write_ok && global_q;
-  assign perf_clear   = global_write && (offset_q == REG_PERF_CTRL[7:0]) && pstrb_q[0] && pwdata_q[0];
+  assign perf_clear   = global_write && (offset == REG_PERF_CTRL[7:0]) && pstrb_q[0] && pwdata_q[0];
 
   always_comb begin
-    case (offset_q)
+    case (offset)
       REG_SPILL_BASE_LO[7:0]: global_current = {spill_base_lo_q, 5'b0};
       REG_SPILL_BASE_HI[7:0]: global_current = 32'(spill_base_hi_q);
       REG_SPILL_STRIDE[7:0]: global_current = 32'({spill_stride_q, 5'b0});
@@ -314,7 +317,7 @@ module bhr_ctx
       irq_enable_q <= '0;
       freeze_q <= 1'b0;
     end else if (global_write) begin
-      case (offset_q)
+      case (offset)
         REG_SPILL_BASE_LO[7:0]: spill_base_lo_q <= global_new[31:5];
         REG_SPILL_BASE_HI[7:0]: spill_base_hi_q <= global_new[7:0];
         REG_SPILL_STRIDE[7:0]: spill_stride_q <= global_new[15:5];
@@ -329,7 +332,7 @@ module bhr_ctx
   // Retire bits are W1C; a retire in the same cycle wins
   logic [NUM_CTX-1:0] retire_clear;
 
-  assign retire_clear = (global_write && (offset_q == REG_IRQ_STATUS[7:0]) && pstrb_q[1]) ?
+  assign retire_clear = (global_write && (offset == REG_IRQ_STATUS[7:0]) && pstrb_q[1]) ?
       pwdata_q[8+:NUM_CTX] : '0;
 
   always_ff @(posedge clk) begin
@@ -337,7 +340,15 @@ module bhr_ctx
     else retired_q <= (retired_q & ~retire_clear) | retire_now;
   end
 
-  assign irq = rst_n && |(irq_status & irq_enable_q);
+  // Register the interrupt, so only the reset gate lies between rst_n and the port
+  logic irq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) irq_q <= 1'b0;
+    else irq_q <= |(irq_status & irq_enable_q);
+  end
+
+  assign irq = rst_n && irq_q;
 
   // Performance counters
   logic [NUM_PERF-1:0] perf_events;

@@ -59,9 +59,21 @@ module bhr_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !ready_q |-> !pready)
   else $error("pready high before initialization ended");
 
-  a_ready_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> pready)
-  else $error("pready fell after initialization");
+  a_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && $past(
+      psel && !penable
+  ) |-> !pready)
+  else $error("access completed without its wait state");
+
+  a_ready_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_q && psel && penable && $past(
+      psel && penable
+  ) |-> pready)
+  else $error("access waited more than one cycle after initialization");
+
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("pready outside an access phase");
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable) |-> !pslverr)
@@ -72,12 +84,12 @@ module bhr_ctx_chk
   else $error("failed read returned nonzero data");
 
   a_init_done :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done == {NUM_CTX{pready}})
-  else $error("init_done and pready differ");
+  assert property (@(posedge clk) disable iff (!rst_n) init_done == {NUM_CTX{ready_q}})
+  else $error("init_done and the port's readiness differ");
 
   // Interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable_q))
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(irq_status & irq_enable_q)))
   else $error("irq does not follow IRQ_STATUS and IRQ_ENABLE");
 
   a_irq_low_in_init :
