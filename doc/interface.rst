@@ -538,8 +538,9 @@ bit of the ray as accepted, ``user`` field included.
 Registers
 ---------
 
-The APB4 slave has a 4 KB space. Every access takes two cycles (setup and access) with ``pready`` high in the
-access phase, except during reset and initialization, when ``pready`` stays low. Byte strobes apply to
+The APB4 slave has a 4 KB space. Every access takes three cycles (setup, one wait state and access), with
+``pready`` low in the first access cycle and high in the second, except during reset and initialization, when
+``pready`` stays low. Byte strobes apply to
 every writable register. ``pslverr`` is raised, and the write has no effect, for an access to an unmapped
 address, a write to a read-only register, a write to a context's shadow set while that context has a commit
 pending, and a write to RING_RPTR that moves it backward or past RING_WPTR. Reads of unmapped addresses
@@ -608,7 +609,8 @@ Global registers
      - 0
      - Performance counter *i*, 32 bits, wrapping
 
-``irq`` is high while (IRQ_STATUS AND IRQ_ENABLE) is nonzero.
+``irq`` is registered. It is high in every cycle that follows a cycle in which (IRQ_STATUS AND IRQ_ENABLE)
+is nonzero.
 
 .. list-table::
    :header-rows: 1
