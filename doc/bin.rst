@@ -191,8 +191,10 @@ A release is registered and, in the next cycle, links the list behind the last e
 chain with one pointer write, or starts the chain. It never waits for the consumer. Several releases of
 one context in one cycle are linked in slot order, the intake's last.
 
-``evt.flush_busy`` of a context is high while any of its lists still carries the flush pending bit, from the
-cycle after the flush pulse. It comes from registers, and the context manager covers the pulse cycle itself. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
+``evt.flush_busy`` of a context is registered. It is high in every cycle that follows a cycle in which any
+list of the context carries the flush pending bit, so it rises two cycles after the flush pulse and falls one
+cycle after the last such list is released. The context manager covers the pulse and the cycle after it
+itself. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
 ``releases_per_cycle`` + 1 age releases can happen in one cycle, so the pulses are queued in a counter
 and leave one per cycle.
 

@@ -588,8 +588,10 @@ module bhr_bin_lists
     due_pops = (emptied > retired) ? emptied - retired : '0;
   end
 
-  // Flushes still releasing. The pulse itself is left out, so the output comes from registers alone
-  // and the context manager covers the pulse cycle with its own copy of the command.
+  // Flushes still releasing, registered after the reduction over every list. The context manager
+  // covers the pulse and the cycle after it with its own copy of the command.
+  logic [NUM_CTX-1:0] flushing;
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_flush_busy
     logic [LISTS-1:0] owned;
 
@@ -597,7 +599,12 @@ module bhr_bin_lists
       assign owned[i] = list_owner[i] == CTX_W'(c);
     end
 
-    assign flush_busy[c] = (list_flush & owned) != '0;
+    assign flushing[c] = (list_flush & owned) != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_busy <= '0;
+    else flush_busy <= flushing;
   end
 
   // Serialize age releases into one event per cycle, counted a cycle late off the release path
