@@ -204,9 +204,11 @@ waits in the spill queue, until one of the 16 write IDs is free. The spill engin
 the two beats, and the slot goes on to its next step. Entry *i* of the group is at bytes 8 *i* to 8 *i* + 7,
 oldest first. A pop that finds the stack empty while groups remain puts the slot in the refill queue. Its
 read of the last group is sent only when every spill write of the slot has its response and one of the 16
-read IDs is free. The group is written to the bottom of the stack, and the slot's pop continues in the leaf
-lane. SPILL_BASE and SPILL_STRIDE must not change while rays are in traversal, because a refill finds its
-group by the same address.
+read IDs is free. The read address enters its skid buffer two cycles after the pop, because the group's
+offset in the spill area (slot times SPILL_STRIDE plus the group) is registered before SPILL_BASE is added.
+The group is written to the bottom of the stack, and the slot's pop continues in the leaf lane. SPILL_BASE
+and SPILL_STRIDE must not change while rays are in traversal, because a refill finds its group by the same
+address.
 
 Errors and abort
 ----------------
