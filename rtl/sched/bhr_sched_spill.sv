@@ -68,6 +68,7 @@ module bhr_sched_spill
 
   logic                   read_valid;
   logic [     SLOT_W-1:0] read_slot;
+  logic [     AREA_W-1:0] read_area;
   logic [ SPILL_ID_W-1:0] read_id;
   logic [OUT_COUNT_W-1:0] out_free;
 
@@ -96,9 +97,11 @@ module bhr_sched_spill
     end
   end
 
+  // Register the slot's spill area with the pop, so that the group read leaves only two adds
   always_ff @(posedge clk) begin
     if (spill_pop) begin
       read_slot <= spill_head;
+      read_area <= area_of(spill_stride, spill_head);
       read_id   <= free_id;
     end
   end
@@ -110,7 +113,7 @@ module bhr_sched_spill
 
   assign read_group = group_rdata[GROUP_ROW_W+:GROUP_W];
   assign burst.id   = read_id;
-  assign burst.addr = group_address(spill_base, spill_stride, read_slot, read_group);
+  assign burst.addr = area_address(spill_base, read_area, read_group);
   assign burst.data = spill_group_t'(group_rdata[GROUP_ROW_W-1:0]);
 
   logic                     out_ready;
