@@ -145,7 +145,8 @@ module bhr_mem_writer
   logic [CTX_W-1:0] return_pick;
   logic return_active_q;
   logic [CTX_W-1:0] return_ctx_q;
-  ring_ptr_t return_ptr_q;
+  logic [ENTRY_W-1:0] return_ptr_q;
+  ring_ptr_t return_next_q;
   logic [RAY_INDEX_W-1:0] return_index_q;
   logic [ENTRY_W-1:0] return_entry;
   logic [PKT_COUNT_W-1:0] return_count;
@@ -458,11 +459,12 @@ module bhr_mem_writer
     end
   end
 
-  // Read one tag per cycle while the result queue has room for it
+  // Read one tag per cycle while the result queue has room for it. The entry after the current one is
+  // kept in a register of its own, so the last-entry compare has no increment before it.
   assign return_entry = return_ptr_q[ENTRY_W-1:0];
   assign return_count = entry_count[return_ctx_q][return_entry];
   assign return_last_ray = (PKT_COUNT_W'(return_index_q) + 1'b1 == return_count);
-  assign return_last_entry = (return_ptr_q + 1'b1 == issue_ptr[return_ctx_q]);
+  assign return_last_entry = (return_next_q == issue_ptr[return_ctx_q]);
   assign return_read = return_active_q && (result_free > $bits(result_free)'(read_pending_q));
   assign return_done = return_read && return_last_ray && return_last_entry;
   assign tag_raddr = {return_ctx_q, return_entry, return_index_q};
@@ -472,18 +474,21 @@ module bhr_mem_writer
       return_active_q <= 1'b0;
       return_ctx_q    <= '0;
       return_ptr_q    <= '0;
+      return_next_q   <= '0;
       return_index_q  <= '0;
     end else if (return_start) begin
       return_active_q <= 1'b1;
       return_ctx_q    <= return_pick;
-      return_ptr_q    <= done_ptr[return_pick];
+      return_ptr_q    <= done_ptr[return_pick][ENTRY_W-1:0];
+      return_next_q   <= done_ptr[return_pick] + 1'b1;
       return_index_q  <= '0;
     end else if (return_read) begin
       if (return_done) begin
         return_active_q <= 1'b0;
       end
       if (return_last_ray) begin
-        return_ptr_q   <= return_ptr_q + 1'b1;
+        return_ptr_q   <= return_next_q[ENTRY_W-1:0];
+        return_next_q  <= return_next_q + 1'b1;
         return_index_q <= '0;
       end else begin
         return_index_q <= return_index_q + 1'b1;
