@@ -96,8 +96,9 @@ The writer drives ``pkt.take[c]`` high while context *c* can take one more packe
 - fewer than eight entries of the context are in flight
 - the context is not stopped by a write error
 
-The two room conditions come from registers computed from the pointers of the cycle before. The read and
-completion pointers only add room and a rewind only removes entries, so their old values are safe. A start
+The two room conditions come from registers computed from the pointers of the cycle before, except
+``cfg.ring_rptr``, which is registered first and so counts from two cycles before. The read and completion
+pointers only add room and a rewind only removes entries, so their old values are safe. A start
 adds one entry, and starts are at least two cycles apart because the address goes first, so registers for
 the room with one and with two more entries give the exact room after the last start and after one in the
 current cycle. The address of each context's next entry is registered the same way. A context starts nothing

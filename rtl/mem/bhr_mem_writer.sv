@@ -166,8 +166,9 @@ module bhr_mem_writer
   logic tag_we;
   logic [TAG_ADDR_W-1:0] tag_raddr;
 
-  // Room per context, from the pointers of the previous cycle. The completion and read pointers only
-  // add room and a rewind only removes entries, so their old values are safe. A start adds an entry,
+  // Room per context, from the pointers of the previous cycle and the read pointer of the cycle before
+  // that, registered here off the context manager's wires. The completion and read pointers only add
+  // room and a rewind only removes entries, so their old values are safe. A start adds an entry,
   // and starts are at least two cycles apart because the address must be sent first, so the room is
   // known both after a start in the last cycle and after one in this cycle. A commit may change the
   // ring, and a rewind moves the issue pointer, so a context starts nothing in the cycle after either.
@@ -176,7 +177,12 @@ module bhr_mem_writer
   logic [NUM_CTX-1:0] start_q;
   logic [NUM_CTX-1:0] settle_q;
   addr_t [NUM_CTX-1:0] next_addr_q;
+  ring_ptr_t [NUM_CTX-1:0] rptr_q;
   logic [NUM_CTX-1:0] rewind;
+
+  always_ff @(posedge clk) begin
+    rptr_q <= cfg.ring_rptr;
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -184,7 +190,7 @@ module bhr_mem_writer
       ring_ptr_t table_fill;
       logic [RING_FILL_W-1:0] ring_size;
 
-      ring_fill = issue_ptr[c] - cfg.ring_rptr[c];
+      ring_fill = issue_ptr[c] - rptr_q[c];
       table_fill = issue_ptr[c] - done_ptr[c];
       ring_size = RING_FILL_W'(1) << cfg.ring[c].log2_entries;
       room0_q[c] <= (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
