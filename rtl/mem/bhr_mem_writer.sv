@@ -466,7 +466,14 @@ module bhr_mem_writer
   end
 
   // Read one tag per cycle while the result queue has room for it. The entry after the current one is
-  // kept in a register of its own, so the last-entry compare has no increment before it.
+  // kept in a register of its own, so the last-entry compare has no increment before it, and it starts
+  // from increments of every completion pointer, which run beside the arbitration.
+  ring_ptr_t [NUM_CTX-1:0] done_next;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) done_next[c] = done_ptr[c] + 1'b1;
+  end
+
   assign return_entry = return_ptr_q[ENTRY_W-1:0];
   assign return_count = entry_count[return_ctx_q][return_entry];
   assign return_last_ray = (PKT_COUNT_W'(return_index_q) + 1'b1 == return_count);
@@ -486,7 +493,7 @@ module bhr_mem_writer
       return_active_q <= 1'b1;
       return_ctx_q    <= return_pick;
       return_ptr_q    <= done_ptr[return_pick][ENTRY_W-1:0];
-      return_next_q   <= done_ptr[return_pick] + 1'b1;
+      return_next_q   <= done_next[return_pick];
       return_index_q  <= '0;
     end else if (return_read) begin
       if (return_done) begin
