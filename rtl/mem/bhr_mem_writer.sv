@@ -56,7 +56,6 @@ module bhr_mem_writer
   localparam int RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
   localparam int BEAT_W = $clog2(RAY_BEATS);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(RAY_BEATS - 1);
-  localparam int RING_FILL_W = RING_PTR_W + 1;
   localparam int ENTRY_ADDR_W = ADDR_W - RING_ENTRY_OFFSET_W;
 
   typedef logic [RING_PTR_W-1:0] ring_ptr_t;
@@ -188,13 +187,16 @@ module bhr_mem_writer
     for (int c = 0; c < NUM_CTX; c++) begin
       ring_ptr_t ring_fill;
       ring_ptr_t table_fill;
-      logic [RING_FILL_W-1:0] ring_size;
+      ring_ptr_t entry_mask;
+      logic below_size;
 
+      // Compare the fill with the ring size through the entry mask, with no magnitude compare
       ring_fill = issue_ptr[c] - rptr_q[c];
       table_fill = issue_ptr[c] - done_ptr[c];
-      ring_size = RING_FILL_W'(1) << cfg.ring[c].log2_entries;
-      room0_q[c] <= (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
-      room1_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(1)) &&
+      entry_mask = ~(ring_ptr_t'('1) << cfg.ring[c].log2_entries);
+      below_size = (ring_fill & ~entry_mask) == '0;
+      room0_q[c] <= below_size && (table_fill < TABLE_DEPTH);
+      room1_q[c] <= below_size && ((ring_fill & entry_mask) != entry_mask) &&
           (table_fill < TABLE_DEPTH - 1);
       next_addr_q[c] <= entry_address(
           cfg.ring[c].base[ADDR_W-1:RING_ENTRY_OFFSET_W], cfg.ring[c].log2_entries, issue_ptr[c]
