@@ -56,7 +56,6 @@ module bhr_mem_writer
   localparam int RESULT_COUNT_W = $clog2(RESULT_DEPTH + 1);
   localparam int BEAT_W = $clog2(RAY_BEATS);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(RAY_BEATS - 1);
-  localparam int RING_FILL_W = RING_PTR_W + 1;
   localparam int ENTRY_ADDR_W = ADDR_W - RING_ENTRY_OFFSET_W;
 
   typedef logic [RING_PTR_W-1:0] ring_ptr_t;
@@ -83,12 +82,15 @@ module bhr_mem_writer
     logic epoch;
   } fault_meta_t;
 
-  // Byte address of a ring entry
+  // Entry index and byte address of a ring entry
+  function automatic logic [ENTRY_ADDR_W-1:0] entry_index(logic [RING_LOG2_W-1:0] log2_entries,
+                                                          ring_ptr_t seq);
+    return ENTRY_ADDR_W'(seq & ~(ring_ptr_t'('1) << log2_entries));
+  endfunction
+
   function automatic addr_t entry_address(logic [ENTRY_ADDR_W-1:0] base,
                                           logic [RING_LOG2_W-1:0] log2_entries, ring_ptr_t seq);
-    logic [ENTRY_ADDR_W-1:0] index;
-    index = ENTRY_ADDR_W'(seq & ~(ring_ptr_t'('1) << log2_entries));
-    return {base + index, RING_ENTRY_OFFSET_W'(0)};
+    return {base + entry_index(log2_entries, seq), RING_ENTRY_OFFSET_W'(0)};
   endfunction
 
   // Ring and table state
@@ -142,7 +144,8 @@ module bhr_mem_writer
   logic [CTX_W-1:0] return_pick;
   logic return_active_q;
   logic [CTX_W-1:0] return_ctx_q;
-  ring_ptr_t return_ptr_q;
+  logic [ENTRY_W-1:0] return_ptr_q;
+  ring_ptr_t return_next_q;
   logic [RAY_INDEX_W-1:0] return_index_q;
   logic [ENTRY_W-1:0] return_entry;
   logic [PKT_COUNT_W-1:0] return_count;
@@ -162,8 +165,9 @@ module bhr_mem_writer
   logic tag_we;
   logic [TAG_ADDR_W-1:0] tag_raddr;
 
-  // Room per context, from the pointers of the previous cycle. The completion and read pointers only
-  // add room and a rewind only removes entries, so their old values are safe. A start adds an entry,
+  // Room per context, from the pointers of the previous cycle and the read pointer of the cycle before
+  // that, registered here off the context manager's wires. The completion and read pointers only add
+  // room and a rewind only removes entries, so their old values are safe. A start adds an entry,
   // and starts are at least two cycles apart because the address must be sent first, so the room is
   // known both after a start in the last cycle and after one in this cycle. A commit may change the
   // ring, and a rewind moves the issue pointer, so a context starts nothing in the cycle after either.
@@ -172,19 +176,27 @@ module bhr_mem_writer
   logic [NUM_CTX-1:0] start_q;
   logic [NUM_CTX-1:0] settle_q;
   addr_t [NUM_CTX-1:0] next_addr_q;
+  ring_ptr_t [NUM_CTX-1:0] rptr_q;
   logic [NUM_CTX-1:0] rewind;
+
+  always_ff @(posedge clk) begin
+    rptr_q <= cfg.ring_rptr;
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
       ring_ptr_t ring_fill;
       ring_ptr_t table_fill;
-      logic [RING_FILL_W-1:0] ring_size;
+      ring_ptr_t entry_mask;
+      logic below_size;
 
-      ring_fill = issue_ptr[c] - cfg.ring_rptr[c];
+      // Compare the fill with the ring size through the entry mask, with no magnitude compare
+      ring_fill = issue_ptr[c] - rptr_q[c];
       table_fill = issue_ptr[c] - done_ptr[c];
-      ring_size = RING_FILL_W'(1) << cfg.ring[c].log2_entries;
-      room0_q[c] <= (RING_FILL_W'(ring_fill) < ring_size) && (table_fill < TABLE_DEPTH);
-      room1_q[c] <= (RING_FILL_W'(ring_fill) < ring_size - RING_FILL_W'(1)) &&
+      entry_mask = ~(ring_ptr_t'('1) << cfg.ring[c].log2_entries);
+      below_size = (ring_fill & ~entry_mask) == '0;
+      room0_q[c] <= below_size && (table_fill < TABLE_DEPTH);
+      room1_q[c] <= below_size && ((ring_fill & entry_mask) != entry_mask) &&
           (table_fill < TABLE_DEPTH - 1);
       next_addr_q[c] <= entry_address(
           cfg.ring[c].base[ADDR_W-1:RING_ENTRY_OFFSET_W], cfg.ring[c].log2_entries, issue_ptr[c]
@@ -364,12 +376,14 @@ module bhr_mem_writer
     end
   end
 
-  // Report every failed entry, its address a cycle later. The ring cannot change meanwhile, because
-  // a commit that moves it waits for the ring to empty.
+  // Report every failed entry, its address a cycle later. The ring base and the entry index are taken
+  // with the response, so the address is one add from registers. The ring cannot change meanwhile,
+  // because a commit that moves it waits for the ring to empty.
   logic error_q_valid;
   logic [CTX_W-1:0] error_q_ctx;
   axi_resp_e error_q_resp;
-  ring_ptr_t error_q_seq;
+  logic [ENTRY_ADDR_W-1:0] error_q_base;
+  logic [ENTRY_ADDR_W-1:0] error_q_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -383,19 +397,16 @@ module bhr_mem_writer
 
   always_ff @(posedge clk) begin
     if (b_expected && b_error) begin
-      error_q_ctx  <= b_ctx;
-      error_q_resp <= b_resp;
-      error_q_seq  <= resp_ptr[b_ctx];
+      error_q_ctx   <= b_ctx;
+      error_q_resp  <= b_resp;
+      error_q_base  <= cfg.ring[b_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W];
+      error_q_index <= entry_index(cfg.ring[b_ctx].log2_entries, resp_ptr[b_ctx]);
     end
     if (error_q_valid) begin
-      fault.ctx <= error_q_ctx;
+      fault.ctx  <= error_q_ctx;
       fault.kind <= FAULT_PACKET;
       fault.resp <= error_q_resp;
-      fault.addr <= entry_address(
-          cfg.ring[error_q_ctx].base[ADDR_W-1:RING_ENTRY_OFFSET_W],
-          cfg.ring[error_q_ctx].log2_entries,
-          error_q_seq
-      );
+      fault.addr <= {error_q_base + error_q_index, RING_ENTRY_OFFSET_W'(0)};
     end
   end
 
@@ -456,11 +467,19 @@ module bhr_mem_writer
     end
   end
 
-  // Read one tag per cycle while the result queue has room for it
+  // Read one tag per cycle while the result queue has room for it. The entry after the current one is
+  // kept in a register of its own, so the last-entry compare has no increment before it, and it starts
+  // from increments of every completion pointer, which run beside the arbitration.
+  ring_ptr_t [NUM_CTX-1:0] done_next;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) done_next[c] = done_ptr[c] + 1'b1;
+  end
+
   assign return_entry = return_ptr_q[ENTRY_W-1:0];
   assign return_count = entry_count[return_ctx_q][return_entry];
   assign return_last_ray = (PKT_COUNT_W'(return_index_q) + 1'b1 == return_count);
-  assign return_last_entry = (return_ptr_q + 1'b1 == issue_ptr[return_ctx_q]);
+  assign return_last_entry = (return_next_q == issue_ptr[return_ctx_q]);
   assign return_read = return_active_q && (result_free > $bits(result_free)'(read_pending_q));
   assign return_done = return_read && return_last_ray && return_last_entry;
   assign tag_raddr = {return_ctx_q, return_entry, return_index_q};
@@ -470,18 +489,21 @@ module bhr_mem_writer
       return_active_q <= 1'b0;
       return_ctx_q    <= '0;
       return_ptr_q    <= '0;
+      return_next_q   <= '0;
       return_index_q  <= '0;
     end else if (return_start) begin
       return_active_q <= 1'b1;
       return_ctx_q    <= return_pick;
-      return_ptr_q    <= done_ptr[return_pick];
+      return_ptr_q    <= done_ptr[return_pick][ENTRY_W-1:0];
+      return_next_q   <= done_next[return_pick];
       return_index_q  <= '0;
     end else if (return_read) begin
       if (return_done) begin
         return_active_q <= 1'b0;
       end
       if (return_last_ray) begin
-        return_ptr_q   <= return_ptr_q + 1'b1;
+        return_ptr_q   <= return_next_q[ENTRY_W-1:0];
+        return_next_q  <= return_next_q + 1'b1;
         return_index_q <= '0;
       end else begin
         return_index_q <= return_index_q + 1'b1;
