@@ -94,6 +94,8 @@ module tb_mem_sort;
   int published_after_rewind;
   int ring_full_cycles[NUM_CTX];
   int table_full_cycles;
+  int full_table_starts;
+  int full_table_faults;
   int result_stalls;
   int single_ray_packets;
   int full_packets;
@@ -343,6 +345,7 @@ module tb_mem_sort;
           marked++;
         end
       end
+      if (marked == TABLE_ENTRIES) full_table_faults++;
       if (marked > 0) begin
         episodes++;
         later_faulted += marked - 1;
@@ -378,6 +381,14 @@ module tb_mem_sort;
       end
     end
     if (fault_res.valid && !result_ready) result_stalls++;
+
+    // Count first rays on the intake, offered or held after their start, with a full table
+    if (pkt_beat.sop === 1'b1) begin
+      int ctx;
+      ctx = int'(pkt_beat.ray.ctx);
+      if (evt.ring_iptr[ctx] - evt.ring_wptr[ctx] == RING_PTR_W'(TABLE_ENTRIES))
+        full_table_starts++;
+    end
 
     // Check the pointers
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -640,6 +651,55 @@ module tb_mem_sort;
     drain("rate");
   endtask
 
+  // Fill the table of a context with entries of one size and fail the oldest. The intake keeps the
+  // last accepted ray on its data lines while the ninth packet waits for room, and the failed entry
+  // and the seven behind it must all return their own tags.
+  task automatic full_table_fault(int ctx, int rays, int latency_cycles);
+    int faulted_before;
+    int published_before;
+    int starts_before;
+    int faults_before;
+    @(negedge clk);
+    $display("tb_mem_sort: oldest of eight %0d-ray entries of context %0d fails", rays, ctx);
+    u_harness.set_backpressure(100, 100);
+    u_harness.u_memory.latency_min = latency_cycles;
+    u_harness.u_memory.latency_max = latency_cycles;
+    software_pct = 100;
+    ray_valid_pct = 100;
+    result_ready_pct = 100;
+    min_rays = rays;
+    max_rays = rays;
+    faulted_before = packets_faulted;
+    published_before = packets_published;
+    starts_before = full_table_starts;
+    faults_before = full_table_faults;
+
+    // Queue one packet more than the table holds
+    inject(ctx, 0, AXI_SLVERR);
+    for (int i = 0; i <= TABLE_ENTRIES; i++) pending[ctx].push_back(new_packet(ctx));
+    drain("full table fault");
+    u_harness.u_memory.clear_errors();
+
+    // Check the case, the eight FAULT entries and the ninth entry published
+    if (full_table_faults == faults_before) u_log.fail("no fault with eight entries in flight");
+    if (rays == 1 && full_table_starts == starts_before) begin
+      u_log.fail("no first ray was on the intake with a full table");
+    end
+    if (packets_faulted - faulted_before != TABLE_ENTRIES) begin
+      u_log.fail($sformatf(
+                 "%0d packets returned as FAULT, expected %0d",
+                 packets_faulted - faulted_before,
+                 TABLE_ENTRIES
+                 ));
+    end
+    if (packets_published - published_before != 1) begin
+      u_log.fail(
+          $sformatf(
+          "%0d packets published after the fault, expected 1", packets_published - published_before
+          ));
+    end
+  endtask
+
   initial begin
     rst_n = 1'b0;
     init_done = 1'b0;
@@ -753,6 +813,11 @@ module tb_mem_sort;
     measure_rate(THRESHOLD_SMALL, 100, 98);
     measure_rate(1, 100, 0);
 
+    $display("tb_mem_sort: write error with a full table");
+    full_table_fault(2, 1, 400);
+    full_table_fault(2, PACKET_MAX, 600);
+    result_ready_pct = 60;
+
     $display("tb_mem_sort: coverage");
     u_log.require(packets_published, "packets published");
     u_log.require(rays_published, "rays published");
@@ -772,6 +837,8 @@ module tb_mem_sort;
     u_log.require(ring_full_cycles[1], "full-ring cycles of context 1");
     u_log.require(ring_full_cycles[3], "full-ring cycles of context 3");
     u_log.require(table_full_cycles, "cycles with eight entries in flight");
+    u_log.require(full_table_starts, "first rays on the intake with eight entries in flight");
+    u_log.require(full_table_faults, "faults with eight entries in flight");
     u_log.require(result_stalls, "FAULT result stall cycles");
     u_log.require(u_harness.u_memory.stat_aw_stalls, "AW stall cycles");
     u_log.require(u_harness.u_memory.stat_w_stalls, "W stall cycles");
