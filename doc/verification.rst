@@ -1518,9 +1518,18 @@ Coverage
 --------
 
 ``make coverage`` builds every declared test under Verilator with line and branch coverage and runs the
-first seed of each. The other seeds and the ``formal_*`` tests are not run, to keep the target within the
-time of CI. The ``formal_*`` tests run unit testbenches again with the proof checkers bound in, so they
-reach no design code that the unit tests miss (``COVERAGE_SKIP`` in ``dv/coverage/coverage.mk``).
+first seed of each. The other seeds are not run, to keep the target within the time of CI, and neither are
+three kinds of test that can add no design coverage:
+
+- the ``formal_*`` tests, which run unit testbenches again with the proof checkers bound in
+  (``COVERAGE_SKIP`` in ``dv/coverage/coverage.mk``);
+- a test whose file list holds no design module, such as the model and BFM tests. They call functions of
+  the RTL package, but Verilator gives package functions no coverage points, so they add none;
+- a test with the file list, top, parameters and arguments of an earlier test, which differs only in its
+  seed (``sort_random_init`` and ``full_random_init``, whose random initial state is a feature of the
+  simulator's runs and not of these).
+
+Tests that share a file list, top and parameters share one Verilator build.
 
 The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
 sort-only build counts toward that build, one that selects the full build counts toward the full build,
@@ -1565,10 +1574,370 @@ a change of the exclusions. The outputs are in ``build/coverage``:
 Cover points
 ~~~~~~~~~~~~
 
-The report lists every cover property and covergroup bin of the runs as hit or missed. The test plan of
-this document names no cover points of its own. The cover properties that exist are those of the proof
-checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``), which run
-in the ``formal_*`` tests of the simulator and so are not in the coverage runs.
+The test plan's cover points are the conditions below. Each is a concurrent ``cover property`` of the same
+name in a checker module of ``dv/coverage``, bound to its unit with ``bind``. The checkers read the unit's
+ports and interfaces, and internal signals by name only where a condition is not seen at the ports (the
+release reasons and store count of the bin manager, the slot and quota counts of the scheduler's admission,
+the MSHR table, and the facing of the triangle tester). They are compiled only into the coverage builds. A
+checker goes into a build when the source of every module it binds is in the build's file list.
+
+``make coverage`` reports every point of the table for each build that the table names, with its count of
+hits summed over every instance and run. A point of the table that no run of its build holds, a checker's
+cover property that the table does not name, and a table that cannot be read all fail the target. With
+``COVERAGE_ENFORCE=1`` a point with no hit fails it too, unless ``dv/known_issues.list`` lists the point
+by name with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+     - Builds
+     - Checker
+   * - ``top_ray_stall``
+     - The ray intake holds ``ray_ready`` low against an offered ray after the first ray of the reset was taken
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``top_hit_stall``
+     - A result waits on the hit port because ``hit_ready`` is low
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``top_cand_stall``
+     - A candidate waits on the candidate port because ``cand_ready`` is low
+     - Full
+     - ``bhr_top_cover.sv``
+   * - ``top_verdict_stall``
+     - A verdict waits because ``verdict_ready`` is low
+     - Full
+     - ``bhr_top_cover.sv``
+   * - ``top_apb_error``
+     - An APB access completes with PSLVERR
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``top_irq``
+     - The interrupt rises
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``top_reset_in_traffic``
+     - Reset is asserted while a ray, a result or an AXI address is valid
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``top_ray_after_reset``
+     - A ray is offered in the first cycle after reset ends
+     - Both
+     - ``bhr_top_cover.sv``
+   * - ``ctx_commit_other_accept``
+     - A commit of one context fires in a cycle that accepts a ray of another
+     - Both
+     - ``bhr_ctx_cover.sv``
+   * - ``ctx_commit_held``
+     - A pending commit waits at least one cycle for the old epoch to drain, then fires
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_commit_meets_ray``
+     - A commit fires in a cycle that accepts a ray of its own context
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_second_commit``
+     - COMMIT is written again while a commit of the context is pending
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_retire_late``
+     - An old epoch retires after the cycle of its commit
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_abort_commit_held``
+     - A commit is pending while the context's abort is busy
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_fault_repeat``
+     - A fault arrives while the context's fault record already holds one
+     - Both
+     - ``bhr_ctx_context_cover.sv``
+   * - ``ctx_ring_watermark``
+     - A ring reaches its watermark
+     - Sort-only
+     - ``bhr_ctx_context_cover.sv``
+   * - ``key_nan``
+     - An accepted ray has a NaN field
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_reversed``
+     - An accepted ray without NaN has tmin greater than tmax
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_zero_dir``
+     - An accepted ray without NaN, in order, has a zero direction
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_negative_zero``
+     - A valid ray has a direction component of -0
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_denormal``
+     - A valid ray has a denormal direction component
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_bypass``
+     - A valid ray is accepted for a context in bypass mode
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_keyed_stall``
+     - A keyed ray waits because the bin manager is not ready
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_invalid_stall``
+     - An INVALID result waits because the return arbiter is not ready
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``bin_threshold_8``
+     - A list releases at a threshold of 8 rays
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_threshold_16``
+     - A list releases at a threshold of 16 rays
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_age``
+     - A list releases at its age limit
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_watermark``
+     - A list releases because the store passed its high watermark
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_flush``
+     - A list releases on a flush
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_abort``
+     - A list releases on an abort
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_commit``
+     - An old-epoch list releases on a commit
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_conflict``
+     - A list releases because a ray of another context hashes to its bin
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_two_releases``
+     - Two lists release in one cycle
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_store_full``
+     - Every store entry holds a ray
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_packet_16``
+     - A packet of 16 rays starts to drain
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_packet_stall``
+     - A packet beat waits because its consumer is not ready
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``bin_aborted_stall``
+     - An ABORTED result of the drain waits on the return arbiter
+     - Both
+     - ``bhr_bin_cover.sv``
+   * - ``sched_all_slots_busy``
+     - All 256 slots hold a ray
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_quota_full``
+     - A context with a packet waiting has all the slots of its quota
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_packet_passed``
+     - A context's packet is passed over while another context's packet is taken
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_dual_issue``
+     - Both banks take a lookup in one cycle
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_spill``
+     - A stack spill is issued
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_refill``
+     - A stack refill is issued
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_spill_error``
+     - A spill write returns SLVERR or DECERR
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_refill_error``
+     - A refill read returns SLVERR or DECERR
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_stack_overflow``
+     - A push beyond the spill area ends a ray with FAULT
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_inst_leave``
+     - A ray looks up a TLAS node again after a BLAS lookup of the same ray
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_procedural``
+     - A procedural leaf is sent to the hit unit
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_terminate_first``
+     - A leaf ends a ray that terminates on its first hit
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``ncache_hit_under_miss``
+     - A lookup hits while a fill is in flight
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_lookup_stall``
+     - A lookup waits because its bank is not ready
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_fill_slverr``
+     - A fill beat returns SLVERR
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_fill_decerr``
+     - A fill beat returns DECERR
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_fill_fault``
+     - A failed fill ends a waiting ray
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_merge``
+     - A miss merges into the MSHR of its line
+     - Full
+     - ``bhr_ncache_mshr_cover.sv``
+   * - ``ncache_mshr_full``
+     - All 32 MSHRs are busy
+     - Full
+     - ``bhr_ncache_mshr_cover.sv``
+   * - ``ncache_miss_waits``
+     - A miss finds no MSHR it may take and waits
+     - Full
+     - ``bhr_ncache_mshr_cover.sv``
+   * - ``ncache_commit_open``
+     - A commit arrives while line reads are open
+     - Full
+     - ``bhr_ncache_mshr_cover.sv``
+   * - ``box_four_hits``
+     - All four children of a node are hit
+     - Full
+     - ``bhr_box_cover.sv``
+   * - ``box_tie``
+     - Two hit children have the same entry distance and are sorted by child order
+     - Full
+     - ``bhr_box_cover.sv``
+   * - ``tri_cull_back``
+     - A back-facing triangle that the edges hit is culled
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_back_hit``
+     - A back-facing triangle is hit
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``inst_enter``
+     - A ray enters an instance
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_mask_miss``
+     - A ray skips an instance by its mask
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``hit_verdict_accept``
+     - An ACCEPT verdict is taken
+     - Full
+     - ``bhr_hit_cover.sv``
+   * - ``hit_verdict_ignore``
+     - An IGNORE verdict is taken
+     - Full
+     - ``bhr_hit_cover.sv``
+   * - ``hit_verdict_terminate``
+     - A TERMINATE verdict is taken
+     - Full
+     - ``bhr_hit_cover.sv``
+   * - ``hit_cand_procedural``
+     - A procedural candidate is taken
+     - Full
+     - ``bhr_hit_cover.sv``
+   * - ``hit_result_invalid``
+     - An INVALID result is returned
+     - Both
+     - ``bhr_hit_cover.sv``
+   * - ``hit_result_aborted``
+     - An ABORTED result is returned
+     - Both
+     - ``bhr_hit_cover.sv``
+   * - ``hit_result_fault``
+     - A FAULT result is returned
+     - Both
+     - ``bhr_hit_cover.sv``
+   * - ``hit_return_contention``
+     - Two or more sources offer a result to the return arbiter in one cycle
+     - Both
+     - ``bhr_hit_cover.sv``
+   * - ``hit_abort_waiting``
+     - A verdict arrives for a ray that an abort has already returned
+     - Full
+     - ``bhr_hit_cand_cover.sv``
+   * - ``hit_abort_presented``
+     - A candidate is on the port while its ray is aborted
+     - Full
+     - ``bhr_hit_cand_cover.sv``
+   * - ``mem_r_slverr``
+     - A read beat returns SLVERR
+     - Full
+     - ``bhr_mem_cover.sv``
+   * - ``mem_r_decerr``
+     - A read beat returns DECERR
+     - Full
+     - ``bhr_mem_cover.sv``
+   * - ``mem_b_slverr``
+     - A write response is SLVERR
+     - Both
+     - ``bhr_mem_cover.sv``
+   * - ``mem_b_decerr``
+     - A write response is DECERR
+     - Both
+     - ``bhr_mem_cover.sv``
+   * - ``mem_ar_stall``
+     - A read address waits for ARREADY
+     - Full
+     - ``bhr_mem_cover.sv``
+   * - ``mem_aw_stall``
+     - A write address waits for AWREADY
+     - Both
+     - ``bhr_mem_cover.sv``
+   * - ``mem_w_stall``
+     - A write beat waits for WREADY
+     - Both
+     - ``bhr_mem_cover.sv``
+   * - ``mem_r_interleave``
+     - A read beat of one ID arrives inside an unfinished burst of another
+     - Full
+     - ``bhr_mem_cover.sv``
+   * - ``mem_read_contention``
+     - Fills and refills ask for the read address channel in one cycle
+     - Full
+     - ``bhr_mem_cover.sv``
+   * - ``mem_ring_full``
+     - A context has a packet waiting and its ring is full
+     - Sort-only
+     - ``bhr_mem_writer_cover.sv``
+   * - ``mem_packet_16``
+     - A ring entry of 16 rays (49 beats) is issued
+     - Sort-only
+     - ``bhr_mem_writer_cover.sv``
+   * - ``mem_packet_fault``
+     - A ray of a failed or later packet returns with FAULT
+     - Sort-only
+     - ``bhr_mem_writer_cover.sv``
 
 Results
 ~~~~~~~

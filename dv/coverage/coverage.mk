@@ -4,7 +4,9 @@ COVERAGE_OUT = $(BUILD)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_ENFORCE ?= 0
 
-# The formal_* tests rerun unit benches with proof checkers bound in, so they add no design code
+# Tests not run, by name prefix. The formal_* tests rerun unit benches with proof checkers bound in,
+# so they add no design code. Tests without a design module, and a test that repeats another's bench
+# and arguments with another seed, are left out by coverage.py itself.
 COVERAGE_SKIP ?= formal_
 
 # One line per test: name, file list, top, seeds, time-out, arguments, pre-step, random-state modules
