@@ -685,8 +685,10 @@ Tests
    * - ``full_errors``
      - A root that always answers DECERR on context 1 and one that always answers SLVERR on context 2 (every
        ray FAULT, a FILL record with the root's address and the response as the memory gave it, a nonzero
-       count), then random errors on line reads, refills and spills
-     - Every ray one outcome across bus errors; fault records show the response received
+       count, and ``irq`` high with the fault interrupts enabled), then random errors on line reads,
+       refills and spills, and ``irq`` low once every interrupt is disabled
+     - Every ray one outcome across bus errors; fault records show the response received; the fault
+       interrupt of the full build
    * - ``full_spill``
      - A tree of identical boxes built by the testbench, four levels deep, so that every ray spills and
        refills (PERF_9 and PERF_10 must move); then every refill answers an error (every ray FAULT, REFILL
@@ -728,9 +730,12 @@ Tests
        sends rays back to back. Then, five times, a commit of context 2 from 4 to 15 cycles after the last
        ray of a 16-ray threshold packet in a bypassed bin, with the new bank's root at an address that always
        fails: the packet's rays must return their old-epoch results and the new-epoch rays FAULT. The ports
-       do not show when the packet issues, so the commit is swept over the cycles after its last ray
+       do not show when the packet issues, so the commit is swept over the cycles after its last ray.
+       Last, context 1 commits while the results of eight of its rays are held, and commits again: the
+       second commit must stay pending, and a shadow write meanwhile must return PSLVERR
      - Commit target in the full build (zero intake stall cycles, first new-epoch ray within 8 cycles); a
-       commit while a packet of the context issues into the slots
+       commit while a packet of the context issues into the slots; a second commit waiting for the older
+       epoch
    * - ``full_cache_ctx``
      - Contexts 0 and 1 traverse small trees of their own (21 lines each) built by the testbench. After a
        warm-up, context 1 sends 200 rays back to back while context 0 commits twice. The line reads of each

@@ -336,6 +336,7 @@
     full_start("scene");
     random_backpressure();
     fault_allowed = 1'b1;
+    u_apb.write(REG_IRQ_ENABLE, 32'h0f0);
 
     // context 1 reads its root from an address that answers DECERR, context 2 from one that
     // answers SLVERR
@@ -355,6 +356,7 @@
     drain("full_errors root");
     check_root_fault(1, BAD_ROOT, AXI_DECERR);
     check_root_fault(2, BAD_ROOT_SLVERR, AXI_SLVERR);
+    if (!irq) fail("irq low with the fault records of contexts 1 and 2 set");
     if (status_count[ST_FAULT] < 301 - status_count[ST_INVALID]) begin
       fail($sformatf("only %0d rays faulted on failing roots", status_count[ST_FAULT]));
     end
@@ -380,6 +382,9 @@
       read_reg(creg(c, CREG_FAULT_INFO), info);
       note($sformatf("context %0d FAULT_INFO %h", c, info));
     end
+    u_apb.write(REG_IRQ_ENABLE, 32'h0);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq high with every interrupt disabled");
     full_finish("full_errors");
     if (status_count[ST_FAULT] == faults_before) fail("no ray returned FAULT on random errors");
   endtask
@@ -966,6 +971,7 @@
   // Commits in the full build: one context commits while every context sends rays back to back,
   // and a commit lands while a packet of the context issues into the slots
   task automatic full_commit();
+    logic [31:0] status;
     longint done;
     longint stalls;
     longint worst_stalls;
@@ -1074,6 +1080,30 @@
     set_root(2, scene.tlas_root);
     commit_now(2, done);
     u_mem.clear_error_rules();
+
+    // a second commit waits while results of the older epoch are held, and refuses shadow writes
+    u_sink.hit_ready_percent = 0;
+    wait_bank_idle(1);
+    for (int i = 0; i < 8; i++) begin
+      u_ray.queue_ordered(scene_ray(index, 1));
+      index++;
+    end
+    wait_sent();
+    commit_now(1, done);
+    u_ray.hold[1] = 1'b1;
+    u_apb.write(creg(1, CREG_CMD), 32'h1 << CMD_COMMIT);
+    read_reg(creg(1, CREG_STATUS), status);
+    if (!status[STATUS_COMMIT_PENDING]) fail("second commit fired with old-epoch rays in flight");
+    u_apb.write_expect_error(creg(1, CREG_AGE_LIMIT), 32'h123);
+    u_sink.hit_ready_percent = 100;
+    do begin
+      repeat (20) @(posedge clk);
+      read_reg(creg(1, CREG_STATUS), status);
+    end while (status[STATUS_COMMIT_PENDING]);
+    commit_fired(1, u_apb.done_cycle);
+    u_ray.hold[1] = 1'b0;
+    check_epoch_regs(1);
+    drain("full_commit second commit");
     full_finish("full_commit");
   endtask
 
