@@ -1530,9 +1530,9 @@ three kinds of test that can add no design coverage:
   (``COVERAGE_SKIP`` in ``dv/coverage/coverage.mk``);
 - a test whose file list holds no design module, such as the model and BFM tests. They call functions of
   the RTL package, but Verilator gives package functions no coverage points, so they add none;
-- a test with the file list, top, parameters and arguments of an earlier test, which differs only in its
-  seed (``sort_random_init`` and ``full_random_init``, whose random initial state is a feature of the
-  simulator's runs and not of these).
+- a test with the file list, top, parameters, arguments and pre-step of an earlier test, apart from its
+  own output folder, which differs only in its seed (``sort_random_init`` and ``full_random_init``, whose
+  random initial state is a feature of the simulator's runs and not of these).
 
 Tests that share a file list, top and parameters share one Verilator build.
 

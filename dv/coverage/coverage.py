@@ -184,7 +184,7 @@ def cover_checkers(sources):
 
 def plan_builds(tests, out):
     """Group the tests into builds of one file list, top and parameter set, and find the runs
-    that repeat another's bench and arguments with only another seed."""
+    that repeat another's bench, arguments and pre-step with only another seed."""
     builds = {}
     problems = {}
     runs = {}
@@ -206,9 +206,12 @@ def plan_builds(tests, out):
             test["skip"] = "its file list holds no design module"
             continue
         key = (test["file_list"], test["top"], parameters)
-        first = runs.setdefault((key, tuple(plusargs)), name)
+        # Compare the arguments and pre-step with the test's own output folder left out
+        own = f"/{name}/"
+        signature = (key, " ".join(plusargs).replace(own, "/*/"), test["pre"].replace(own, "/*/"))
+        first = runs.setdefault(signature, name)
         if first != name:
-            test["skip"] = f"the bench and arguments of {first} with another seed"
+            test["skip"] = f"the bench, arguments and pre-step of {first} with another seed"
             continue
         test["plusargs"] = plusargs
         test["build"] = key
@@ -443,7 +446,8 @@ def cover_counts(points):
     counts = defaultdict(int)
     for point in points:
         if point.get("t") in ("user", "covergroup"):
-            module = point.get("page", "").split("/")[-1]
+            # Verilator names a parameterized module's copies module__PARAMETERS
+            module = point.get("page", "").split("/")[-1].split("__")[0]
             name = point.get("h", "") if point["t"] == "covergroup" else point.get("o", "")
             counts[(module, name)] += point["count"]
     return counts
