@@ -24,6 +24,7 @@ PLAN = "doc/verification.rst"
 PLAN_BUILDS = {"both": ("full", "sort"), "full": ("full",), "sort-only": ("sort",)}
 COVER_DIR = Path("dv/coverage")
 RECORD = re.compile(r"^C '(.*)' (\d+)\s*$")
+FILE_FIELD = re.compile("\x01f\x02([^\x01']*)")
 PROCEDURAL = re.compile(r"\b(always\w*|initial|function|task)\b")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 BIND = re.compile(r"^\s*bind\s+(\w+)", re.MULTILINE)
@@ -520,7 +521,12 @@ def run_all(tests, builds, problems, options, out):
             print(text, flush=True)
 
     def build(key):
-        item = builds[key]
+        try:
+            return build_steps(builds[key])
+        except Exception as error:  # noqa: BLE001
+            return f"build raised {error!r}"
+
+    def build_steps(item):
         log_path = out / "logs" / f"build_{item['name']}.log"
         code, timed_out, seconds = jobs.run(shlex.join(item["command"]), log_path,
                                             options.build_timeout)
@@ -593,16 +599,10 @@ def run_all(tests, builds, problems, options, out):
             print(f"[run {counters['runs']:3d}/{len(tests)}] {word} {name} seed {test['seed']} "
                   f"{seconds:.1f} s{detail}", flush=True)
 
-    def guarded_build(key):
-        try:
-            return build(key)
-        except Exception as error:  # noqa: BLE001
-            return f"build raised {error!r}"
-
     order = sorted(builds, key=lambda key: -builds[key]["size"])
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds) or 1) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as run_pool:
-        build_futures = {key: build_pool.submit(guarded_build, key) for key in order}
+        build_futures = {key: build_pool.submit(build, key) for key in order}
         for future in [run_pool.submit(finish, test, build_futures) for test in tests]:
             future.result()
 
@@ -771,16 +771,11 @@ def report(tests, results, known, exclusions, problems, options, out, start):
 
     # Annotated design sources of both builds
     design_data = out / "design.dat"
-    with open(design_data, "w") as handle:
-        handle.write("# SystemC::Coverage-3\n")
-        for build in BUILDS:
-            for line in (out / f"merged_{build}.dat").read_text(errors="replace").splitlines() \
-                    if (out / f"merged_{build}.dat").exists() else []:
-                match = RECORD.match(line)
-                if match and "\x01f\x02" in line:
-                    file_name = match.group(1).split("\x01f\x02", 1)[1].split("\x01", 1)[0]
-                    if is_design_file(os.path.normpath(file_name)):
-                        handle.write(line + "\n")
+    records = [line for build in BUILDS if (out / f"merged_{build}.dat").exists()
+               for line in (out / f"merged_{build}.dat").read_text(errors="replace").splitlines()
+               if (match := FILE_FIELD.search(line))
+               and is_design_file(os.path.normpath(match.group(1)))]
+    design_data.write_text("# SystemC::Coverage-3\n" + "".join(f"{line}\n" for line in records))
     code, _, _ = run_logged(shlex.join(["verilator_coverage", "--annotate", str(out / "annotated"),
                                         "--annotate-min", "1", str(design_data)]),
                             out / "logs" / "annotate.log", 600)
@@ -808,17 +803,14 @@ def report(tests, results, known, exclusions, problems, options, out, start):
         print(line)
     print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt, "
           f"annotated sources in {out / 'annotated'}")
-    for test in known_failed:
-        print(f"known issue {test['name']}: failed under Verilator ({known[test['name']]}), "
-              "its data is not merged")
-    for test in failed:
-        print(f"failed {test['name']}: {results[test['name']][1]}")
-    for problem in problems:
-        print(f"coverage: {problem}")
-    for build in goal_misses:
-        print(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue")
-    for name in cover_misses:
-        print(f"coverage: cover point {name} is missed and not a known issue")
+    print("\n".join(
+        [f"known issue {test['name']}: failed under Verilator ({known[test['name']]}), its data "
+         "is not merged" for test in known_failed]
+        + [f"failed {test['name']}: {results[test['name']][1]}" for test in failed]
+        + [f"coverage: {problem}" for problem in problems]
+        + [f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue"
+           for build in goal_misses]
+        + [f"coverage: cover point {name} is missed and not a known issue" for name in cover_misses]))
     print(f"coverage: run time {time.monotonic() - start:.0f} s")
     enforced = len(goal_misses) + len(cover_misses) if options.enforce else 0
     print(f"coverage: {len(passed)} passed, {len(failed)} failed")
