@@ -501,8 +501,10 @@ def check_plan(points):
         if declared.get(point["name"]) != point["checker"]:
             problems.append(f"cover point {point['name']} is not a cover property of "
                             f"{COVER_DIR / point['checker']}")
-    planned = {point["name"] for point in points}
-    for name in sorted(set(declared) - planned):
+    planned = [point["name"] for point in points]
+    problems.extend(f"cover point {name} is in the test plan twice"
+                    for name in sorted({name for name in planned if planned.count(name) > 1}))
+    for name in sorted(set(declared) - set(planned)):
         problems.append(f"cover property {name} of {COVER_DIR / declared[name]} is not in the "
                         "test plan")
     return problems
