@@ -1947,9 +1947,10 @@ by name with its reason.
 Results
 ~~~~~~~
 
-These figures come from one run of ``make coverage`` with ``JOBS=8`` inside ``.ci/run`` on the design as it
-stands, which took 616 seconds, almost all of it in Verilator and the C++ compiles of 32 models. All 80
-runs passed.
+These figures come from one run of ``make coverage`` with ``JOBS=3`` and ``COVERAGE_ENFORCE=1`` on the
+design as it stands, from an empty build folder on a machine shared with other work, which took 1,574
+seconds. It built 29 models and ran 75 tests, and all of them passed. The Verilator builds took 3,842 of
+the 4,414 job seconds, the full build's top-level model alone 774.
 
 .. list-table::
    :header-rows: 1
@@ -1959,16 +1960,31 @@ runs passed.
      - Lines
      - Branches
      - Goal
+     - Cover points hit
    * - Full
-     - 63
+     - 59
      - 3,357 of 3,376 (99.4%)
      - 989 of 998 (99.1%)
      - Met
+     - 82 of 82
    * - Sort-only
-     - 61
+     - 57
      - 1,774 of 1,783 (99.5%)
      - 551 of 554 (99.5%)
      - Met
+     - 46 of 46
+
+The cover points hit fewer than ten times in a build are all top-level ones: a reset in traffic
+(``top_reset_in_traffic``, twice in the full build and once in the sort-only build), a ray in the first
+cycle after a reset (``top_ray_after_reset``, 6 and 3), a PSLVERR (``top_apb_error``, once and 3 times),
+the interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
+(``mem_b_slverr`` and ``mem_b_decerr``, 7 and 9). In the full build ``top_apb_error`` and ``top_irq`` are
+hit only by the checks written for them in ``full_commit`` and ``full_errors``.
+
+Before the tests without a design module and the repeated runs were left out, the target built 32 models
+and ran 80 tests, and it took 616 seconds with ``JOBS=8`` inside ``.ci/run``. The target has not been timed
+in CI since. The two repeated runs were run once more and merged with the rest, and the line, branch and
+cover point figures did not change. The three design-free tests have no point in the design files.
 
 Of the units, only ``bhr_mem`` is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
 there are the packet writer's arms of the write arbitration, which the full build has no writer to take,
@@ -1979,5 +1995,6 @@ listed in ``missed_full.txt`` and ``missed_sort.txt``.
 
 Verilator measures only procedural code and conditional operators, so a continuous assignment without
 a conditional operator has no line point, and the lines measured (3,376 in the full build) are about a
-quarter of the code lines of the design files. Toggle coverage is not measured. The bound checkers'
-cover properties are not in these runs, as described above.
+quarter of the code lines of the design files. Toggle coverage is not measured. The cover properties of
+the proof checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``) run
+only in the ``formal_*`` tests of the simulator and are not in these runs.
