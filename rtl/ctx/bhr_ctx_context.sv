@@ -222,9 +222,11 @@ module bhr_ctx_context
     end
   end
 
-  // Count rays in flight per epoch. The acceptance is added last, and the zero tests take it as a
-  // single gate, which keeps the intake's handshake off the adders.
+  // Count rays in flight per epoch. The acceptance selects between the count and its increment, both
+  // formed beforehand, and the zero tests take it as a single gate, so that the intake's handshake,
+  // which arrives late from the ray port, reaches no carry chain.
   logic [1:0][INFLIGHT_W-1:0] inflight_base;
+  logic [1:0][INFLIGHT_W-1:0] inflight_plus;
   logic [1:0] accept_here;
   logic [1:0] next_zero;
 
@@ -235,8 +237,9 @@ module bhr_ctx_context
       if (publish && (publish_epoch == e[0])) begin
         inflight_base[e] = inflight_base[e] - INFLIGHT_W'(publish_count);
       end
+      inflight_plus[e] = inflight_base[e] + 1'b1;
       accept_here[e] = accept && (accept_epoch == e[0]);
-      inflight_next[e] = inflight_base[e] + INFLIGHT_W'(accept_here[e]);
+      inflight_next[e] = accept_here[e] ? inflight_plus[e] : inflight_base[e];
       next_zero[e] = (inflight_base[e] == '0) && !accept_here[e];
     end
   end
