@@ -222,7 +222,8 @@ The install takes the way whose tag matches and which is valid for any context, 
 two ways of a set. Otherwise it takes the lowest-numbered way with no valid bit set, and if there is none, the
 way that the set's tree pseudo-LRU bits point at. The root bit chooses between ways 0 and 1 and ways 2 and 3,
 and the other two bits choose within each pair. A hit or an install points every bit on its way's path at the
-other half. The tree alone can point at a full way while another is empty, which is why empty ways go first.
+other half, one cycle after the compare, so a victim chosen in the next cycle does not yet see that touch.
+The tree alone can point at a full way while another is empty, which is why empty ways go first.
 Lines read by every ray, such as the TLAS root, stay resident this way, because their hits keep them away from
 replacement. The line becomes valid for
 every context that has not committed since the MSHR was allocated, because it was read after that context's

@@ -190,14 +190,32 @@ module bhr_ncache_bank
     end
   end
 
-  // Mark the way of a hit or an install as most recently used
+  // Mark the way of a hit or an install as most recently used, a cycle later. The set and way are
+  // registered first, because the tag compare, the way select and a write decoded over every set do
+  // not fit one cycle. The touch reads the tree as it is when applied, so touches of one set in
+  // consecutive cycles all take effect, and only a victim chosen in the next cycle can miss one.
+  logic             touch_valid;
+  logic [SET_W-1:0] touch_set;
+  logic [WAY_W-1:0] touch_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_valid <= 1'b0;
+    end else begin
+      touch_valid <= install_write || (compare_op.valid && !compare_install && (hit_ways != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    touch_set <= compare_set;
+    touch_way <= install_write ? target_way : hit_way;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       plru <= '0;
-    end else if (install_write) begin
-      plru[compare_set] <= plru_touch(plru[compare_set], target_way);
-    end else if (compare_op.valid && !compare_install && (hit_ways != '0)) begin
-      plru[compare_set] <= plru_touch(plru[compare_set], hit_way);
+    end else if (touch_valid) begin
+      plru[touch_set] <= plru_touch(plru[touch_set], touch_way);
     end
   end
 
