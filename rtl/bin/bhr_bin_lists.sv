@@ -353,7 +353,10 @@ module bhr_bin_lists
   logic [DUE_PTR_W-1:0]            due_rptr;
   logic [  DUE_PTR_W:0]            due_count;
   logic                            due_push;
-  logic [  DUE_PTR_W:0]            due_pops;
+  logic [$clog2(RELEASES+1)-1:0]   due_emptied;
+  logic [ RELEASES:0][DUE_PTR_W:0] pops_if;
+  logic [ RELEASES:0][DUE_PTR_W-1:0] rptr_if;
+  logic [ RELEASES:0][DUE_PTR_W:0] count_if;
   logic [ RELEASES-1:0][DUE_W-1:0] due_head;
   logic [ RELEASES-1:0]            due_head_valid;
 
@@ -376,8 +379,8 @@ module bhr_bin_lists
       due_count <= '0;
     end else begin
       due_wptr  <= due_wptr + DUE_PTR_W'(due_push);
-      due_rptr  <= due_rptr + DUE_PTR_W'(due_pops);
-      due_count <= due_count + (DUE_PTR_W + 1)'(due_push) - due_pops;
+      due_rptr  <= rptr_if[due_emptied];
+      due_count <= count_if[due_emptied];
     end
   end
 
@@ -576,16 +579,21 @@ module bhr_bin_lists
     pick_reason_q <= pick_reason_d;
   end
 
-  // Retire the deadline groups that this pick empties, less those retired since the classes were read
+  // Retire the deadline groups that this pick empties, less those retired since the classes were read.
+  // The queue's next pointer and count are formed for every number of emptied groups beforehand, and
+  // the pick's overflow only selects one, because it arrives late from the picker.
   always_comb begin
-    logic [DUE_PTR_W:0] emptied;
     logic [DUE_PTR_W:0] retired;
-    emptied = '0;
-    for (int k = 0; k < RELEASES; k++) begin
-      if (class_head_valid_q[k] && !overflow[k]) emptied = (DUE_PTR_W + 1)'(k + 1);
+    retired = (DUE_PTR_W + 1)'(due_rptr - class_base_q);
+    for (int e = 0; e <= RELEASES; e++) begin
+      pops_if[e] = ((DUE_PTR_W + 1)'(e) > retired) ? (DUE_PTR_W + 1)'(e) - retired : '0;
+      rptr_if[e] = due_rptr + DUE_PTR_W'(pops_if[e]);
+      count_if[e] = due_count + (DUE_PTR_W + 1)'(due_push) - pops_if[e];
     end
-    retired  = (DUE_PTR_W + 1)'(due_rptr - class_base_q);
-    due_pops = (emptied > retired) ? emptied - retired : '0;
+    due_emptied = '0;
+    for (int k = 0; k < RELEASES; k++) begin
+      if (class_head_valid_q[k] && !overflow[k]) due_emptied = $clog2(RELEASES + 1)'(k + 1);
+    end
   end
 
   // Flushes still releasing, registered after the reduction over every list. The context manager
