@@ -204,7 +204,9 @@ after it, and it checks that requests made before initialization wait.
 from the Sort-only ring entry format and compares it byte for byte once published, with the burst length. It
 runs packets of four contexts on rings of 1 to 16 entries, two rings held full and then released, errors
 injected among several entries in flight, heavy backpressure on AXI and on the FAULT results, a reset in
-mid-traffic with a packet offered in the first cycle after it, and the rate measurements above. Every ray
+mid-traffic with a packet offered in the first cycle after it, and the rate measurements above. It ends with
+a write error on the oldest of eight entries in flight, once with 1-ray and once with 16-ray entries, while
+the next packet waits for room with its last beat held on the port. Every ray
 must end exactly once, published or returned as FAULT, and only rays of the failed entry and of the entries
 in flight behind it may return.
 

@@ -30,12 +30,16 @@ Ports
    * - ``result``
      - ``bhr_pipe_if.src`` of ``tri_res_t``
      - One result per triangle, to the hit unit, which must register it
+   * - ``hold``
+     - ``logic``
+     - From the hit unit's register. The tester takes no triangle from its queue in this cycle, so no
+       result leaves 39 cycles later
    * - ``evt``
      - ``bhr_evt_if.tri_tester``
      - ``perf_tri_test``, one pulse per triangle taken
 
 The input queue, credits and ray RAMs work as in the box tester (see Box tester, Flow control and Ray
-RAMs). The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
+RAMs), except that ``hold`` skips a pop. The queue and the credits in front of it absorb the missed pop. The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
 the ray flags and the instance index and flags. A world ray carries the instance index 0xFFFFFFFF and
 no instance flags.
 
