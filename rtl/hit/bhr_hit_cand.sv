@@ -82,8 +82,11 @@ module bhr_hit_cand
   verdict_kind_e                   verdict_q_kind;
   fp32_t                           verdict_q_t;
   logic                            verdict_q_matched;
+  logic                            verdict_q_fresh;
+  logic                            verdict_q_repeat;
+  logic          [  NUM_SLOTS-1:0] outstanding_q;
+  logic                            verdict_matched;
   logic                            verdict_take;
-  logic                            verdict_matches;
   logic                            verdict_advance;
   logic                            verdict_claim;
   logic                            verdict_resolve;
@@ -156,36 +159,53 @@ module bhr_hit_cand
 
   // Take a verdict and note whether its slot had a candidate outstanding at that time. Only a
   // matched verdict needs the update stages, so any other verdict leaves at once.
-  assign verdict_advance = verdict_q_valid && (!verdict_q_matched || (!tri_valid && !hold_valid));
+  assign verdict_advance = verdict_q_valid && (!verdict_matched || (!tri_valid && !hold_valid));
   assign verdict_ready = open && (!verdict_q_valid || verdict_advance);
   assign verdict_take = verdict_valid && verdict_ready;
-  assign verdict_matches = (state_q[verdict_data.slot] == CAND_OUTSTANDING) &&
-      !(verdict_q_valid && verdict_q_matched && (verdict_q_slot == verdict_data.slot));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict_q_valid <= 1'b0;
-    end else if (verdict_take) begin
-      verdict_q_valid <= 1'b1;
-    end else if (verdict_advance) begin
-      verdict_q_valid <= 1'b0;
+      verdict_q_fresh <= 1'b0;
+    end else begin
+      if (verdict_take) begin
+        verdict_q_valid <= 1'b1;
+      end else if (verdict_advance) begin
+        verdict_q_valid <= 1'b0;
+      end
+      verdict_q_fresh <= verdict_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (verdict_take) begin
-      verdict_q_slot    <= verdict_data.slot;
-      verdict_q_kind    <= verdict_data.kind;
-      verdict_q_t       <= verdict_data.t;
-      verdict_q_matched <= verdict_matches;
+      verdict_q_slot   <= verdict_data.slot;
+      verdict_q_kind   <= verdict_data.kind;
+      verdict_q_t      <= verdict_data.t;
+      verdict_q_repeat <= verdict_q_valid && verdict_matched && (verdict_q_slot == verdict_data.slot);
+    end
+    if (verdict_q_fresh) begin
+      verdict_q_matched <= verdict_matched;
     end
   end
+
+  // Look the slot up in the cycle after the take, in a copy of the outstanding bits of the take's
+  // cycle. The slot arrives late from the port, and a select over every slot behind it does not fit
+  // the port's share of the cycle.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      outstanding_q[slot] <= state_q[slot] == CAND_OUTSTANDING;
+    end
+  end
+
+  assign verdict_matched = verdict_q_fresh ? outstanding_q[verdict_q_slot] && !verdict_q_repeat :
+      verdict_q_matched;
 
   // Hold the triangle tester's pop for one cycle when a matched verdict waits behind a triangle
   // result. The missed pop reaches the update stages as a free cycle exactly the tester's latency
   // plus the input register later, and the verdict enters then. A free cycle that passes while a
   // slot release still blocks the verdict allows one more hold.
-  assign verdict_blocked = verdict_q_valid && verdict_q_matched && tri_valid;
+  assign verdict_blocked = verdict_q_valid && verdict_matched && tri_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,7 +224,7 @@ module bhr_hit_cand
   assign tri_hold = tri_hold_q;
 
   // Act on the verdict, or settle the one owed to an aborted ray, or drop it
-  assign verdict_claim = verdict_advance && verdict_q_matched;
+  assign verdict_claim = verdict_advance && verdict_matched;
   assign verdict_resolve = verdict_claim && aborted_q[verdict_q_slot];
   assign update_valid = verdict_claim && !aborted_q[verdict_q_slot];
   assign update_slot = verdict_q_slot;
