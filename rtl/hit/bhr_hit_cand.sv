@@ -158,9 +158,15 @@ module bhr_hit_cand
   assign aborted = aborted_q;
 
   // Take a verdict and note whether its slot had a candidate outstanding at that time. Only a
-  // matched verdict needs the update stages, so any other verdict leaves at once.
+  // matched verdict needs the update stages, so any other verdict leaves at once. The port's ready
+  // takes a verdict still being looked up as matched, so that it comes from registers, and a verdict
+  // that leaves in that cycle only keeps the register closed for one cycle.
+  logic verdict_room;
+
   assign verdict_advance = verdict_q_valid && (!verdict_matched || (!tri_valid && !hold_valid));
-  assign verdict_ready = open && (!verdict_q_valid || verdict_advance);
+  assign verdict_room = !verdict_q_valid ||
+      (!verdict_q_fresh && !verdict_q_matched) || (!tri_valid && !hold_valid);
+  assign verdict_ready = open && verdict_room;
   assign verdict_take = verdict_valid && verdict_ready;
 
   always_ff @(posedge clk) begin
