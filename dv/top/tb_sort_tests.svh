@@ -507,6 +507,10 @@
       u_mem.b_valid_percent  = 100;
       u_mem.latency_min = 1;
       u_mem.latency_max = 4;
+
+      // offer an invalid ray and reset in the cycle it is on the port, so that the reset meets a ray
+      u_ray.queue_ray(u_ray.invalid_ray(u_ray.key_ray(u_ray.random_key(), 0), 1));
+      @(posedge clk iff ray_valid);
       fork
         reset_block(20);
         begin
