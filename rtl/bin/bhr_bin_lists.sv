@@ -295,16 +295,34 @@ module bhr_bin_lists
   // List state updates
   logic [LISTS-1:0] due_hit;
 
+  // Each list decides from its own state whether the intake's ray joins it, opens it or closes it,
+  // the same answer as joins and reaches for the list the ray names. Selecting the state of that list
+  // first and sending the answer to every list does not fit the cycle.
   for (genvar i = 0; i < LISTS; i++) begin : g_list
-    logic intake_here;
-    logic open_here;
-    logic close_here;
-    logic list_epoch;
+    logic   intake_here;
+    logic   picked_here;
+    logic   joins_here;
+    logic   reaches_here;
+    count_t count_here;
+    logic   open_here;
+    logic   close_here;
+    logic   list_epoch;
+
+    always_comb begin
+      picked_here = 1'b0;
+      for (int k = 0; k < RELEASES; k++) begin
+        if (exec_fresh[k] && pick_list_q[k] == list_t'(i)) picked_here = 1'b1;
+      end
+    end
+
+    assign joins_here   = list_open[i] && !picked_here && (list_owner[i] == intake.ray.ctx);
+    assign count_here   = joins_here ? list_count[i] + 1'b1 : count_t'(1);
+    assign reaches_here = joins_here && (count_here >= intake.threshold);
 
     assign list_epoch  = 1'(i >> LIST_BIN_W);
     assign intake_here = intake_go && (cur_list == list_t'(i));
-    assign open_here   = intake_here && !joins;
-    assign close_here  = (intake_here && reaches) || exec_close[i];
+    assign open_here   = intake_here && !joins_here;
+    assign close_here  = (intake_here && reaches_here) || exec_close[i];
     assign due_hit[i]  = list_open[i] && (list_deadline[i] == now);
 
     always_ff @(posedge clk) begin
@@ -342,7 +360,7 @@ module bhr_bin_lists
       // compare. A list that the ray closes never reads them again.
       if (intake_here) begin
         list_tail[i]  <= alloc_entry;
-        list_count[i] <= count_new;
+        list_count[i] <= count_here;
       end
     end
   end
