@@ -147,7 +147,7 @@ Ray setup
 The ray setup (``bhr_ray_setup``) turns a ray into the box ray and the triangle ray of the Ray setup
 in the interface specification. The scheduler uses one at admission and the instance unit one on
 instance entry, and each drives the ray RAMs of both testers with its output. It takes one ray per
-cycle and returns it 17 cycles later (``LATENCY`` of the module).
+cycle and returns it 16 cycles later (``LATENCY`` of the module).
 
 .. list-table::
    :header-rows: 1
@@ -158,10 +158,10 @@ cycle and returns it 17 cycles later (``LATENCY`` of the module).
      - Register the ray
    * - 1
      - Pick ``kz``, ``kx`` and ``ky``, start the three reciprocals
-   * - 13
+   * - 11
      - Select the reciprocal of the dominant axis, set the overflow flags of nonzero components
-   * - 14 to 16
-     - Multiply the other two components by it (shear constants), output in cycle 17
+   * - 12 to 15
+     - Multiply the other two components by it (shear constants), output in cycle 16
 
 Checks
 ------

@@ -85,7 +85,7 @@ not exist yet says so.
      - Per bank a box and a leaf ready queue. Both banks may deliver a box node in one cycle, through a
        box queue in front of the tester, and the leaf testers take one step per cycle. Tester input queues
        with credits taken by lookups and replays, two box credits at a time.
-     - ``full_perf_box`` (box tester busy on 85.1% of cycles), ``ncache_siblings`` and ``ncache_box_pair``.
+     - ``full_perf_box`` (box tester busy on 85.2% of cycles), ``ncache_siblings`` and ``ncache_box_pair``.
    * - 10
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high

@@ -117,6 +117,8 @@ nothing waits ahead of them. Candidates of different slots leave in any order.
 
 A verdict is taken into a one-entry register. It matches its slot if the slot's candidate had been taken on
 the candidate port before the verdict's own handshake and no earlier verdict for it is still in the register.
+The slot is looked up in the cycle after the handshake, in a registered copy of every slot's outstanding bit
+taken in the handshake's cycle, so that the port's slot field drives no select over the slots.
 Any other verdict is taken and discarded, which covers a verdict for a slot with no candidate and a second
 verdict for one candidate, and it leaves the register in the next cycle. A matched verdict enters the update
 stages in a cycle without a ``tri_res`` beat, and ``verdict_ready`` is low while the register is full and
@@ -283,8 +285,8 @@ A verdict that settles the owed verdict of an aborted ray whose result was alrea
 through a one-entry register, which waits for a cycle without another release on ``slot_free``. A matched
 verdict taken behind it waits as long, so under a traversal result taken on the hit port in every cycle
 ``verdict_ready`` has no bound in that case. Outside it the checker ``bhr_hit_cand_chk`` asserts the bound
-(``a_verdict_wait_bound``) from the parameter ``TRI_LATENCY`` of ``bhr_hit``, which must equal the tester's
-latency.
+(``a_verdict_wait_bound``) from the parameter ``TRI_LATENCY`` of ``bhr_hit``, whose default is the
+tester's latency ``TRI_LAT`` of ``bhr_pkg``.
 
 Synthesis figures of the unit are in the timing document. Its only failing paths at the shared port budget
 run from an input port to an output port of the unit through at most three gates (``source_valid`` to

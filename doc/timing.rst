@@ -6,10 +6,11 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
 
-The block does not close 400 MHz. Synthesis's own figure meets the clock by 5 ps in the full build and
-misses it by 22 ps in the sort-only build, the netlist as written misses it by 278 ps in the full build and
-by 74 ps in the sort-only build, and neither build has been laid out. The paths that still fail are
-listed below.
+The block does not quite close 400 MHz. On the netlist as written the full build misses the clock by 6 ps,
+at the node cache's valid bits, and the sort-only build by 21 ps, at one register of the packet writer.
+Synthesis's own figure meets the clock in the sort-only build and misses it by 8 ps in the full build, on
+the paths from ``rst_n`` to the output ports that the reset must hold low. Neither build has been laid
+out. The paths that still fail are listed below.
 
 Running synthesis
 -----------------
@@ -17,7 +18,7 @@ Running synthesis
 ``make synth`` synthesizes both builds (``rtl/bhr_full.f`` and ``rtl/bhr_sort.f``) and every unit that has a
 lint harness, then prints one line of figures per target. You can run one target with
 ``make synth-<target>``, such as ``make synth-full``, ``make synth-sort`` or ``make synth-sched``.
-``SYNTH_THREADS`` sets the threads (the figures below were measured with 4). A unit is read through its lint
+``SYNTH_THREADS`` sets the threads (the figures below were measured with 3 and 4). A unit is read through its lint
 harness in ``dv/<unit>``, which gives it flat ports. The key and context harnesses hold both builds, so their
 figures are the sum of two instances. Units that come in two builds by a parameter (``bin``, ``hit``,
 ``mem``) are synthesized once per build.
@@ -120,49 +121,48 @@ flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 998,266
-     - 483,851
+     - 1,047,151
+     - 493,604
    * - Registers
-     - 193,893
-     - 68,724
+     - 195,597
+     - 68,631
    * - Macros
      - 205
      - 45
    * - Area
-     - 214,656
-     - 114,742
+     - 219,424
+     - 115,311
    * - Worst slack, synthesis's own
-     - 5
-     - -22
-   * - Estimate, register to register
+     - -8
      - 7
-     - 80
+   * - Estimate, register to register
+     - 51
+     - 28
    * - Netlist, worst slack
-     - -278
-     - -74
+     - -6
+     - -21
    * - Netlist, register to register
-     - -278
-     - -54
+     - -6
+     - -21
    * - Failing endpoints, in all and between registers
-     - 683, 676
-     - 19, 5
-   * - Run time with 4 threads on a shared machine
-     - 8 min 21 s
-     - 5 min 16 s
+     - 512, 512
+     - 1, 1
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
-flow's memory limit. The bin manager's link arrays are registers by design (see Arrays). By the layout
-estimate the latest paths of both builds end at top outputs. In the full build they are ``rst_n`` to
-``irq`` (5 ps), then a path of the hit unit between registers (``tri_q_valid`` to the update stage's
-``s1_within``, 7 ps) and ``ctx_select_q`` of the context manager through the ring-pointer check to
-``pslverr`` (9 ps). In the sort-only build the path to ``pslverr`` is the latest (-22 ps).
+flow's memory limit. The bin manager's link arrays are registers by design (see Arrays).
+
+Synthesis trades the time that its estimate leaves for area, so its figures move between runs of nearly equal
+RTL, by 50 to 100 ps on the same path. Four runs of the full build during the last changes to the hit unit,
+the bin manager and the node cache gave -131, +6, -90 and -6 ps on the netlist as written, each time at a
+different place, and two runs of the sort-only build gave +28 and -21 ps. The table gives the run of the
+present RTL.
 
 Units
 -----
 
 Each row was measured by the ``make`` target in its second column. ``make synth`` runs every one of them
-and both builds, in about 16 minutes with 4 threads. Slacks are in ps, and area is
-in square micrometres. A unit's worst slack is mostly that of a port path (see below).
+and both builds, in about 25 minutes with 3 threads and three targets at a time. Slacks are in ps, and area
+is in square micrometres. A unit's worst slack is mostly that of a port path (see below).
 
 .. list-table::
    :header-rows: 1
@@ -180,128 +180,128 @@ in square micrometres. A unit's worst slack is mostly that of a port path (see b
      - Failing endpoints, in all and between registers
    * - Context manager, both builds
      - ``make synth-ctx``
-     - 43,776
-     - 11,019
+     - 42,009
+     - 10,837
      - 0
-     - 6,276
-     - 28
-     - 274
-     - -137
-     - 275
-     - 137, 0
+     - 6,015
+     - 35
+     - 204
+     - -136
+     - 267
+     - 274, 0
    * - Key generator, both builds
      - ``make synth-key``
-     - 57,239
-     - 13,808
+     - 59,904
+     - 13,616
      - 18
-     - 9,922
-     - -649
-     - 249
-     - -663
-     - 121
+     - 10,135
+     - -633
+     - 433
+     - -639
+     - 346
      - 12, 0
    * - Bin manager, full build
      - ``make synth-bin_full``
-     - 165,585
-     - 27,094
+     - 171,051
+     - 27,099
      - 16
-     - 46,656
-     - -601
-     - 90
-     - -608
-     - 157
-     - 26, 0
+     - 47,064
+     - -585
+     - 212
+     - -591
+     - 493
+     - 21, 0
    * - Bin manager, sort-only build
      - ``make synth-bin_sort``
-     - 435,984
-     - 54,463
+     - 434,849
+     - 54,467
      - 32
-     - 104,661
-     - -99
-     - 38
-     - -805
-     - 278
-     - 26, 0
+     - 104,850
+     - -72
+     - 40
+     - -592
+     - 296
+     - 23, 0
    * - Bin manager, small sizes of the formal harness
      - ``make synth-bin_small``
-     - 37,276
-     - 10,521
+     - 37,338
+     - 10,545
      - 0
-     - 5,541
-     - -584
-     - 431
-     - -589
-     - 777
-     - 25, 0
+     - 5,552
+     - -587
+     - 748
+     - -592
+     - 758
+     - 21, 0
    * - Traversal scheduler
      - ``make synth-sched``
-     - 256,419
-     - 53,361
+     - 268,686
+     - 53,298
      - 48
-     - 49,975
-     - -112
-     - 43
-     - -634
-     - -12
-     - 8, 2
+     - 50,817
+     - -130
+     - 228
+     - -666
+     - 72
+     - 4, 0
    * - Node cache
      - ``make synth-ncache``
-     - 111,487
-     - 26,874
+     - 111,690
+     - 26,892
      - 36
-     - 31,208
-     - 5
-     - 50
-     - 117
-     - 121
+     - 31,265
+     - 6
+     - 139
+     - 65
+     - 65
      - 0, 0
    * - Box tester
      - ``make synth-box``
-     - 157,098
-     - 23,898
+     - 178,600
+     - 26,311
      - 28
-     - 27,189
-     - 32
-     - 32
-     - -127
-     - -127
-     - 121, 121
+     - 29,522
+     - 28
+     - 146
+     - 267
+     - 267
+     - 0, 0
    * - Triangle tester
      - ``make synth-tri``
-     - 111,045
-     - 19,561
+     - 120,948
+     - 18,708
      - 28
-     - 22,139
-     - 11
-     - 11
-     - -73
-     - -73
-     - 4, 4
+     - 22,936
+     - -582
+     - 407
+     - -587
+     - 338
+     - 4, 0
    * - Instance transformer
      - ``make synth-inst``
-     - 71,898
-     - 16,009
+     - 78,723
+     - 15,711
      - 20
-     - 13,933
-     - 8
-     - 45
-     - 77
-     - 77
+     - 14,533
+     - 3
+     - 452
+     - 317
+     - 417
      - 0, 0
    * - Hit unit, full build
      - ``make synth-hit_full``
-     - 75,358
-     - 16,029
+     - 75,482
+     - 16,289
      - 20
-     - 16,061
+     - 16,107
      - -606
-     - 40
-     - -612
-     - 323
+     - 68
+     - -614
+     - 194
      - 3, 0
    * - Hit unit, sort-only build
      - ``make synth-hit_sort``
-     - 9,820
+     - 9,821
      - 393
      - 0
      - 836
@@ -323,117 +323,74 @@ in square micrometres. A unit's worst slack is mostly that of a port path (see b
      - 3, 0
    * - Memory port, sort-only build
      - ``make synth-mem_sort``
-     - 12,696
-     - 2,381
+     - 11,815
+     - 2,542
      - 4
-     - 2,804
-     - -641
-     - 159
-     - -650
-     - 177
-     - 60, 0
+     - 2,748
+     - -629
+     - 67
+     - -635
+     - 131
+     - 53, 0
    * - Ray setup
      - ``make synth-setup``
-     - 34,334
-     - 7,608
+     - 39,042
+     - 7,502
      - 0
-     - 5,172
-     - 153
-     - 153
-     - 24
-     - 24
+     - 5,616
+     - 540
+     - 590
+     - 565
+     - 565
      - 0, 0
    * - FP32 library harness
      - ``make synth-fp``
-     - 9,075
-     - 1,273
+     - 10,646
+     - 1,227
      - 0
-     - 1,322
-     - -767
-     - 236
-     - -789
-     - 119
-     - 148, 0
+     - 1,468
+     - -771
+     - 467
+     - -795
+     - 431
+     - 140, 0
+
+No unit fails between registers. Every failing endpoint of a unit run is a port path, timed with the top's
+budget as Constraints explains.
 
 Paths that miss the clock
 -------------------------
 
-The tables group the failing endpoints of the netlist as written by cause. Synthesis trades the time that
-its estimate leaves for area, so these figures move between runs of nearly equal RTL. The box tester's
-bracket stage, for example, missed by 202 ps and 251 ps in two other runs of the full build with the same
-box tester, and by 278 ps in the run below.
-
-.. list-table:: Full build, ``make synth-full``
+.. list-table::
    :header-rows: 1
 
-   * - Cause
+   * - Build
      - Path
      - Worst slack
      - Endpoints
-   * - Box tester bracket stage
-     - ``u_span_pipe`` to ``widen_near_in`` and ``widen_far_in``
-     - -278
-     - 394
-   * - Box tester clip stages
-     - ``reduce_near`` to ``clip_entry`` and ``reduce_far`` to ``clip_exit``
-     - -114
-     - 107
-   * - Instance transformer
-     - the last stage of its ray setup's reciprocal (``u_setup.u_rcp_x``), the issue state's row select into
-       the first stage of the transform multipliers (``issue_state`` to ``u_dir_mul`` and ``u_org_mul``), and
-       the origin offset adder's normalize stage
-     - -107
-     - 51
-   * - FP32 stages in the box tester
-     - the slab subtraction's alignment and normalize stages (``g_diff_child[*]...u_sub``)
-     - -106
-     - 69
-   * - FP32 stages in the triangle tester
-     - the vertex subtraction's normalize stage (``g_rel_vertex[*]...u_sub``)
-     - -77
-     - 25
-   * - FP32 stages in the key generator
-     - the origin adders' alignment stage (``add_org`` and ``add_neg_min`` to ``g_add[*].u_add.s1_aligned``)
-     - -55
-     - 24
-   * - APB read
-     - ``paddr`` and ``psel`` to ``read_data_q`` of the context manager
-     - -43
-     - 7
-   * - FP32 stages of the ray setup in the scheduler's admission
-     - the reciprocal's last stage (``u_admit.u_setup.u_rcp_x``, ``u_rcp_y``)
-     - -26
-     - 6
-
-.. list-table:: Sort-only build, ``make synth-sort``
-   :header-rows: 1
-
-   * - Cause
-     - Path
-     - Worst slack
-     - Endpoints
-   * - APB read
-     - ``paddr`` to ``read_data_q`` of the context manager
-     - -74
-     - 14
-   * - FP32 stage in the key generator
-     - a multiplier's first stage (``g_mul[2].u_mul``, ``s1_part`` to ``s2_product``)
-     - -54
+   * - Full, netlist as written
+     - the node cache bank's install: ``compare_op`` through the tag compare, the choice of the way and the
+       decode of the set to the valid bits ``valid[set][way][context]``
+     - -6
+     - 512
+   * - Full, synthesis's estimate
+     - ``rst_n`` to ``m_axi_rready``, ``ray_ready`` and ``m_axi_arvalid``, through the reset's buffer tree and
+       the gate that holds each port low from the first cycle of a reset
+     - -8
      - 3
-   * - Packet writer fault record
-     - ``error_q_ctx`` of the writer to the address of its ``fault`` record (the ring base and size selected
-       by context, then the entry address)
-     - -17
-     - 2
+   * - Sort-only, netlist as written
+     - ``issue_ptr`` of the packet writer to its room register ``room1_q``: a subtraction of ring pointers
+       and the test against the entry mask
+     - -21
+     - 1
 
-Between registers, the unit runs fail only in the box tester (the bracket, widening and clip stages and a
-slab subtraction, -127 ps at 121 endpoints), the triangle tester (a plane subtraction into the edge
-multipliers, -73 ps at 4 endpoints) and the scheduler (the refill issue slot into its read address buffer,
--12 ps, and the ray setup's reciprocal, -1 ps). The other failing endpoints of the unit runs are port paths,
-timed with the top's budget as Constraints explains. The table gives the worst of each and the delay inside
-the unit. Every one is within the unit budgets but ``flush`` to ``flush_busy`` in the sort-only bin manager,
-which takes 255 ps against the 250 ps of a feed-through. No port path fails in the node cache, box tester,
-triangle tester, instance transformer or ray setup.
+The reset paths follow from the interface, which requires the AXI valids and readies, ``ray_ready`` and
+``irq`` to be low in every cycle in which ``rst_n`` is low, and from the constraint that times ``rst_n`` as
+arriving at 500 ps. The install path of the node cache is the write of the valid bits of the installed way,
+which the next lookup of the set must see, so it cannot be delayed like the replacement bits.
+
+The port paths of the unit runs are within the unit budgets. The table gives the worst of each and the delay
+inside the unit.
 
 .. list-table:: Port paths of the unit runs
    :header-rows: 1
@@ -444,47 +401,49 @@ triangle tester, instance transformer or ray setup.
      - Inside the unit
    * - ctx
      - the memory port's ``publish_*`` and ``mem_fault_valid`` and the ring's ``ring_wptr`` to the in-flight
-       counts, fault counts and ring gaps (input to register)
-     - -137
-     - 1,057 ps
+       counts, fault counts and the APB error register (input to register)
+     - -136
+     - 1,056 ps
    * - key
      - ``ray_data`` and ``init_done`` to the ``accept_*`` events, ``ray_ready`` and ``perf_intake_stall``
        (feed-through)
-     - -663
-     - 113 ps
+     - -639
+     - 89 ps
    * - bin, full build
-     - ``flush`` to ``flush_busy``, ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet``
-       (feed-through), and ``ray_valid`` to the intake's ``room`` (input to register)
-     - -608, -28
-     - 58 ps, about 950 ps
+     - ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet`` (feed-through)
+     - -591
+     - 41 ps
    * - bin, sort-only build
-     - the same paths
-     - -805, -11
-     - 255 ps, about 930 ps
+     - the same paths, and ``ray_valid`` to the intake's ``room`` (input to register)
+     - -592
+     - 42 ps
    * - hit
      - ``source_valid`` to ``source_ready`` (feed-through)
-     - -612
-     - 62 ps
+     - -614
+     - 64 ps
    * - mem
      - the valid-to-ready feed-throughs of the fill, spill and refill ports
      - -592
      - 42 ps
    * - mem, sort-only build
-     - ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready`` (feed-through), and ``ring`` and
-       ``ring_rptr`` to the writer's room, next-address and fault registers (input to register)
-     - -650, -160
-     - 100 ps, about 1,080 ps
+     - ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready`` (feed-through), and ``ring`` to the
+       writer's room and next-address registers (input to register)
+     - -635
+     - 85 ps
    * - sched
-     - ``head_count`` to ``take`` (feed-through), and ``pkt_valid`` to the admission order count (input to
-       register)
-     - -634, -87
-     - 84 ps, about 1,010 ps
+     - ``head_count`` to ``take`` (feed-through)
+     - -666
+     - 116 ps
+   * - tri
+     - ``hold`` to ``tri_credit`` and ``perf_tri_test`` (feed-through, the pop gate)
+     - -587
+     - 37 ps
    * - fp
      - the inputs to the first stages of the multiplier, the adder and the reciprocal, and ``a`` to
        ``widened`` through the combinational widening. The library is meant to sit behind registers
        where it is used, so these paths belong to the harness.
-     - -789
-     - 239 ps
+     - -795
+     - 245 ps
 
 The delay inside the unit is the slack's distance from the budget the shared constraints leave: a
 feed-through has -550 ps before any gate, and an input-to-register path about 920 ps.

@@ -355,16 +355,17 @@ the memory port, 15 of them control logic. Later draws took four rows, two of th
 unit whose tests passed: the scheduler, the box and triangle testers, the instance transformer, the hit unit
 and the ray setup (``m031`` to ``m054``, one draw with ``--each 4``), then the bin manager (``m055`` to
 ``m058``) and the node cache (``m059`` to ``m062``). The rows of the ray setup name the box and triangle
-tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Three rows of the
-first draw have left the table because their lines are gone (``m013``, ``m017`` and ``m021``), and one of the
-bin manager's (``m056``), whose line the watermark's hold rewrote. The runner follows a drawn line that edits
-above it have moved: to the line with the same text nearest to the drawn number, when no other line with that
-text is as near.
+tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Six rows have left
+the table because their lines are gone: ``m013``, ``m017`` and ``m021`` of the first draw, ``m056``, whose
+line the bin manager's watermark hold rewrote, ``m037``, the reset of the triangle tester's result register,
+which the range check on the output path replaced, and ``m047``, a compare of the order keys that the box
+tester's pairwise folds replaced. The runner follows a drawn line that edits above it have moved: to the line
+with the same text nearest to the drawn number, when no other line with that text is as near.
 
-.. list-table::
+.. list-table:: ``make mutants`` in the run of ``.ci/run``
    :header-rows: 1
 
-   * - Unit (``make mutants``)
+   * - Unit
      - Rows
      - Killed
      - Equivalent
@@ -407,14 +408,14 @@ text is as near.
      - 0
      - 0
    * - Box tester, ``rtl/box``
-     - 4
+     - 3
      - 1
      - 1
-     - 2
+     - 1
      - 0
    * - Triangle tester, ``rtl/tri``
-     - 4
-     - 4
+     - 3
+     - 3
      - 0
      - 0
      - 0
@@ -437,8 +438,8 @@ text is as near.
      - 0
      - 0
    * - Bin manager, ``rtl/bin``
-     - 4
      - 3
+     - 2
      - 1
      - 0
      - 0
@@ -448,52 +449,40 @@ text is as near.
      - 0
      - 0
      - 0
+   * - Total
+     - 56
+     - 49
+     - 6
+     - 1
+     - 0
+
+The whole table took 802 seconds on eight jobs of a loaded machine, 636 of them for the mutants after the
+baseline runs of the 38 named tests. No survivor is left and one row is waived.
 
 The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHIFT_MAX`` to ``<=`` in
 ``bhr_fp_mul``, where both arms of the select give a right shift of ``SHIFT_MAX`` at the boundary. ``m045``
 changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
 ``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
+``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box``) and ``m049`` (the default of ``result.data`` in
+``bhr_inst``, whose every field is assigned below it) are equivalent register for register, and eqy stops on
+the internal assertion described above in both, so the Yosys equivalence passes prove them. ``m058`` resets
+``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read only for an open
+list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
+store entries, 2 bins and one release slot.
 
-Two kills needed new checks. ``m035`` gives the upper y plane of a box node the rounding of a lower plane,
+The waived row is ``m040`` in ``bhr_box``, equivalent at the ports but not register for register. It lets a
+widened distance run past the infinities into NaN patterns, which the following minimum and maximum folds rank
+beyond the infinities, so entry and exit keep their values. Its status gives the argument.
+
+Three kills needed new checks. ``m035`` gives the upper y plane of a box node the rounding of a lower plane,
 which matters only when the scaled plane overflows. The ``box_limits`` vectors now contain an upper plane that
 overflows to infinity on each axis, for a ray that only the infinite plane keeps inside the box
 (``dv/box/gen_box_vectors.py``). ``m061`` stops marking a replay as waiting work in ``bhr_ncache``, so that a
 replay no longer goes ahead of a new lookup for the same tester. The node cache testbench now checks that
 rule in every cycle in which the two banks want one tester, and it counts those cycles in its summary.
-
-The two waived rows are in ``bhr_box``. Both mutants are equivalent at the ports but not register for
-register, and the status of each gives the argument. ``m040`` lets a widened distance run past the infinities
-into NaN patterns, which the following four-way minimum and maximum rank beyond the infinities. ``m047``
-changes a tie in ``max_of_four`` between two widened near distances, which are equal whenever their keys are.
-
-Three more rows are proved equivalent and are no longer on the known-issues list. ``m046`` (``exp <= -126``
-in ``scale_plane`` of ``bhr_box``) and ``m049`` (the default of ``result.data`` in ``bhr_inst``, whose every
-field is assigned below it) are equivalent register for register, but eqy stops on the internal assertion
-described above in the partition of the input queue (``u_queue``) of both units. They are proved by the
-Yosys equivalence passes with every module but ``bhr_box`` or ``bhr_inst`` a black box: 31,328 matched
-signals for ``m046`` and 6,906 for ``m049``, all proved. ``m058`` resets ``list_due`` of a bin list to 1. A
-list clears that bit when it opens, and the bit is read only for an open list, so the mutant is equivalent
-from reset on but not register for register. It is proved on the miter ``bhr_bin_lists_miter`` with 4
-store entries, 2 bins and one release slot. ``dprove`` matched the registers of the two copies by
-induction with one step and reported the networks equivalent. Both waivers stay with ``m040`` and ``m047``.
-
-In ``make mutants MUTANT_IDS="m046 m049 m058"`` with ``JOBS=2`` on the shared machine under a load of about
-15 to 20, the target took 5 min 26 s. The baseline of the five named tests (ten runs) passed, and the three
-mutants survived their tests and were proved equivalent: ``m049`` in 62 seconds, ``m058`` in 69 seconds and
-``m046`` in 234 seconds, tests included. The proof of ``m049`` took 50 seconds of eqy up to its error and 5
-seconds of the Yosys passes, that of ``m058`` 5 seconds to build the miter and 6 seconds of ``dprove``, and
-that of ``m046`` 77 seconds of eqy and 94 seconds of the Yosys passes. An earlier run of the same rows under
-a load of 20 to 40 took 746 seconds for the mutants, most of it the 427 seconds of the Yosys passes on
-``m046``. The other rows of the table were not run again.
-
-In the run of ``.ci/run`` on eight jobs, ``make mutants`` took 549 seconds: 50 killed, 3 proved
-equivalent, 2 waived and 2 listed survivors, with ``m056`` and ``m058`` not run because their lines could not
-be found. ``m056`` has since left the table, and the runner now finds ``m058``'s line.
-
-On two jobs of the shared eight-core machine, ``make mutants`` took 17 min 11 s over the table before
-``m021`` left it and before ``m045`` was marked equivalent: 3 min 25 s for the baseline runs of the 38 named
-tests and 13 min 45 s for the 60 mutants, the SAT proofs of ``m012`` and ``m054`` included. The SMT proofs now
-in use take 75 s for ``m012``, 48 s for ``m054`` and 4 min 34 s for ``m045``, run on their own.
+``m003`` writes the packet writer's tag RAM in every cycle. It changes a returned tag only when a failed entry
+was written while the next packet's beat stood on the port without a handshake, which ``mem_sort`` now sets up
+at its end, with eight entries in flight and with 16-ray entries.
 
 Two kills are narrow. The bound checker of ``bhr_key``, not the testbench's own scoreboard, caught ``m023``
 (one more invalid ray admitted than the queue holds), and only with seed 3 of ``key_full``. The mutant
@@ -837,7 +826,7 @@ of the 89 tests passed.
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
    * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
-     - 85.1% (target 75%)
+     - 85.2% (target 75%)
    * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
      - 0.1 beside 10.4 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
@@ -960,8 +949,9 @@ check the target.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1). They are the second design measured
-against the target, in which the high watermark counts only the rays in open lists, with the cache's tree
+These figures come from ``make perf`` (test ``perf_sort``, seed 1), run before the last pipeline changes of the
+testers and the hit unit. On the present RTL the same run reads 51,274 lines sorted against 48,995 bypassed,
+a cut of -4.7%. They are the second design measured against the target, in which the high watermark counts only the rays in open lists, with the cache's tree
 pseudo-LRU replacement. Both runs read 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory
 reads are a small part of the total.
 
@@ -1022,7 +1012,7 @@ rays, the lists of the rarest bins leave by age, and the flush at the end of the
 watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray
 goes to one bin, so its packets are the arrival order in groups of 16.
 
-Sorting still reads 4.4% more lines than the arrival order, because the arrival order is already coherent and
+Sorting still reads 4.4% (now 4.7%) more lines than the arrival order, because the arrival order is already coherent and
 the bins are coarse. A shader core issues the four samples of a tile one warp after another, so consecutive
 warps start at the same 32 neighbouring hit points and traverse the same instances. With the 64 keys of the
 driver's setting, a bin of average share gathers its 16 rays of one octant from an eighth of the room over
@@ -1092,8 +1082,8 @@ Box tester results
 
 These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,003 cycles with at least 823 rays
 open, in a run made before the bin manager counted only the rays of open lists against its watermark. The
-same test on the current design gives 85.1% busy, lookup ready low on 25.3% and 24.1% of the cycles, hit
-rates of 75.3% and 73.5% and 9.13 and 9.41 busy MSHRs in banks 0 and 1.
+same test on the current design gives 85.2% busy, lookup ready low on 26.2% and 23.3% of the cycles, hit
+rates of 74.3% and 73.0% and 9.15 and 9.28 busy MSHRs in banks 0 and 1.
 
 .. list-table::
    :header-rows: 1
@@ -2030,10 +2020,9 @@ by name with its reason.
 Results
 ~~~~~~~
 
-These figures come from one run of ``make coverage`` with ``JOBS=3`` and ``COVERAGE_ENFORCE=1`` on the
-design as it stands, from an empty build folder on a machine shared with other work, which took 1,574
-seconds. It built 29 models and ran 75 tests, and all of them passed. The Verilator builds took 3,842 of
-the 4,414 job seconds, the full build's top-level model alone 774.
+These figures come from ``make coverage`` with ``COVERAGE_ENFORCE=1`` in a run of ``.ci/run`` on eight jobs of
+a machine shared with other work, which took 830 seconds. It built 29 models and ran 75 tests, and all of them
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -2046,38 +2035,38 @@ the 4,414 job seconds, the full build's top-level model alone 774.
      - Cover points hit
    * - Full
      - 59
-     - 3,357 of 3,376 (99.4%)
-     - 989 of 998 (99.1%)
+     - 3,434 of 3,452 (99.5%)
+     - 1,033 of 1,042 (99.1%)
      - Met
      - 82 of 82
    * - Sort-only
      - 57
-     - 1,774 of 1,783 (99.5%)
-     - 551 of 554 (99.5%)
+     - 1,827 of 1,836 (99.5%)
+     - 597 of 600 (99.5%)
      - Met
      - 46 of 46
 
-The cover points hit fewer than ten times in a build are all top-level ones: a reset in traffic
-(``top_reset_in_traffic``, twice in the full build and once in the sort-only build), a ray in the first
+The cover points hit fewer than ten times in a build are mostly top-level ones: a reset in traffic
+(``top_reset_in_traffic``, once in the full build and 3 times in the sort-only build), a ray in the first
 cycle after a reset (``top_ray_after_reset``, 6 and 3), a PSLVERR (``top_apb_error``, once and 3 times),
 the interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
-(``mem_b_slverr`` and ``mem_b_decerr``, 7 and 9). In the full build ``top_apb_error`` and ``top_irq`` are
-hit only by the checks written for them in ``full_commit`` and ``full_errors``.
+(``mem_b_slverr`` and ``mem_b_decerr``, 9 and 5). In the full build ``top_apb_error`` and ``top_irq`` are
+hit only by the checks written for them in ``full_commit`` and ``full_errors``, and in the sort-only build
+``top_reset_in_traffic`` only by ``sort_reset``, which resets in a cycle with a ray on the port.
 
 Before the tests without a design module and the repeated runs were left out, the target built 32 models
-and ran 80 tests, and it took 616 seconds with ``JOBS=8`` inside ``.ci/run``. The target has not been timed
-in CI since. The two repeated runs were run once more and merged with the rest, and the line, branch and
-cover point figures did not change. The three design-free tests have no point in the design files.
+and ran 80 tests. The two repeated runs were run once more and merged with the rest, and the line, branch
+and cover point figures did not change. The three design-free tests have no point in the design files.
 
 Of the units, only ``bhr_mem`` is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
 there are the packet writer's arms of the write arbitration, which the full build has no writer to take,
 and in the sort-only build the traversal's read arms, for the same reason. The packet writer is not
 instantiated in the full build, so it is measured only in the sort-only build. The other lines not
-reached are in the box tester (3), the node cache (5) and the scheduler (3). The missed points are
+reached are in the box tester (2), the node cache (5) and the scheduler (3). The missed points are
 listed in ``missed_full.txt`` and ``missed_sort.txt``.
 
 Verilator measures only procedural code and conditional operators, so a continuous assignment without
-a conditional operator has no line point, and the lines measured (3,376 in the full build) are about a
+a conditional operator has no line point, and the lines measured (3,452 in the full build) are about a
 quarter of the code lines of the design files. Toggle coverage is not measured. The cover properties of
 the proof checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``) run
 only in the ``formal_*`` tests of the simulator and are not in these runs.

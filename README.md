@@ -43,10 +43,10 @@ the full build (0) or the sort-only build (1).
   only its own context's lines.
 - A box tester (one 4-wide node per cycle, exact dequantization, a slab test rounded outward so that no
   child that float64 hits is culled over the whole FP32 range), a watertight FP32 triangle tester (one
-  triangle per cycle, 40 cycles deep) and an instance transformer.
+  triangle per cycle, 39 cycles deep) and an instance transformer.
 - Closest hit per slot with a fixed tie rule, candidate and verdict ports for non-opaque triangles and
-  procedural leaves, a fixed bound on the end of an aborted ray that waits for a verdict, and results out of
-  order by tag.
+  procedural leaves, fixed bounds on a verdict's wait under continuous triangle results and on the end of an
+  aborted ray that waits for a verdict, and results out of order by tag.
 - One AXI4 128-bit master with 6-bit IDs. Errors end the affected rays with FAULT and never hang.
 - The sort-only build's packet writer, with one descriptor ring per context.
 - FIFOs over 4,096 bits keep their entries in the RAM wrapper, which maps them onto the PDK's macros.
@@ -68,8 +68,8 @@ software is `include/bhr_regs.h`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.1% | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -4.4% (sorting reads more) | `make perf` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.2% | `make test TESTS=full_perf_box` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -4.7% (sorting reads more) | `make perf` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
@@ -77,37 +77,35 @@ software is `include/bhr_regs.h`.
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.4% / 99.5%, branches 99.1% / 99.5% | `make coverage` |
-| Formal proofs | every proof passes | 26 of 27 tasks pass, `bhr_ctx.prove` open | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 58 rows: 50 killed, 3 proved equivalent, 2 waived, 3 open (below) | `make mutants` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
+| Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
-The full build has 998,266 cells, 193,893 registers and 205 macros in 214,656 um2, the sort-only build
-483,851 cells, 68,724 registers and 45 macros in 114,742 um2. By synthesis's own layout estimate the full
-build meets 400 MHz with 5 ps to spare and the sort-only build misses by 22 ps. On the written netlist they
-miss by 278 ps and 74 ps. One unit, the FP32 adder, was placed and routed with no violations (`make pnr`).
+The full build has 1,047,151 cells, 195,597 registers and 205 macros in 219,424 um2, the sort-only build
+493,604 cells, 68,631 registers and 45 macros in 115,311 um2. On the written netlist the full build misses
+400 MHz by 6 ps and the sort-only build by 21 ps, and synthesis's own layout estimate meets it in the
+sort-only build and misses it by 8 ps in the full build. One unit, the FP32 adder, was placed and routed with
+no violations (`make pnr`).
 
 ## Known issues
 
 - Sorting does not reach its target. With the release rules as specified (bins fill to 16 rays, the
-  watermark counts only the rays of open lists) sorting reads 4.4% more node lines than bypass on the team
+  watermark counts only the rays of open lists) sorting reads 4.7% more node lines than bypass on the team
   scene's bounce rays. The shader's tile order is already coherent, and the driver's 64 keys group rays of
   one octant from an eighth of the room, whose paths part below the top of the tree. Two designs of the
   release rules were measured (`doc/verification.rst`, Performance).
-- The triangle tester is 40 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
-  three cycles and multiplies of four at 400 MHz, its chain of five adds, three multiplies and a reciprocal
-  cannot be shorter (`doc/tri.rst`).
-- Timing at 400 MHz is not closed. On the written netlist the full build misses by 278 ps, in the box
-  tester's bracket and clip stages, the instance transformer's reciprocal and row select and FP32
-  subtraction stages, and the sort-only build by 74 ps, in the APB read path (`doc/timing.rst`).
-- `bhr_ctx.prove` is open. The unbounded proof of the context manager's commit rule finds a counterexample in
-  which the ring pointers move for a packet whose rays are no longer counted. The memory port never does that,
-  but the harness does not state it yet.
-- Three mutants (m046, m049, m058) survive. Each reads as equivalent, but no proof has finished
-  (`doc/verification.rst`, Mutants).
-- A verdict taken behind one that settles an aborted ray's owed verdict after its result was taken waits for
-  a cycle without a slot release, so under a traversal result taken in every cycle it has no fixed bound
-  (`doc/hit.rst`).
+- The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
+  three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
+  multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
+- Timing at 400 MHz is not quite closed after two rounds of RTL fixes. On the written netlist the full build
+  misses by 6 ps at 512 endpoints, in the node cache's install write of the valid bits, and the sort-only
+  build by 21 ps at one register of the packet writer's room check. By synthesis's layout estimate the full
+  build misses by 8 ps on the paths from `rst_n` to the output ports that the reset holds low. Runs of
+  nearly equal RTL moved these figures by up to 100 ps (`doc/timing.rst`).
+- A verdict's wait has a fixed bound (41 cycles) except behind the owed verdict of an aborted ray whose result
+  was already taken. That verdict's slot release waits for a cycle without another release on `slot_free`,
+  so under a traversal result taken in every cycle the verdict behind it has no fixed bound (`doc/hit.rst`).
 - Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
   one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
 - The specification does not say whether a flush covers rays that the intake accepted before the flush but
@@ -115,3 +113,6 @@ miss by 278 ps and 74 ps. One unit, the FP32 adder, was placed and routed with n
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
 - Only one small unit has been placed and routed; neither build has a layout.
+- `.ci/run` took 42 minutes on a loaded eight-core machine, past its half-hour aim: about 12 minutes for
+  the first stage, then 4 for `make perf`, 14 for `make coverage`, 2 for `make formal` and 13 for
+  `make mutants`.
