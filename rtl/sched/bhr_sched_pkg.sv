@@ -219,16 +219,13 @@ package bhr_sched_pkg;
     return AREA_W'(slot) * AREA_W'(stride);
   endfunction
 
-  function automatic addr_t area_address(addr_t base, logic [AREA_W-1:0] area,
-                                         logic [GROUP_W-1:0] group);
-    logic [AREA_W-1:0] offset;
-    offset = area + AREA_W'(group);
+  function automatic addr_t offset_address(addr_t base, logic [AREA_W-1:0] offset);
     return base + ADDR_W'({offset, {GROUP_BYTES_W{1'b0}}});
   endfunction
 
-  function automatic addr_t group_address(addr_t base, logic [GROUP_W-1:0] stride,
-                                          logic [SLOT_W-1:0] slot, logic [GROUP_W-1:0] group);
-    return area_address(base, area_of(stride, slot), group);
+  function automatic addr_t area_address(addr_t base, logic [AREA_W-1:0] area,
+                                         logic [GROUP_W-1:0] group);
+    return offset_address(base, area + AREA_W'(group));
   endfunction
 
   function automatic logic fault_event(event_e kind, logic [1:0] arg);

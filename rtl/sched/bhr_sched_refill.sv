@@ -112,7 +112,7 @@ module bhr_sched_refill
 
   assign read_request = '{
           id: AXI_ID_W'(AXI_RID_REFILL_BASE) + AXI_ID_W'(area_id),
-          addr: spill_base + ADDR_W'({area_offset, {GROUP_BYTES_W{1'b0}}})
+          addr: offset_address(spill_base, area_offset)
       };
 
   // Skid buffer, so that the read address channel's ready reaches no further than a register
