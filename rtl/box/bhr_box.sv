@@ -173,31 +173,6 @@ module bhr_box
     return denormal ? wide : narrow;
   endfunction
 
-  // Order of FP32 values that are never NaN, with both zeros equal. The magnitudes are compared once
-  // and the signs select the answer last, so that the compare starts straight from the registers.
-  function automatic logic below(fp32_t a, fp32_t b);
-    logic smaller_mag;
-    logic same_mag;
-    logic both_zero;
-    smaller_mag = a[FP_W-2:0] < b[FP_W-2:0];
-    same_mag    = a[FP_W-2:0] == b[FP_W-2:0];
-    both_zero   = a[FP_W-2:0] == '0 && b[FP_W-2:0] == '0;
-    if (a[FP_W-1] != b[FP_W-1]) return a[FP_W-1] && !both_zero;
-    if (a[FP_W-1]) return !smaller_mag && !same_mag;
-    return smaller_mag;
-  endfunction
-
-  // Larger and smaller of two, keeping the first on a tie. A chain max(max(max(a, b), c), d) keeps
-  // the first of its largest operands, and so does max(max(a, b), max(c, d)), so the folds may pair
-  // the operands and still match the chain to the sign of a zero.
-  function automatic fp32_t larger(fp32_t a, fp32_t b);
-    return below(a, b) ? b : a;
-  endfunction
-
-  function automatic fp32_t smaller(fp32_t a, fp32_t b);
-    return below(b, a) ? b : a;
-  endfunction
-
   function automatic fp32_t pick_axis(vec3_t value, int axis);
     case (axis)
       0:       return value.x;
@@ -731,8 +706,8 @@ module bhr_box
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
       for (int a = 0; a < 3; a++) begin
-        axis_near[c][a] = smaller(merge_near[c][a][0], merge_near[c][a][1]);
-        axis_far[c][a]  = larger(merge_far[c][a][0], merge_far[c][a][1]);
+        axis_near[c][a] = fp_min(merge_near[c][a][0], merge_near[c][a][1]);
+        axis_far[c][a]  = fp_max(merge_far[c][a][0], merge_far[c][a][1]);
       end
     end
   end
@@ -796,17 +771,19 @@ module bhr_box
     end
   end
 
-  // Stage 15: fold the axes in pairs, x with y and z with the ray interval
+  // Stage 15: fold the axes in pairs, x with y and z with the ray interval. fp_max and fp_min keep
+  // the first operand on a tie, as a chain max(max(max(a, b), c), d) keeps the first of its largest
+  // operands, so the pairs match the chain to the sign of a zero.
 
   fp32_t [CHILDREN-1:0][1:0] pair_near;
   fp32_t [CHILDREN-1:0][1:0] pair_far;
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      pair_near[c][0] = larger(reduce_near[c][0], reduce_near[c][1]);
-      pair_near[c][1] = larger(reduce_near[c][2], reduce_fwd.ray.tmin);
-      pair_far[c][0]  = smaller(reduce_far[c][0], reduce_far[c][1]);
-      pair_far[c][1]  = smaller(reduce_far[c][2], reduce_closest);
+      pair_near[c][0] = fp_max(reduce_near[c][0], reduce_near[c][1]);
+      pair_near[c][1] = fp_max(reduce_near[c][2], reduce_fwd.ray.tmin);
+      pair_far[c][0]  = fp_min(reduce_far[c][0], reduce_far[c][1]);
+      pair_far[c][1]  = fp_min(reduce_far[c][2], reduce_closest);
     end
   end
 
@@ -838,8 +815,8 @@ module bhr_box
 
   always_comb begin
     for (int c = 0; c < CHILDREN; c++) begin
-      fold_entry[c] = larger(fold_near[c][0], fold_near[c][1]);
-      fold_exit[c]  = smaller(fold_far[c][0], fold_far[c][1]);
+      fold_entry[c] = fp_max(fold_near[c][0], fold_near[c][1]);
+      fold_exit[c]  = fp_min(fold_far[c][0], fold_far[c][1]);
     end
   end
 
