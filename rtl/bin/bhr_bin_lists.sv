@@ -69,6 +69,9 @@ module bhr_bin_lists
   localparam int CLASS_HWM = RELEASES + 2;
   localparam int CLASS_FLUSH = RELEASES + 3;
   localparam int CLASS_COMMIT = RELEASES + 4;
+  // Numbers of deadline groups one pick can empty, every value of the select's width
+  localparam int EMPTIED_W = $clog2(RELEASES + 1);
+  localparam int EMPTIED_COUNTS = 1 << EMPTIED_W;
 
   // Deadline queue: the low bits of each cycle in which lists became due, oldest first
   localparam int DUE_W = 8;
@@ -371,10 +374,10 @@ module bhr_bin_lists
   logic [DUE_PTR_W-1:0]            due_rptr;
   logic [  DUE_PTR_W:0]            due_count;
   logic                            due_push;
-  logic [$clog2(RELEASES+1)-1:0]   due_emptied;
-  logic [ RELEASES:0][DUE_PTR_W:0] pops_if;
-  logic [ RELEASES:0][DUE_PTR_W-1:0] rptr_if;
-  logic [ RELEASES:0][DUE_PTR_W:0] count_if;
+  logic [   EMPTIED_W-1:0]                    due_emptied;
+  logic [EMPTIED_COUNTS-1:0][  DUE_PTR_W:0]   pops_if;
+  logic [EMPTIED_COUNTS-1:0][DUE_PTR_W-1:0]   rptr_if;
+  logic [EMPTIED_COUNTS-1:0][  DUE_PTR_W:0]   count_if;
   logic [ RELEASES-1:0][DUE_W-1:0] due_head;
   logic [ RELEASES-1:0]            due_head_valid;
 
@@ -603,14 +606,14 @@ module bhr_bin_lists
   always_comb begin
     logic [DUE_PTR_W:0] retired;
     retired = (DUE_PTR_W + 1)'(due_rptr - class_base_q);
-    for (int e = 0; e <= RELEASES; e++) begin
+    for (int e = 0; e < EMPTIED_COUNTS; e++) begin
       pops_if[e] = ((DUE_PTR_W + 1)'(e) > retired) ? (DUE_PTR_W + 1)'(e) - retired : '0;
       rptr_if[e] = due_rptr + DUE_PTR_W'(pops_if[e]);
       count_if[e] = due_count + (DUE_PTR_W + 1)'(due_push) - pops_if[e];
     end
     due_emptied = '0;
     for (int k = 0; k < RELEASES; k++) begin
-      if (class_head_valid_q[k] && !overflow[k]) due_emptied = $clog2(RELEASES + 1)'(k + 1);
+      if (class_head_valid_q[k] && !overflow[k]) due_emptied = EMPTIED_W'(k + 1);
     end
   end
 
