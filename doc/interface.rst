@@ -674,8 +674,8 @@ and takes effect at a commit. The other registers act at once.
    * - 0x1C
      - HASH_MASK
      - shadow
-     - 0x1FFFF
-     - Mask applied to the 17-bit sort key
+     - 0x1FFFFF
+     - Mask applied to the 21-bit sort key
    * - 0x20
      - BIN_RANGE
      - shadow
@@ -839,11 +839,24 @@ FP32 operations are those of the arithmetic section, in round to nearest even.
    negative.
 4. ``face`` (2 bits) is the axis of the largest direction magnitude, 0 for x, 1 for y, 2 for z. Magnitudes are
    compared as the unsigned integers in bits 30:0, and a tie goes to the lower axis.
-5. ``key = {face, octant, morton}`` (17 bits), ``masked = key AND HASH_MASK``.
-6. With ``w`` = log2 range size from BIN_RANGE, ``fold`` is the XOR of the ``w``-bit fields of ``masked``
+5. ``u`` and ``v`` (2 bits each) are the face coordinates, the magnitudes of the two other components
+   relative to the dominant one in four equal steps. With ``m`` the dominant axis and (``a``, ``b``) the
+   other two, (y, z) for face 0, (z, x) for face 1 and (x, y) for face 2, ``u`` is the number of ``k`` in
+   {1, 2, 3} for which ``4 |d_a| >= k |d_m|`` holds exactly, and ``v`` the same for ``b``.
+6. ``key = {v, u, face, octant, morton}`` (21 bits: ``v`` in bits 20:19, ``u`` in 18:17, ``face`` in 16:15,
+   ``octant`` in 14:12), ``masked = key AND HASH_MASK``.
+7. With ``w`` = log2 range size from BIN_RANGE, ``fold`` is the XOR of the ``w``-bit fields of ``masked``
    starting at bit 0 (the last field is zero-extended), or zero when ``w`` is zero.
-7. ``bin = (BIN_BASE + fold) mod B``, where B is the bin count of the build. In bypass mode ``bin = BIN_BASE mod
+8. ``bin = (BIN_BASE + fold) mod B``, where B is the bin count of the build. In bypass mode ``bin = BIN_BASE mod
    B``.
+
+The face coordinates are compared without rounding. A magnitude is read from bits 30:0 as ``M x 2^E``, with
+the 24-bit significand ``M`` (the fraction field, plus ``2^23`` when the exponent field ``e`` is not zero) and
+``E = max(e, 1)``, so a subnormal component is exact and an infinity counts as a value above every finite one.
+Then ``4 |d_a| >= k |d_m|`` is ``M_a x 2^(E_a - E_m + 2) >= k x M_m``. Because ``|d_a|`` is at most ``|d_m|``,
+``E_a`` is at most ``E_m``, and for ``E_m - E_a`` of 3 or more the comparison is false for every ``k``. So a
+ratio that falls exactly on a step boundary takes the upper step, a component of either zero gives 0, and a
+component equal in magnitude to the dominant one gives 3.
 
 Lists and releases
 ~~~~~~~~~~~~~~~~~~

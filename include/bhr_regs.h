@@ -118,9 +118,9 @@
 #define BHR_GRID_Z_MASK         0x00000700u
 #define BHR_GRID_RESET          0x00000444u
 
-/* HASH_MASK, 17-bit sort key */
-#define BHR_HASH_MASK_MASK      0x0001FFFFu
-#define BHR_HASH_MASK_RESET     0x0001FFFFu
+/* HASH_MASK, 21-bit sort key */
+#define BHR_HASH_MASK_MASK      0x001FFFFFu
+#define BHR_HASH_MASK_RESET     0x001FFFFFu
 
 /* BIN_RANGE */
 #define BHR_BIN_RANGE_BASE_SHIFT 0u
