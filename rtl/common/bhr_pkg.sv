@@ -319,7 +319,19 @@ package bhr_pkg;
   localparam int GRID_BITS_MAX = 4;
   localparam int GRID_FIELD_W = 3;
   localparam int MORTON_W = 3 * GRID_BITS_MAX;
-  localparam int KEY_W = MORTON_W + 3 + 2;
+  localparam int OCTANT_W = 3;
+  localparam int FACE_W = 2;
+  localparam int FACE_COORD_W = 2;
+
+  typedef struct packed {
+    logic [FACE_COORD_W-1:0] v;
+    logic [FACE_COORD_W-1:0] u;
+    logic [FACE_W-1:0]       face;
+    logic [OCTANT_W-1:0]     octant;
+    logic [MORTON_W-1:0]     morton;
+  } sort_key_t;
+
+  localparam int KEY_W = $bits(sort_key_t);
 
   // Banked per-context configuration (one copy per epoch)
   typedef struct packed {

@@ -68,7 +68,7 @@ module bhr_ctx_context
     32'h0000_ffff,  // AGE_LIMIT
     32'h0000_0003,  // RELEASE
     32'h0000_07ff,  // BIN_RANGE
-    32'h0001_ffff,  // HASH_MASK
+    32'h001f_ffff,  // HASH_MASK
     32'h0000_0777,  // GRID
     {3{32'hffff_ffff}},  // RCP_EXT
     {3{32'hffff_ffff}}  // SCENE_MIN
@@ -83,7 +83,7 @@ module bhr_ctx_context
     32'h0000_0400,  // AGE_LIMIT
     32'h0000_0000,  // RELEASE
     32'h0000_0600,  // BIN_RANGE
-    32'h0001_ffff,  // HASH_MASK
+    32'h001f_ffff,  // HASH_MASK
     32'h0000_0444,  // GRID
     {3{FP_ONE}},  // RCP_EXT
     {3{FP_POS_ZERO}}  // SCENE_MIN

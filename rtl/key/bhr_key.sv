@@ -17,6 +17,10 @@ module bhr_key
   // Cycles after acceptance at which each step starts
   localparam int CHECK_STAGE = 1;
   localparam int ADD_STAGE = 2;
+  localparam int SELECT_STAGE = CHECK_STAGE + 1;
+  localparam int SCALE_STAGE = SELECT_STAGE + 1;
+  localparam int COMPARE_STAGE = SCALE_STAGE + 1;
+  localparam int COORD_STAGE = COMPARE_STAGE + 1;
   localparam int MUL_STAGE = ADD_STAGE + FP_ADD_LAT;
   localparam int FIX_STAGE = MUL_STAGE + FP_MUL_LAT;
   localparam int KEY_STAGE = FIX_STAGE + FP_FIX_LAT;
@@ -34,17 +38,46 @@ module bhr_key
   localparam int BIN_SEL_W = $clog2(BINS);
   localparam int FOLD_W = 7;
 
+  // Widths of a significand and of the face coordinate operands, which reach 4 x M
+  localparam int SIG_W = FP_MAN_W + 1;
+  localparam int COORD_OPERAND_W = SIG_W + 2;
+
   typedef struct packed {
-    logic [CTX_W-1:0] ctx;
-    logic             epoch;
-    logic [1:0]       face;
-    logic [2:0]       octant;
+    logic [CTX_W-1:0]        ctx;
+    logic                    epoch;
+    logic [FACE_W-1:0]       face;
+    logic [OCTANT_W-1:0]     octant;
+    logic [FACE_COORD_W-1:0] u;
+    logic [FACE_COORD_W-1:0] v;
   } tag_t;
+
+  typedef struct packed {
+    logic [SIG_W-1:0] significand;
+    logic [7:0]       exponent;
+  } magnitude_t;
 
   function automatic logic [GRID_FIELD_W-1:0] clamp_grid(logic [GRID_FIELD_W-1:0] bits);
     if (bits < GRID_FIELD_W'(GRID_BITS_MIN)) return GRID_FIELD_W'(GRID_BITS_MIN);
     if (bits > GRID_FIELD_W'(GRID_BITS_MAX)) return GRID_FIELD_W'(GRID_BITS_MAX);
     return bits;
+  endfunction
+
+  // Split bits 30:0 into M and E, with E = 1 for a subnormal so that M x 2^E stays exact
+  function automatic magnitude_t split_magnitude(logic [30:0] bits);
+    magnitude_t result;
+    result.significand = {bits[30:FP_MAN_W] != '0, bits[FP_MAN_W-1:0]};
+    result.exponent = (bits[30:FP_MAN_W] == '0) ? 8'd1 : bits[30:FP_MAN_W];
+    return result;
+  endfunction
+
+  // Count the steps k in 1 to 3 with scaled >= k x M_m
+  function automatic logic [FACE_COORD_W-1:0] count_steps(
+      logic [COORD_OPERAND_W-1:0] scaled, logic [COORD_OPERAND_W-1:0] once,
+      logic [COORD_OPERAND_W-1:0] twice, logic [COORD_OPERAND_W-1:0] thrice);
+    if (scaled >= thrice) return 2'd3;
+    if (scaled >= twice) return 2'd2;
+    if (scaled >= once) return 2'd1;
+    return 2'd0;
   endfunction
 
   // XOR of the width-bit fields of the key, the last one zero-extended
@@ -157,6 +190,8 @@ module bhr_key
     s1_tag.ctx = s1_ray.ctx;
     s1_tag.epoch = s1_epoch;
     s1_tag.octant = {s1_ray.dir.z[31], s1_ray.dir.y[31], s1_ray.dir.x[31]};
+    s1_tag.u = '0;
+    s1_tag.v = '0;
     if ((mag_x >= mag_y) && (mag_x >= mag_z)) s1_tag.face = 2'd0;
     else if (mag_y >= mag_z) s1_tag.face = 2'd1;
     else s1_tag.face = 2'd2;
@@ -214,10 +249,97 @@ module bhr_key
       .out_data(ray_last)
   );
 
+  logic [FACE_COORD_W-1:0] coord_u;
+  logic [FACE_COORD_W-1:0] coord_v;
+
   always_ff @(posedge clk) begin
     stage_tag[ADD_STAGE] <= s1_tag;
     for (int s = ADD_STAGE + 1; s <= LAST_STAGE; s++) stage_tag[s] <= stage_tag[s-1];
+    stage_tag[COORD_STAGE].u <= coord_u;
+    stage_tag[COORD_STAGE].v <= coord_v;
   end
+
+  // Select the dominant axis m and the face axes a and b
+  logic [2:0][30:0] select_mag;
+  logic [30:0] select_m;
+  logic [30:0] select_a;
+  logic [30:0] select_b;
+  logic [FACE_W-1:0] select_face;
+
+  always_ff @(posedge clk) begin
+    select_mag <= {s1_ray.dir.z[30:0], s1_ray.dir.y[30:0], s1_ray.dir.x[30:0]};
+  end
+
+  assign select_face = stage_tag[SELECT_STAGE].face;
+
+  always_comb begin
+    case (select_face)
+      2'd0: begin
+        select_m = select_mag[0];
+        select_a = select_mag[1];
+        select_b = select_mag[2];
+      end
+      2'd1: begin
+        select_m = select_mag[1];
+        select_a = select_mag[2];
+        select_b = select_mag[0];
+      end
+      default: begin
+        select_m = select_mag[2];
+        select_a = select_mag[0];
+        select_b = select_mag[1];
+      end
+    endcase
+  end
+
+  // Split into significand and exponent
+  magnitude_t scale_m;
+  magnitude_t scale_a;
+  magnitude_t scale_b;
+
+  always_ff @(posedge clk) begin
+    scale_m <= split_magnitude(select_m);
+    scale_a <= split_magnitude(select_a);
+    scale_b <= split_magnitude(select_b);
+  end
+
+  // Form k x M_m and shift M_a and M_b by 2 - (E_m - E_a); a gap of 3 or more gives 0
+  logic [7:0] gap_a;
+  logic [7:0] gap_b;
+  logic [COORD_OPERAND_W-1:0] scaled_a;
+  logic [COORD_OPERAND_W-1:0] scaled_b;
+  logic [COORD_OPERAND_W-1:0] m_once;
+  logic [COORD_OPERAND_W-1:0] m_twice;
+  logic [COORD_OPERAND_W-1:0] m_thrice;
+
+  assign gap_a = scale_m.exponent - scale_a.exponent;
+  assign gap_b = scale_m.exponent - scale_b.exponent;
+
+  always_comb begin
+    scaled_a = '0;
+    if (gap_a < 8'd3) scaled_a = COORD_OPERAND_W'(scale_a.significand) << (2'd2 - gap_a[1:0]);
+    scaled_b = '0;
+    if (gap_b < 8'd3) scaled_b = COORD_OPERAND_W'(scale_b.significand) << (2'd2 - gap_b[1:0]);
+    m_once   = COORD_OPERAND_W'(scale_m.significand);
+    m_twice  = m_once << 1;
+    m_thrice = m_once + m_twice;
+  end
+
+  // Compare against the three steps
+  logic [COORD_OPERAND_W-1:0] compare_a;
+  logic [COORD_OPERAND_W-1:0] compare_b;
+  logic [COORD_OPERAND_W-1:0] compare_once;
+  logic [COORD_OPERAND_W-1:0] compare_thrice;
+
+  always_ff @(posedge clk) begin
+    compare_a <= scaled_a;
+    compare_b <= scaled_b;
+    compare_once <= m_once;
+    compare_thrice <= m_thrice;
+  end
+
+  assign coord_u = count_steps(compare_a, compare_once, compare_once << 1, compare_thrice);
+  assign coord_v = count_steps(compare_b, compare_once, compare_once << 1, compare_thrice);
 
   // Subtract the scene minimum
   vec3_t add_org;
@@ -311,7 +433,13 @@ module bhr_key
       morton[3*i+1] = aligned[1][i];
       morton[3*i]   = aligned[2][i];
     end
-    key = {stage_tag[KEY_STAGE].face, stage_tag[KEY_STAGE].octant, morton};
+    key = {
+      stage_tag[KEY_STAGE].v,
+      stage_tag[KEY_STAGE].u,
+      stage_tag[KEY_STAGE].face,
+      stage_tag[KEY_STAGE].octant,
+      morton
+    };
   end
 
   always_ff @(posedge clk) begin
