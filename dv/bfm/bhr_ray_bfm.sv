@@ -15,6 +15,7 @@ module bhr_ray_bfm
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int KEY_FACES = 3;
   localparam int KEY_OCTANTS = 8;
+  localparam int KEY_STEPS = 4;
 
   typedef struct {
     ray_t ray;
@@ -22,11 +23,12 @@ module bhr_ray_bfm
     logic warp_end;
   } queued_ray_t;
 
-  // One sort key of the generator: an origin cell, an octant and a major axis
+  // One sort key of the generator: an origin cell, an octant, a major axis and its face coordinates
   typedef struct {
     int unsigned cell_index[3];
     int unsigned octant;
     int unsigned face;
+    int unsigned face_step[2];
   } ray_key_t;
 
   // Kinds of invalid ray
@@ -173,21 +175,35 @@ module bhr_ray_bfm
     key.cell_index[axis] = $urandom_range((1 << grid_bits) - 1, 0);
     key.octant = $urandom_range(KEY_OCTANTS - 1, 0);
     key.face   = $urandom_range(KEY_FACES - 1, 0);
+    key.face_step[0] = $urandom_range(KEY_STEPS - 1, 0);
+    key.face_step[1] = $urandom_range(KEY_STEPS - 1, 0);
     return key;
   endfunction
 
-  // A ray whose origin lies well inside the key's cell, so that rounding cannot move it
+  // A ray whose origin lies well inside the key's cell, so that rounding cannot move it. The minor
+  // components keep a tenth of a step from the face coordinates' step boundaries for the same reason.
   function automatic ray_t key_ray(ray_key_t key, int ctx);
     ray_t ray;
     fp32_t org[3];
     fp32_t dir[3];
     real cell_size;
+    real dominant;
     real magnitude;
+    int minor;
     for (int axis = 0; axis < 3; axis++) begin
       cell_size = scene_extent[axis] / real'(1 << grid_bits);
       org[axis] = sf_from_real(
           scene_low[axis] + cell_size * (real'(key.cell_index[axis]) + 0.1 + 0.8 * uniform()));
-      magnitude = (axis == int'(key.face)) ? 1.0 + uniform() : 0.05 + 0.9 * uniform();
+    end
+
+    // place the dominant axis, then the two others in cyclic order
+    dominant = 1.0 + uniform();
+    for (int axis = 0; axis < 3; axis++) begin
+      minor = (axis - int'(key.face) + 3) % 3;
+      if (minor == 0) magnitude = dominant;
+      else
+        magnitude = dominant * (real'(key.face_step[minor-1]) + 0.1 + 0.8 * uniform()) /
+            real'(KEY_STEPS);
       if (key.octant[axis]) magnitude = -magnitude;
       dir[axis] = sf_from_real(magnitude);
     end

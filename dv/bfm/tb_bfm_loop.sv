@@ -475,8 +475,8 @@ module tb_bfm_loop;
     burst_rays = 0.0;
     for (int w = 0; w < 50; w++) begin
       ray_t rays[$];
-      logic [KEY_W-1:0] keys[$];
-      logic [KEY_W-1:0] key;
+      model_key_t keys[$];
+      model_key_t key;
       logic found;
       u_ray.invalid_percent = 0;
       u_ray.queue_coherent_warp(0);

@@ -401,7 +401,7 @@ package bhr_model_pkg;
   endfunction
 
   function automatic ctx_cfg_t cfg_reset();
-    return cfg_from_regs(0, 0, 0, FP_ONE, FP_ONE, FP_ONE, 32'h444, 32'h1ffff, 32'h600, 0, 32'h400,
+    return cfg_from_regs(0, 0, 0, FP_ONE, FP_ONE, FP_ONE, 32'h444, 32'h1fffff, 32'h600, 0, 32'h400,
                          0, 0);
   endfunction
 
@@ -411,12 +411,42 @@ package bhr_model_pkg;
     return int'(bits);
   endfunction
 
-  function automatic logic [KEY_W-1:0] sort_key(ray_t ray, ctx_cfg_t cfg);
+  // Sort key of the specification, wider than the design's key field until the design carries it
+  localparam int MODEL_KEY_W = 21;
+  typedef logic [MODEL_KEY_W-1:0] model_key_t;
+
+  // Number of k in {1, 2, 3} with 4 |minor| >= k |dominant|, compared exactly
+  function automatic logic [1:0] face_step(fp32_t minor, fp32_t dominant);
+    logic [23:0] sig_minor;
+    logic [23:0] sig_dominant;
+    int exp_minor;
+    int exp_dominant;
+    int shift;
+    logic [27:0] lhs;
+    logic [1:0] count;
+    sig_minor = {minor[30:23] != 8'h00, minor[22:0]};
+    sig_dominant = {dominant[30:23] != 8'h00, dominant[22:0]};
+    exp_minor = (minor[30:23] == 8'h00) ? 1 : int'(minor[30:23]);
+    exp_dominant = (dominant[30:23] == 8'h00) ? 1 : int'(dominant[30:23]);
+    shift = exp_minor - exp_dominant + 2;
+    if (shift < 0) return 2'd0;
+    lhs = 28'(sig_minor) << shift;
+    count = 2'd0;
+    for (int k = 1; k <= 3; k++) begin
+      if (lhs >= 28'(k) * 28'(sig_dominant)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic model_key_t sort_key(ray_t ray, ctx_cfg_t cfg);
     logic [3:0] cell_index[3];
     logic [MORTON_W-1:0] morton;
     logic [2:0] octant;
     logic [1:0] face;
+    logic [1:0] face_u;
+    logic [1:0] face_v;
     int unsigned g;
+    int dominant;
     fp32_t offset;
     fp32_t scaled;
 
@@ -436,22 +466,27 @@ package bhr_model_pkg;
     end
 
     octant = {ray.dir.z[31], ray.dir.y[31], ray.dir.x[31]};
-    face   = 2'(major_axis(ray.dir));
-    return {face, octant, morton};
+    dominant = major_axis(ray.dir);
+    face = 2'(dominant);
+
+    // face coordinates from the two other axes in cyclic order
+    face_u = face_step(vec_get(ray.dir, (dominant + 1) % 3), vec_get(ray.dir, dominant));
+    face_v = face_step(vec_get(ray.dir, (dominant + 2) % 3), vec_get(ray.dir, dominant));
+    return {face_v, face_u, face, octant, morton};
   endfunction
 
   function automatic int unsigned ray_bin(ray_t ray, ctx_cfg_t cfg, build_e build);
-    logic [KEY_W-1:0] masked;
+    model_key_t masked;
     int unsigned width;
     int unsigned fold;
     int unsigned field;
 
     if (cfg.bypass) return int'(cfg.bin_base) % num_bins(build);
-    masked = sort_key(ray, cfg) & cfg.hash_mask;
+    masked = sort_key(ray, cfg) & model_key_t'(cfg.hash_mask);
     width  = int'(cfg.bin_log2);
     fold   = 0;
     if (width != 0) begin
-      for (int low = 0; low < KEY_W; low += width) begin
+      for (int low = 0; low < MODEL_KEY_W; low += width) begin
         field = (int'(masked) >> low) & ((1 << width) - 1);
         fold  = fold ^ field;
       end

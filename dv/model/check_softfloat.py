@@ -311,6 +311,24 @@ def inst_transform(line, org, dir, mask):
     return int((mask & data[60]) != 0), new_org, new_dir
 
 
+KEY_BITS = 21
+KEY_MASK = (1 << KEY_BITS) - 1
+
+
+def magnitude(bits):
+    """Exact magnitude, an infinity taken as 2^128 as its bits read."""
+    if is_inf(bits):
+        return Fraction(2) ** 128
+    return abs(exact(bits))
+
+
+def face_coordinate(minor, dominant):
+    """Step of |minor| / |dominant| in quarters, the boundary going to the upper step."""
+    top = magnitude(dominant)
+    ratio = magnitude(minor) / top
+    return sum(1 for k in (1, 2, 3) if ratio >= Fraction(k, 4))
+
+
 def sort_key_bin(ray, build, regs):
     org = [(ray >> (32 * a)) & 0xFFFFFFFF for a in range(3)]
     dir = [(ray >> (128 + 32 * a)) & 0xFFFFFFFF for a in range(3)]
@@ -326,16 +344,19 @@ def sort_key_bin(ray, build, regs):
         morton |= ((cells[1] >> bit) & 1) << (3 * bit + 1)
         morton |= ((cells[2] >> bit) & 1) << (3 * bit)
     octant = (dir[2] >> 31) << 2 | (dir[1] >> 31) << 1 | (dir[0] >> 31)
-    key = (major_axis(dir) << 15) | (octant << 12) | morton
+    face = major_axis(dir)
+    u = face_coordinate(dir[(face + 1) % 3], dir[face])
+    v = face_coordinate(dir[(face + 2) % 3], dir[face])
+    key = (v << 19) | (u << 17) | (face << 15) | (octant << 12) | morton
     bins = 128 if build else 64
     base = bin_range & 0xFF
     if release & 2:
         return key, base % bins
-    masked = key & hash_mask & 0x1FFFF
+    masked = key & hash_mask & KEY_MASK
     width = (bin_range >> 8) & 7
     fold = 0
     if width:
-        for low in range(0, 17, width):
+        for low in range(0, KEY_BITS, width):
             fold ^= (masked >> low) & ((1 << width) - 1)
     return key, (base + fold) % bins
 
@@ -404,6 +425,48 @@ def direction(rng):
             comps.append(random_float(rng, 120, 127))
         else:
             comps.append(random_float(rng, -4, 4))
+    if all(is_zero(c) for c in comps):
+        comps[rng.randrange(3)] = random_float(rng, -2, 2)
+    return comps
+
+
+def f32_bits(value):
+    """Bits of a nonnegative rational that FP32 holds exactly, or None."""
+    try:
+        bits = struct.unpack(">I", struct.pack(">f", float(value)))[0]
+    except OverflowError:
+        return None
+    return bits if (bits & 0x7F800000) != 0x7F800000 and exact(bits) == value else None
+
+
+def key_direction(rng):
+    """Directions at the face coordinates' step boundaries and the key's other corners."""
+    choice = rng.random()
+    if choice < 0.5:
+        # a dominant component and two minor ones on a quarter step, or one ulp beside it
+        dominant = rng.choice([random_float(rng, -20, 20), random_float(rng, 120, 127), random_denormal(rng),
+                               rng.randint(1, 64), 0x00800000, FP_MAX]) & 0x7FFFFFFF
+        if rng.random() < 0.5:
+            dominant = max(dominant & ~3, 4)
+        comps = [dominant]
+        for _ in range(2):
+            steps = rng.choice([(1, 4), (1, 2), (3, 4), (1, 1), (0, 1), (1, 8), (7, 8)])
+            minor = f32_bits(exact(dominant) * Fraction(*steps))
+            if minor is None:
+                minor = random_denormal(rng) & (dominant if dominant < 0x800000 else 0x7FFFFF)
+            minor = max(0, min(minor + rng.choice([-1, 0, 0, 1]), dominant))
+            comps.append(minor)
+    elif choice < 0.65:
+        comps = [random_denormal(rng) & 0x7FFFFFFF for _ in range(3)]
+    elif choice < 0.8:
+        comps = [POS_INF, rng.choice([POS_INF, FP_MAX, 0x7F000000, 0x7E800000, 0x7E7FFFFF, 0]),
+                 rng.choice([POS_INF, FP_MAX, random_float(rng, -4, 4) & 0x7FFFFFFF])]
+    else:
+        equal = random_float(rng, -10, 10) & 0x7FFFFFFF
+        comps = [equal, equal, rng.choice([equal, equal - 1, equal >> 1, 0])]
+    rng.shuffle(comps)
+    for a in range(3):
+        comps[a] |= rng.getrandbits(1) << 31
     if all(is_zero(c) for c in comps):
         comps[rng.randrange(3)] = random_float(rng, -2, 2)
     return comps
@@ -696,22 +759,26 @@ def write_key(out, rng, count):
         rcp_ext = [random_float(rng, -8, 0) & 0x7FFFFFFF for _ in range(3)]
         org = [add(scene_min[a], random_float(rng, -8, 8) & 0x7FFFFFFF) if rng.random() < 0.8 else operand(rng)
                for a in range(3)]
-        dir = direction(rng)
+        dir = key_direction(rng) if rng.random() < 0.5 else direction(rng)
         if rng.random() < 0.1:
             dir[1] = dir[0] ^ (rng.getrandbits(1) << 31)
+
+        # keep to valid rays, whose dominant component is not zero
+        if all(is_zero(c) for c in dir):
+            dir[2] = random_float(rng, -2, 2)
         tmin, tmax = 0, POS_INF
         ray = 0
         for i, word in enumerate(org + [tmin] + dir + [tmax]):
             ray |= word << (32 * i)
         ray |= rng.getrandbits(128) << 256
         grid = rng.getrandbits(3) | rng.getrandbits(3) << 4 | rng.getrandbits(3) << 8
-        hash_mask = rng.choice([0x1FFFF, rng.getrandbits(17)])
+        hash_mask = rng.choice([KEY_MASK, rng.getrandbits(KEY_BITS), 0x1E0000])
         bin_range = rng.getrandbits(11)
         release = rng.getrandbits(2) if rng.random() < 0.3 else 0
         build = rng.getrandbits(1)
         key, bin = sort_key_bin(ray, build, (scene_min, rcp_ext, grid, hash_mask, bin_range, release))
-        out.write(f"key {ray:096x} {build} {hex32(scene_min)} {hex32(rcp_ext)} {grid:03x} {hash_mask:05x} "
-                  f"{bin_range:03x} {release:x} {key:05x} {bin}\n")
+        out.write(f"key {ray:096x} {build} {hex32(scene_min)} {hex32(rcp_ext)} {grid:03x} {hash_mask:06x} "
+                  f"{bin_range:03x} {release:x} {key:06x} {bin}\n")
 
 
 def main():

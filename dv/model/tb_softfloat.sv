@@ -268,7 +268,7 @@ module tb_softfloat;
     logic [31:0] want_key;
     int want_bin;
     ctx_cfg_t cfg;
-    logic [KEY_W-1:0] key;
+    model_key_t key;
     int unsigned bin;
     expect_fields($sscanf(
                   text,
@@ -306,8 +306,8 @@ module tb_softfloat;
     );
     key = sort_key(ray, cfg);
     bin = ray_bin(ray, cfg, build_e'(build));
-    record("key", (key == want_key[KEY_W-1:0]) && (bin == want_bin), text, $sformatf(
-           "key %h bin %0d", key, bin));
+    record("key", key == want_key[MODEL_KEY_W-1:0], text, $sformatf("key %h", key));
+    record("bin", bin == want_bin, text, $sformatf("bin %0d", bin));
   endfunction
 
   // Every significand of [1, 2) against the correctly rounded reciprocal, which the specification
