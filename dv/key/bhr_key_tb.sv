@@ -1,6 +1,9 @@
 // Intake and key testbench
 module bhr_key_tb;
   import bhr_pkg::*;
+  import bhr_model_pkg::ray_bin;
+  import bhr_model_pkg::sort_key;
+  import bhr_model_pkg::model_key_t;
 
   parameter int BUILD_SEL = 0;
   localparam build_e BUILD = build_e'(BUILD_SEL);
@@ -185,6 +188,26 @@ module bhr_key_tb;
     return is_zero(ray.dir.x) && is_zero(ray.dir.y) && is_zero(ray.dir.z);
   endfunction
 
+  // Magnitude in units of 2^-149, an infinity as 2^128 the way its bits read
+  function automatic wide_t ref_magnitude(input logic [31:0] f);
+    logic [23:0] sig;
+    sig = {f[30:23] != 8'd0, f[22:0]};
+    if (f[30:23] == 8'd0) return wide_t'(sig);
+    return wide_t'(sig) << (int'(f[30:23]) - 1);
+  endfunction
+
+  // Quarter steps of |minor| against |dominant|, a boundary counting to the upper step
+  function automatic int ref_face_step(input logic [31:0] minor, input logic [31:0] dominant);
+    wide_t quadruple;
+    wide_t top;
+    int steps;
+    quadruple = ref_magnitude(minor) << 2;
+    top = ref_magnitude(dominant);
+    steps = 0;
+    for (int k = 1; k <= 3; k++) if (quadruple >= top * wide_t'(k)) steps++;
+    return steps;
+  endfunction
+
   function automatic int ref_bin(input ray_t ray, input ctx_cfg_t bank);
     logic [31:0] org[3];
     logic [31:0] dir[3];
@@ -199,6 +222,8 @@ module bhr_key_tb;
     int masked;
     int width;
     int fold;
+    int face_u;
+    int face_v;
     org = '{ray.org.x, ray.org.y, ray.org.z};
     dir = '{ray.dir.x, ray.dir.y, ray.dir.z};
     low = '{bank.scene_min.x, bank.scene_min.y, bank.scene_min.z};
@@ -225,14 +250,16 @@ module bhr_key_tb;
     face   = 0;
     if (dir[1][30:0] > dir[face][30:0]) face = 1;
     if (dir[2][30:0] > dir[face][30:0]) face = 2;
-    key = (face << 15) | (octant << 12) | morton;
+    face_u = ref_face_step(dir[(face+1)%3], dir[face]);
+    face_v = ref_face_step(dir[(face+2)%3], dir[face]);
+    key = (face_v << 19) | (face_u << 17) | (face << 15) | (octant << 12) | morton;
     masked = key & int'(bank.hash_mask);
 
     // Fold the masked key into the range width
     width = int'(bank.bin_log2);
     fold = 0;
     if (width != 0) begin
-      for (int start = 0; start < 17; start += width)
+      for (int start = 0; start < 21; start += width)
       fold ^= (masked >> start) & ((1 << width) - 1);
     end
     return (int'(bank.bin_base) + fold) % BIN_COUNT;
@@ -283,7 +310,7 @@ module bhr_key_tb;
       bank.rcp_extent[a*32+:32] = from_real(1.0 / extent);
       bank.grid_bits[a] = 3'($urandom_range(0, 7));
     end
-    bank.hash_mask = ($urandom_range(0, 3) == 0) ? 17'($urandom()) : '1;
+    bank.hash_mask = ($urandom_range(0, 3) == 0) ? KEY_W'($urandom()) : '1;
     bank.bin_base = 8'($urandom());
     bank.bin_log2 = 3'($urandom_range(0, 7));
     bank.bypass = ($urandom_range(0, 9) == 0);
@@ -344,9 +371,18 @@ module bhr_key_tb;
           expected_invalid.push_back(result);
         end else begin
           keyed_ray_t keyed;
+          int own_bin;
+          int model_bin;
+          own_bin = ref_bin(ray, banks[ray.ctx][epoch]);
+          model_bin = int'(ray_bin(ray, banks[ray.ctx][epoch], BUILD));
+          checks++;
+          if (own_bin != model_bin) begin
+            fail($sformatf("tag 0x%04h: bench reference bin %0d, model bin %0d (model key %06h)",
+                           ray.tag, own_bin, model_bin, sort_key(ray, banks[ray.ctx][epoch])));
+          end
           keyed.ray   = ray;
           keyed.epoch = epoch;
-          keyed.bin   = 7'(ref_bin(ray, banks[ray.ctx][epoch]));
+          keyed.bin   = 7'(model_bin);
           expected_keyed.push_back(keyed);
         end
         in_flight[ray.ctx][epoch]++;
@@ -749,12 +785,186 @@ module bhr_key_tb;
       for (int c = 0; c < NUM_CTX; c++) begin
         ctx_cfg_t bank;
         bank = unit_bank(4, 3, 2, $urandom_range(1, 7), $urandom_range(0, 255));
-        bank.hash_mask = 17'($urandom());
+        bank.hash_mask = KEY_W'($urandom());
         set_bank(c, bank);
       end
       for (int r = 0; r < 16; r++) pending_rays.push_back(random_ray());
       drain();
     end
+  endtask
+
+  // Contexts 0 and 1 fold single key fields into distinct bin bits, so a wrong field shows in the
+  // bin: {v, u, face} on context 0 and {u[0], face, octant} on context 1, both six bits wide.
+  task automatic face_banks();
+    ctx_cfg_t bank;
+    bank = unit_bank(4, 4, 4, 6, 0);
+    bank.hash_mask = KEY_W'(21'h1f_8000);
+    set_bank(0, bank);
+    bank.hash_mask = KEY_W'(21'h03_f000);
+    set_bank(1, bank);
+    set_bank(2, unit_bank(3, 2, 4, 7, 5));
+    set_bank(3, unit_bank(2, 4, 3, 5, 200));
+  endtask
+
+  int face_directions = 0;
+
+  // Send one direction on every context, with the octant's signs applied
+  task automatic push_direction(input logic [31:0] comps[3], input int octant);
+    logic [31:0] dir[3];
+    face_directions++;
+    for (int a = 0; a < 3; a++) dir[a] = {octant[a], comps[a][30:0]};
+    for (int c = 0; c < NUM_CTX; c++) begin
+      pending_rays.push_back(make_ray(
+                             c,
+                             from_real(uniform(0.0, 16.0)),
+                             from_real(uniform(0.0, 16.0)),
+                             from_real(uniform(0.0, 16.0)),
+                             dir[0],
+                             dir[1],
+                             dir[2]
+                             ));
+    end
+  endtask
+
+  // Exactly k / 4 of a magnitude whose significand is a multiple of four
+  function automatic logic [31:0] quarter_of(input logic [31:0] dominant, input int k);
+    logic [23:0] sig;
+    int scale;
+    if (k == 0) return 32'h0;
+    split(dominant, sig, scale);
+    return round_value(1'b0, wide_t'(sig) * wide_t'(k), scale - 2);
+  endfunction
+
+  // Place the dominant and two minor magnitudes on the axes of a face
+  function automatic void on_face(input int face, input logic [31:0] dominant,
+                                  input logic [31:0] minor_u, input logic [31:0] minor_v,
+                                  output logic [31:0] comps[3]);
+    comps[face] = dominant;
+    comps[(face+1)%3] = minor_u;
+    comps[(face+2)%3] = minor_v;
+  endfunction
+
+  task automatic check_face_coordinates();
+    logic [31:0] dominants[$];
+    logic [31:0] comps[3];
+    logic [31:0] minor;
+    logic [31:0] other;
+    logic [31:0] near_inf[$];
+    int octant;
+    $display("[key] face coordinates");
+    face_banks();
+    octant = 0;
+
+    // Dominant magnitudes: normal, the smallest normal, subnormal, large and the largest finite
+    dominants = '{
+        32'h3f80_0000,
+        32'h3fc0_0000,
+        32'h4049_0fd8,
+        32'h3d4c_cccc,
+        32'h0080_0000,
+        32'h0000_0400,
+        32'h0000_0004,
+        32'h0012_3458,
+        32'h7f00_0000,
+        32'h7f7f_fffc,
+        {1'b0, 8'($urandom_range(1, 254)), 21'($urandom()), 2'b00}
+    };
+
+    // Each step boundary exactly and one ulp either side, on u and on v, for every face
+    foreach (dominants[d]) begin
+      for (int face = 0; face < 3; face++) begin
+        for (int k = 1; k <= 3; k++) begin
+          for (int delta = -1; delta <= 1; delta++) begin
+            minor = quarter_of(dominants[d], k) + 32'(delta);
+            other = quarter_of(dominants[d], (k + delta + 4) % 4);
+            on_face(face, dominants[d], minor, other, comps);
+            push_direction(comps, octant % 8);
+            octant++;
+            on_face(face, dominants[d], other, minor, comps);
+            push_direction(comps, octant % 8);
+            octant++;
+          end
+        end
+      end
+    end
+    drain(2 * pending_rays.size() + 1000);
+
+    // Every face and octant with every pair of steps
+    for (int face = 0; face < 3; face++) begin
+      for (int o = 0; o < 8; o++) begin
+        for (int step = 0; step < 16; step++) begin
+          on_face(face, 32'h4000_0000, quarter_of(32'h4000_0000, step % 4) + 32'h100,
+                  quarter_of(32'h4000_0000, step / 4) + 32'h100, comps);
+          push_direction(comps, o);
+        end
+      end
+      drain(2 * pending_rays.size() + 1000);
+    end
+
+    // Subnormal minor components under normal and subnormal dominant ones, and signed zeros
+    for (int face = 0; face < 3; face++) begin
+      on_face(face, 32'h3f80_0000, 32'h0000_0001, 32'h007f_ffff, comps);
+      push_direction(comps, face);
+      on_face(face, 32'h0080_0000, 32'h0020_0000, 32'h001f_ffff, comps);
+      push_direction(comps, face + 3);
+      on_face(face, 32'h0000_0003, 32'h0000_0001, 32'h0000_0002, comps);
+      push_direction(comps, face + 4);
+      on_face(face, 32'h0000_0001, 32'h0000_0000, 32'h0000_0001, comps);
+      push_direction(comps, face + 5);
+      for (int o = 0; o < 8; o++) begin
+        on_face(face, 32'h3f80_0000, 32'h0000_0000, 32'h0000_0000, comps);
+        push_direction(comps, o);
+        on_face(face, 32'h0000_0001, 32'h0000_0000, 32'h0000_0000, comps);
+        push_direction(comps, o);
+      end
+    end
+    drain(2 * pending_rays.size() + 1000);
+
+    // Infinities: dominant alone, against the largest finite values, on two and on three axes
+    near_inf = '{
+        32'h0000_0000,
+        32'h3f80_0000,
+        32'h7e7f_ffff,
+        32'h7e80_0000,
+        32'h7eff_ffff,
+        32'h7f00_0000,
+        32'h7f3f_ffff,
+        32'h7f40_0000,
+        32'h7f7f_ffff,
+        32'h7f80_0000
+    };
+    for (int face = 0; face < 3; face++) begin
+      foreach (near_inf[i]) begin
+        on_face(face, 32'h7f80_0000, near_inf[i], near_inf[(i+3)%near_inf.size()], comps);
+        push_direction(comps, (face + i) % 8);
+      end
+    end
+    drain(2 * pending_rays.size() + 1000);
+
+    // Equal magnitudes on two and on three axes, with every sign
+    for (int o = 0; o < 8; o++) begin
+      for (int pair = 0; pair < 3; pair++) begin
+        comps = '{32'h3f00_0000, 32'h3f00_0000, 32'h3f00_0000};
+        comps[pair] = 32'h3e80_0000 + 32'(o);
+        push_direction(comps, o);
+        comps[pair] = 32'h3eff_ffff;
+        push_direction(comps, o);
+      end
+      comps = '{32'h4120_0000, 32'h4120_0000, 32'h4120_0000};
+      push_direction(comps, o);
+      comps = '{32'h0000_0010, 32'h0000_0010, 32'h0000_0010};
+      push_direction(comps, o);
+    end
+    drain(2 * pending_rays.size() + 1000);
+
+    // Random directions on a normal scale
+    repeat (500) begin
+      for (int a = 0; a < 3; a++) comps[a] = from_real(uniform(0.0, 1.0));
+      push_direction(comps, $urandom_range(0, 7));
+    end
+    drain(2 * pending_rays.size() + 1000);
+    $display("[key] face coordinates: %0d directions, 500 of them random, each on %0d contexts",
+             face_directions, NUM_CTX);
   endtask
 
   task automatic check_throughput();
@@ -852,6 +1062,7 @@ module bhr_key_tb;
     check_init();
     check_directed();
     check_grid_and_fold();
+    check_face_coordinates();
     check_throughput();
     check_random(3000, 0, 100, 100, 1);
     check_random(3000, 20, 50, 30, 1);
