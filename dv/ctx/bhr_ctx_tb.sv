@@ -154,8 +154,8 @@ module bhr_ctx_tb;
         mask = 32'h777;
       end
       8'h1c: begin
-        reset_value = 32'h1ffff;
-        mask = 32'h1ffff;
+        reset_value = 32'h1f_ffff;
+        mask = 32'h1f_ffff;
       end
       8'h20: begin
         reset_value = 32'h600;
@@ -413,7 +413,7 @@ module bhr_ctx_tb;
     b.grid_bits[0] = m_bank[c][e][6][2:0];
     b.grid_bits[1] = m_bank[c][e][6][6:4];
     b.grid_bits[2] = m_bank[c][e][6][10:8];
-    b.hash_mask = m_bank[c][e][7][16:0];
+    b.hash_mask = m_bank[c][e][7][KEY_W-1:0];
     b.bin_base = m_bank[c][e][8][7:0];
     b.bin_log2 = m_bank[c][e][8][10:8];
     b.threshold16 = m_bank[c][e][9][0];

@@ -352,7 +352,7 @@ module tb_top;
     case (index)
       3, 4, 5: return FP_ONE;
       6: return 32'h444;
-      7: return 32'h1ffff;
+      7: return 32'h1f_ffff;
       8: return 32'h600;
       10: return 32'h400;
       default: return 32'h0;
@@ -425,13 +425,13 @@ module tb_top;
   // Hash set-up of one context: scene box, grid, bin range, release and age
   task automatic set_hash(int ctx, real low, real extent, int grid, int bin_base, int bin_log2,
                           logic threshold16, logic bypass, int age_limit,
-                          logic [16:0] hash_mask = '1);
+                          logic [20:0] hash_mask = '1);
     for (int axis = 0; axis < 3; axis++) begin
       set_shadow(ctx, 8'(CREG_SCENE_MIN_X + 4 * axis), fp_bits(low));
       set_shadow(ctx, 8'(CREG_RCP_EXT_X + 4 * axis), fp_bits(1.0 / extent));
     end
     set_shadow(ctx, CREG_GRID, {21'b0, 3'(grid), 1'b0, 3'(grid), 1'b0, 3'(grid)});
-    set_shadow(ctx, CREG_HASH_MASK, {15'b0, hash_mask});
+    set_shadow(ctx, CREG_HASH_MASK, {11'b0, hash_mask});
     set_shadow(ctx, CREG_BIN_RANGE, {21'b0, 3'(bin_log2), 8'(bin_base)});
     set_shadow(ctx, CREG_RELEASE, {30'b0, bypass, threshold16});
     set_shadow(ctx, CREG_AGE_LIMIT, 32'(age_limit));
