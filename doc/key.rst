@@ -70,6 +70,13 @@ Stages are counted in cycles after acceptance.
        axis, read of the scene minimum. An invalid ray is written to the invalid queue.
    * - 2 to 4
      - Origin minus scene minimum, three adders in round to nearest even
+   * - 2
+     - Selection of the dominant axis and the two face axes by ``face``
+   * - 3
+     - Significands and exponents of the three magnitudes, exponent gaps, ``3 x M_m`` and the face axes'
+       significands shifted by ``2 - (E_m - E_a)``
+   * - 4
+     - Comparison with ``M_m``, ``2 x M_m`` and ``3 x M_m``, giving ``u`` and ``v``
    * - 4
      - Read of the reciprocal extents
    * - 5 to 7
@@ -79,27 +86,33 @@ Stages are counted in cycles after acceptance.
    * - 8
      - Conversion to fixed point, read of the hash mask, bin range and bypass bit
    * - 9
-     - Alignment to four bits, Morton interleave, key, hash mask or bypass
+     - Alignment to four bits, Morton interleave, 21-bit key, hash mask or bypass
    * - 10
      - XOR fold to the range width, base plus fold modulo the bin count, write to the intake queue
 
 An INVALID result is visible on ``invalid_out`` in cycle 2 and a keyed ray on ``keyed_out`` in cycle 11. The
-ray itself travels in a delay line beside the arithmetic, and only the context, epoch, octant and dominant
-axis move with the stages. With bypass set the masked key is zero, so the bin is the base modulo the bin
-count.
+ray itself travels in a delay line beside the arithmetic, and only the context, epoch, octant, dominant axis
+and face coordinates move with the stages. With bypass set the masked key is zero, so the bin is the base
+modulo the bin count.
+
+The face coordinates are computed without a divider. Each is the number of steps ``k`` for which the face
+axis's significand, shifted by ``2 - (E_m - E_a)``, is at least ``k x M_m``, compared as 26-bit integers. An
+exponent gap of 3 or more gives 0. The three stages run beside the adders, and ``u`` and ``v`` then wait in
+the tag until the key stage.
 
 Verification
 ------------
 
-The testbench ``bhr_key_tb`` computes the expected outcome of every accepted ray with a reference written
-from the specification, including its own exact FP32 add and multiply with one rounding to nearest even and
-its own conversion to fixed point, and compares every keyed ray and every INVALID result in order. Directed
-sections cover signed zeros, denormals, infinities and NaNs (quiet and signaling, both signs) in every field,
-reversed and equal intervals with signed zeros, zero directions of every sign, origins outside the scene,
-every GRID value on every axis, every fold width, bases at and above the bin count, bypass and partial hash
-masks. Random sections use random banks, gaps and backpressure on both outputs, flip epochs while rays are in
-flight, and reset the unit in mid-traffic. The checker ``bhr_key_chk`` holds the credit accounting, the
-acceptance events and the stability of both outputs.
+The testbench ``bhr_key_tb`` computes the expected outcome of every accepted ray with a reference written from
+the specification, including its own exact FP32 add and multiply with one rounding to nearest even and its own
+conversion to fixed point, and compares every keyed ray and every INVALID result in order. Directed sections
+cover signed zeros, denormals, infinities and NaNs (quiet and signaling, both signs) in every field, reversed
+and equal intervals with signed zeros, zero directions of every sign, origins outside the scene, every GRID
+value on every axis, face coordinates on and one ulp either side of every step boundary on every face, every
+fold width, bases at and above the bin count, bypass and partial hash masks. Random sections use random banks,
+gaps and backpressure on both outputs, flip epochs while rays are in flight, and reset the unit in
+mid-traffic. The checker ``bhr_key_chk`` holds the credit accounting, the acceptance events and the stability
+of both outputs.
 
 ``make test TESTS="key_full key_sort"`` runs both builds. Its throughput section sends 400 rays with both
 outputs always ready and requires 400 acceptances in 400 consecutive cycles with no stall cycle, and then the same of 100

@@ -191,15 +191,15 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 274, 0
    * - Key generator, both builds
      - ``make synth-key``
-     - 59,904
-     - 13,616
+     - 62,191
+     - 14,260
      - 18
-     - 10,135
-     - -633
-     - 433
-     - -639
-     - 346
-     - 12, 0
+     - 10,511
+     - -653
+     - 375
+     - -662
+     - 287
+     - 16, 0
    * - Bin manager, full build
      - ``make synth-bin_full``
      - 171,051
@@ -407,8 +407,12 @@ inside the unit.
    * - key
      - ``ray_data`` and ``init_done`` to the ``accept_*`` events, ``ray_ready`` and ``perf_intake_stall``
        (feed-through)
-     - -639
-     - 89 ps
+     - -662
+     - 112 ps
+   * - key
+     - ``keyed_ready`` to the write pointer of the intake queue (input to register)
+     - -154
+     - 1,074 ps
    * - bin, full build
      - ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet`` (feed-through)
      - -591

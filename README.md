@@ -29,8 +29,9 @@ the full build (0) or the sort-only build (1).
   at the context's next ray, rays in flight finish on their own bank, and a retired-epoch register tells the
   driver when the old structure may be freed. Aborts, flushes, fault records with the AXI response as
   received, twelve performance counters and a level interrupt.
-- A 384-bit valid/ready ray intake at one ray per cycle, with input checks and a sort key of quantized origin,
-  octant and dominant axis, Morton-interleaved and XOR-folded into the context's bin range.
+- A 384-bit valid/ready ray intake at one ray per cycle, with input checks and a 21-bit sort key of quantized
+  origin, octant, dominant axis and face coordinates, Morton-interleaved and XOR-folded into the context's bin
+  range.
 - A ray store of 1,024 rays (2,048 sort-only) in two banks with 64 bins (128 sort-only). Lists release by
   age, abort, threshold, context conflict, high watermark over the rays of open lists (oldest first, from a
   queue of lists in opening order), flush and commit, and never wait for downstream space.
