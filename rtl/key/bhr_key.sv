@@ -255,6 +255,8 @@ module bhr_key
   always_ff @(posedge clk) begin
     stage_tag[ADD_STAGE] <= s1_tag;
     for (int s = ADD_STAGE + 1; s <= LAST_STAGE; s++) stage_tag[s] <= stage_tag[s-1];
+
+    // Load u and v over the copied tag once they are compared; earlier stages carry zeros
     stage_tag[COORD_STAGE].u <= coord_u;
     stage_tag[COORD_STAGE].v <= coord_v;
   end
