@@ -10,7 +10,8 @@ perf_sort_TOP := tb_top
 perf_sort_SEEDS := 1
 perf_sort_TIMEOUT := 14400
 perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,--image 64 --bounces 4)
-perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort +perf_target +scene=$(TB_OUT)/perf_sort/scene
+perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort +perf_target +perf_presort +perf_levels \
+  +scene=$(TB_OUT)/perf_sort/scene
 endif
 
 .PHONY: perf

@@ -1,13 +1,23 @@
 // Full-build performance tests
 
   localparam int PERF_AGE_LIMIT = 65535;
-  localparam logic [16:0] PERF_HASH_MASK = 17'h07e00;
+  localparam logic [20:0] PERF_HASH_MASK = 21'h1f_f000;
   localparam int PERF_GRID_BITS = 2;
   localparam int PERF_RELEASE_PORTS = 3;
   localparam int PERF_REASONS = 7;
   localparam int PERF_SORT_DRAIN = 4_000_000;
   localparam int PERF_HOT_READS = 20;
   localparam int PERF_REFLUSH_GAP = 2000;
+  localparam int PERF_STORE_WINDOW = 1024;
+  localparam int PERF_LEVELS = 5;
+  localparam int PERF_BLAS_TOP_DEPTH = 1;
+  localparam string PERF_LEVEL_NAME[PERF_LEVELS] = '{
+      "TLAS nodes and instance records",
+      "BLAS levels 0 and 1",
+      "BLAS level 2 and below",
+      "triangle records",
+      "outside the scene's tree"
+  };
   localparam string PERF_REASON_NAME[PERF_REASONS] = '{
       "age",
       "abort",
@@ -33,6 +43,10 @@
   longint probe_lookups[2][2];
   longint probe_same_line[2][2];
   line_ptr_t probe_root;
+
+  // Tree level of every line of the scene, and node-line reads by level
+  int probe_level_of[addr_t];
+  longint probe_level_reads[PERF_LEVELS];
 
   // Issue stage of each cache bank, and the statistics module's figures at the end of the window
   longint probe_issue[2][7];
@@ -76,6 +90,7 @@
     probe_refetch = '{default: 0};
     probe_last_read.delete();
     probe_read_count.delete();
+    probe_level_reads = '{default: 0};
     probe_releases = '{default: 0};
     probe_release_rays = '{default: 0};
     probe_lookups = '{default: '{default: 0}};
@@ -107,6 +122,7 @@
         else probe_refetch[2]++;
       end
       probe_last_read[line] = cycle;
+      probe_level_reads[probe_level_of.exists(line) ? probe_level_of[line] : PERF_LEVELS-1]++;
       if (probe_read_count.exists(line)) probe_read_count[line]++;
       else probe_read_count[line] = 1;
     end
@@ -303,14 +319,88 @@
     longint reads;
     longint distinct;
     longint cycles;
+    longint level_reads[PERF_LEVELS];
   } perf_sort_t;
+
+  // Walk the scene's tree from the TLAS root and record the level of every line it holds
+  function automatic void perf_map_levels(bhr_mem_image mem, line_ptr_t tlas_root);
+    typedef struct {
+      line_ptr_t ptr;
+      int depth;
+      logic blas;
+    } visit_t;
+    visit_t work[$];
+    visit_t visit;
+    box_node_t node;
+    inst_rec_t inst;
+    probe_level_of.delete();
+    work.push_back('{ptr: tlas_root, depth: 0, blas: 1'b0});
+    while (work.size() != 0) begin
+      visit = work.pop_back();
+      if (probe_level_of.exists(addr_t'(visit.ptr))) continue;
+      probe_level_of[addr_t'(visit.ptr)] = !visit.blas ? 0 : (visit.depth <= PERF_BLAS_TOP_DEPTH) ? 1 : 2;
+      node = box_node_t'(mem.read_ptr(visit.ptr));
+      for (int c = 0; c < CHILDREN; c++) begin
+        case (node.child[c].kind)
+          CHILD_BOX: work.push_back('{ptr: node.child[c].ptr, depth: visit.depth + 1, blas: visit.blas});
+          CHILD_TRI: begin
+            for (int r = 0; r <= int'(node.child[c].count_m1); r++) begin
+              probe_level_of[addr_t'(node.child[c].ptr + line_ptr_t'(r))] = 3;
+            end
+          end
+          CHILD_INST: begin
+            if (visit.blas) continue;
+            for (int r = 0; r <= int'(node.child[c].count_m1); r++) begin
+              probe_level_of[addr_t'(node.child[c].ptr + line_ptr_t'(r))] = 0;
+              inst = inst_rec_t'(mem.read_ptr(node.child[c].ptr + line_ptr_t'(r)));
+              work.push_back('{ptr: inst.blas_root, depth: 0, blas: 1'b1});
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // The bounce rays in windows of the store's size, each window grouped by the model's bin of the
+  // sorted setting. Bins keep their rays in arrival order and follow each other in the order of
+  // their first ray, as lists that fill in the store would.
+  task automatic queue_presorted(ctx_cfg_t sorted_cfg);
+    ray_t rays[$];
+    ray_t ordered[$];
+    ray_t per_bin[int][$];
+    int bin_order[$];
+    int bin;
+    for (int i = 0; i < scene.rays.size(); i++) begin
+      if ((i < brute.size()) && (brute[i].kind != KIND_SECONDARY)) continue;
+      rays.push_back(scene.rays[i]);
+      rays[$].ctx = '0;
+    end
+    for (int start = 0; start < rays.size(); start += PERF_STORE_WINDOW) begin
+      per_bin.delete();
+      bin_order.delete();
+      for (int i = start; (i < start + PERF_STORE_WINDOW) && (i < rays.size()); i++) begin
+        bin = ray_is_valid(rays[i]) ? int'(ray_bin(rays[i], sorted_cfg, BUILD)) : -1;
+        if (!per_bin.exists(bin)) bin_order.push_back(bin);
+        per_bin[bin].push_back(rays[i]);
+      end
+      foreach (bin_order[b]) begin
+        for (int r = 0; r < per_bin[bin_order[b]].size(); r++) ordered.push_back(per_bin[bin_order[b]][r]);
+      end
+    end
+    if (ordered.size() != rays.size()) fail("the presorted order lost rays");
+    for (int i = 0; i < ordered.size(); i++) begin
+      if (i % 32 == 0) while (u_ray.queued() > 256) @(posedge clk);
+      u_ray.queue_ray(ordered[i], 0, (i % 32 == 31) || (i == ordered.size() - 1));
+    end
+  endtask
 
   // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
   task automatic perf_sort_setup(logic bypass);
     full_setup(bypass, 6, PERF_AGE_LIMIT);
     set_shadow(0, CREG_GRID, {
                21'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS)});
-    set_shadow(0, CREG_HASH_MASK, {15'b0, PERF_HASH_MASK});
+    set_shadow(0, CREG_HASH_MASK, {11'b0, PERF_HASH_MASK});
     set_shadow(0, CREG_RELEASE, {30'b0, bypass, 1'b1});
     begin
       longint done;
@@ -318,7 +408,7 @@
     end
   endtask
 
-  task automatic perf_sort_run(logic bypass, output perf_sort_t figures);
+  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures);
     logic [31:0] start[12];
     logic [31:0] stop[12];
     longint when;
@@ -331,11 +421,14 @@
     longint last_result;
     longint last_change;
     string mode;
-    mode = bypass ? "bypass" : "sorted";
+    ctx_cfg_t sorted_cfg;
+    mode = presort ? "presorted" : bypass ? "bypass" : "sorted";
     note($sformatf("%s: reset and set-up", mode));
     reset_block();
     wait_init();
     perf_sort_setup(bypass);
+    sorted_cfg = shadow_cfg(0);
+    sorted_cfg.bypass = 1'b0;
     perf_memory();
     u_mem.clear_stats();
     probe_clear();
@@ -343,7 +436,8 @@
     for (int i = 0; i < 12; i++) read_perf(i, start[i], when);
     start_cycle = cycle;
     probe_on = 1'b1;
-    queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
+    if (presort) queue_presorted(sorted_cfg);
+    else queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
     note($sformatf("%s: %0d rays queued", mode, u_ray.queued()));
     while ((u_ray.queued() != 0) || ray_valid) begin
       @(posedge clk);
@@ -388,6 +482,7 @@
     figures.reads = u_mem.node_reads;
     figures.distinct = probe_last_read.size();
     figures.cycles = cycle - start_cycle;
+    figures.level_reads = probe_level_reads;
     rays = longint'(stop[PERF_RAYS_ACCEPTED] - start[PERF_RAYS_ACCEPTED]);
     packets = longint'(stop[PERF_PACKETS] - start[PERF_PACKETS]);
     hits = longint'(stop[PERF_CACHE_HITS] - start[PERF_CACHE_HITS]);
@@ -469,6 +564,19 @@
          probe_lookups[0][1] + probe_lookups[1][1]
          ));
 
+    if ($test$plusargs("perf_levels")) begin
+      for (int level = 0; level < PERF_LEVELS; level++) begin
+        longint lines;
+        lines = 0;
+        foreach (probe_read_count[line]) begin
+          if ((probe_level_of.exists(line) ? probe_level_of[line] : PERF_LEVELS - 1) == level) lines++;
+        end
+        note($sformatf("%s: %0d node-line reads of %0d distinct lines in %s", mode,
+                       probe_level_reads[level], lines, PERF_LEVEL_NAME[level]));
+      end
+      if (probe_level_reads[PERF_LEVELS-1] != 0) fail("node-line reads outside the scene's tree");
+    end
+
     // Accounting the test relies on
     if (longint'(stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES]) != figures.reads)
       fail("PERF_4 differs from the reads the memory saw");
@@ -486,13 +594,23 @@
     return count;
   endfunction
 
+  function automatic real cut_of(longint reads, longint against);
+    return (against == 0) ? 0.0 : 100.0 * (1.0 - real'(reads) / real'(against));
+  endfunction
+
   task automatic full_perf_sort();
     perf_sort_t sorted;
     perf_sort_t bypassed;
+    perf_sort_t presorted;
+    logic presort;
     real cut;
+    presort = $test$plusargs("perf_presort");
     load_scene("scene");
-    perf_sort_run(1'b0, sorted);
-    perf_sort_run(1'b1, bypassed);
+    perf_map_levels(scene.mem, line_ptr_t'(scene.tlas_root >> 6));
+    note($sformatf("the scene's tree holds %0d lines", probe_level_of.size()));
+    perf_sort_run(1'b0, 1'b0, sorted);
+    perf_sort_run(1'b1, 1'b0, bypassed);
+    if (presort) perf_sort_run(1'b1, 1'b1, presorted);
     cut = (bypassed.reads == 0) ? 0.0 : 1.0 - real'(sorted.reads) / real'(bypassed.reads);
     note($sformatf(
          "sorting cut node-line reads by %0.1f%%, %0d against %0d (target at least %0.0f%%); compulsory reads are %0.1f%% of the bypassed reads",
@@ -504,6 +622,32 @@
              bypassed.distinct, bypassed.reads
          )
          ));
+    if (presort) begin
+      note($sformatf(
+           "the same rays grouped by the model's bin in windows of %0d and sent bypassed read %0d lines, a cut of %0.1f%%",
+           PERF_STORE_WINDOW,
+           presorted.reads,
+           cut_of(
+               presorted.reads, bypassed.reads
+           )
+           ));
+    end
+    if ($test$plusargs("perf_levels")) begin
+      for (int level = 0; level < PERF_LEVELS - 1; level++) begin
+        note($sformatf(
+             "%s: %0d sorted, %0d bypassed%s, sorted cut %0.1f%%%s",
+             PERF_LEVEL_NAME[level],
+             sorted.level_reads[level],
+             bypassed.level_reads[level],
+             presort ? $sformatf(", %0d presorted", presorted.level_reads[level]) : "",
+             cut_of(
+                 sorted.level_reads[level], bypassed.level_reads[level]
+             ),
+             presort ? $sformatf(", presorted cut %0.1f%%", cut_of(
+                 presorted.level_reads[level], bypassed.level_reads[level])) : ""
+             ));
+      end
+    end
     if ($test$plusargs("perf_target") && (cut < SORT_CUT_TARGET)) begin
       fail("sorting cut node-line reads by less than the target");
     end

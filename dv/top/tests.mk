@@ -76,6 +76,7 @@ $(eval $(call full_test,full_abort_verdict,1 2,nonopaque,--sphere-subdiv 2 --cub
 $(eval $(call full_test,full_perf_sort,1,team,$(SCENE_SMALL) --bounces 2))
 $(eval $(call full_test,full_perf_box,1,team,))
 full_perf_sort_TIMEOUT := 1800
+full_perf_sort_ARGS += +perf_presort +perf_levels
 full_perf_box_TIMEOUT := 1800
 
 TESTS += full_random_init
