@@ -874,7 +874,10 @@ lines than the scene holds. It stands for one pass of diffuse bounce rays from a
 - Only the bounce rays are sent, on context 0, in that order and in warps of 32. The primary rays are not
   part of the measurement, because they already arrive coherent in tile order.
 
-The context is programmed as a driver would program it for this scene and for the 64 bins that it owns:
+The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
+owns. The shader's tile order already brings origin locality: the 1,024 rays that the store holds come from
+about 256 neighbouring pixels of one tile row. The key's bits are therefore spent on direction alone (octant,
+face, u and v), so that the rays of one window that also leave in one direction share a bin.
 
 .. list-table::
    :header-rows: 1
@@ -887,10 +890,12 @@ The context is programmed as a driver would program it for this scene and for th
      - The grid covers the whole room
    * - Grid bits
      - 2 on every axis
-     - The coarsest grid that the register allows, of which the hash mask keeps the top bit
+     - The hash mask keeps no origin bit, so the grid does not reach the key. It is left at the coarsest
+       value that the register allows.
    * - Hash mask
-     - 0x07E00 (the top grid bit of each axis and the three octant bits)
-     - Exactly 64 keys, so that the fold into 64 bins puts no two keys into one bin
+     - 0x1FF000 (octant, face, u and v)
+     - Direction within the store's window of rays, where the arrival order already groups origins. The 384
+       direction keys fold into the 64 bins.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
