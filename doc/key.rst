@@ -103,16 +103,25 @@ the tag until the key stage.
 Verification
 ------------
 
-The testbench ``bhr_key_tb`` computes the expected outcome of every accepted ray with a reference written from
-the specification, including its own exact FP32 add and multiply with one rounding to nearest even and its own
-conversion to fixed point, and compares every keyed ray and every INVALID result in order. Directed sections
-cover signed zeros, denormals, infinities and NaNs (quiet and signaling, both signs) in every field, reversed
-and equal intervals with signed zeros, zero directions of every sign, origins outside the scene, every GRID
-value on every axis, face coordinates on and one ulp either side of every step boundary on every face, every
-fold width, bases at and above the bin count, bypass and partial hash masks. Random sections use random banks,
-gaps and backpressure on both outputs, flip epochs while rays are in flight, and reset the unit in
-mid-traffic. The checker ``bhr_key_chk`` holds the credit accounting, the acceptance events and the stability
-of both outputs.
+The testbench ``bhr_key_tb`` computes the bin of every accepted valid ray twice: with ``ray_bin`` of the
+reference model, and with a reference of its own written from the specification. That reference has its own
+exact FP32 add and multiply with one rounding to nearest even, its own conversion to fixed point, and face
+coordinates compared on the exact magnitudes as integers in units of 2^-149, not on the exponent gap. A ray
+on which the two disagree fails the test, and every keyed ray and every INVALID result is compared in order
+with the expected one. Directed sections cover signed zeros, denormals, infinities and NaNs (quiet and
+signaling, both signs) in every field, reversed and equal intervals with signed zeros, zero directions of
+every sign, origins outside the scene, every GRID value on every axis, every fold width, bases at and above
+the bin count, bypass and partial hash masks.
+
+The face-coordinate section sends every direction on all four contexts. Contexts 0 and 1 mask the key so
+that single fields land on distinct bin bits ({v, u, face} and {u[0], face, octant}, both six bits wide), so
+a wrong field shows in the bin. It covers every step boundary exactly and one ulp either side, on ``u`` and
+on ``v`` and on every face, with normal, subnormal, smallest normal and largest finite dominant components,
+every face and octant with every pair of steps, subnormal minor components, signed zeros, an infinite
+dominant component against the largest finite values, infinities on two and three axes, equal magnitudes on
+two and on three axes, and 500 random directions. Random sections use random banks, gaps and backpressure
+on both outputs, flip epochs while rays are in flight, and reset the unit in mid-traffic. The checker
+``bhr_key_chk`` holds the credit accounting, the acceptance events and the stability of both outputs.
 
 ``make test TESTS="key_full key_sort"`` runs both builds. Its throughput section sends 400 rays with both
 outputs always ready and requires 400 acceptances in 400 consecutive cycles with no stall cycle, and then the same of 100

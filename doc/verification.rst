@@ -44,7 +44,8 @@ Binning and packets
 ~~~~~~~~~~~~~~~~~~~
 
 ``ray_is_valid(ray)`` applies the intake checks. ``sort_key(ray, cfg)`` and ``ray_bin(ray, cfg, build)`` give
-the 17-bit key and the bin, where ``cfg`` is the ``ctx_cfg_t`` bank of the ray's (context, epoch).
+the 21-bit key and the bin, where ``cfg`` is the ``ctx_cfg_t`` bank of the ray's (context, epoch). The face
+coordinates follow the integer comparison of the specification on significands and exponents.
 ``cfg_from_regs`` builds that bank from the shadow register words as software writes them, and
 ``cfg_reset`` gives the reset bank.
 
@@ -178,8 +179,11 @@ Model tests
 and special vectors, with the expected results from softfloatpy, for the four rounding modes of the sum and
 product, the compares, ``widen`` and ``to_fixed``. It also carries its own implementations of the reciprocal,
 ray setup, box test, triangle test, instance transform and sort key, built on softfloatpy, and writes their
-results. ``tb_softfloat`` runs the model on every vector and compares bit for bit. It also checks the
-reciprocal of every significand against the correctly rounded value.
+results. Its sort key takes the face coordinates from the exact rational ratio of the two magnitudes, an
+infinity read as 2^128, so it checks the model's integer comparison by a second method. Half of its key
+vectors have directions on the quarter steps or one ulp beside them, subnormal, infinite or equal
+components. ``tb_softfloat`` runs the model on every vector and compares bit for bit, the key and the bin
+separately. It also checks the reciprocal of every significand against the correctly rounded value.
 
 A quarter of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
 255 x 2^127, origins up to the largest finite value, and directions from denormals to 2^127. The script also
@@ -540,7 +544,8 @@ The ray model follows the multicast traffic model of *Performance Modelling of t
 Switch*, section III. A warp first draws its fanout, the number of distinct sort keys it touches, from the
 truncated geometric law of equation (3). The parameter ``q`` of the law is solved from the mean fanout by
 bisection on equation (2), with ``N`` the warp size. The rays then come in ON bursts whose lengths follow
-equation (1), and every ray of a burst shares one key (an origin cell, an octant and a major axis), as the
+equation (1), and every ray of a burst shares one key (an origin cell, an octant, a major axis and its face
+coordinates), as the
 cells of a burst share their destinations. Each key of the warp gets at least one burst, so the warp touches
 exactly its fanout of keys. OFF periods of idle cycles between bursts follow equation (1) as well. The test
 ``bfm_loop`` checks the mean of both laws over 20,000 draws and the fanout of every warp.
