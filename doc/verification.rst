@@ -44,7 +44,8 @@ Binning and packets
 ~~~~~~~~~~~~~~~~~~~
 
 ``ray_is_valid(ray)`` applies the intake checks. ``sort_key(ray, cfg)`` and ``ray_bin(ray, cfg, build)`` give
-the 17-bit key and the bin, where ``cfg`` is the ``ctx_cfg_t`` bank of the ray's (context, epoch).
+the 21-bit key and the bin, where ``cfg`` is the ``ctx_cfg_t`` bank of the ray's (context, epoch). The face
+coordinates follow the integer comparison of the specification on significands and exponents.
 ``cfg_from_regs`` builds that bank from the shadow register words as software writes them, and
 ``cfg_reset`` gives the reset bank.
 
@@ -178,8 +179,11 @@ Model tests
 and special vectors, with the expected results from softfloatpy, for the four rounding modes of the sum and
 product, the compares, ``widen`` and ``to_fixed``. It also carries its own implementations of the reciprocal,
 ray setup, box test, triangle test, instance transform and sort key, built on softfloatpy, and writes their
-results. ``tb_softfloat`` runs the model on every vector and compares bit for bit. It also checks the
-reciprocal of every significand against the correctly rounded value.
+results. Its sort key takes the face coordinates from the exact rational ratio of the two magnitudes, an
+infinity read as 2^128, so it checks the model's integer comparison by a second method. Half of its key
+vectors have directions on the quarter steps or one ulp beside them, subnormal, infinite or equal
+components. ``tb_softfloat`` runs the model on every vector and compares bit for bit, the key and the bin
+separately. It also checks the reciprocal of every significand against the correctly rounded value.
 
 A quarter of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
 255 x 2^127, origins up to the largest finite value, and directions from denormals to 2^127. The script also
@@ -540,7 +544,8 @@ The ray model follows the multicast traffic model of *Performance Modelling of t
 Switch*, section III. A warp first draws its fanout, the number of distinct sort keys it touches, from the
 truncated geometric law of equation (3). The parameter ``q`` of the law is solved from the mean fanout by
 bisection on equation (2), with ``N`` the warp size. The rays then come in ON bursts whose lengths follow
-equation (1), and every ray of a burst shares one key (an origin cell, an octant and a major axis), as the
+equation (1), and every ray of a burst shares one key (an origin cell, an octant, a major axis and its face
+coordinates), as the
 cells of a burst share their destinations. Each key of the warp gets at least one burst, so the warp touches
 exactly its fanout of keys. OFF periods of idle cycles between bursts follow equation (1) as well. The test
 ``bfm_loop`` checks the mean of both laws over 20,000 draws and the fanout of every warp.
@@ -874,7 +879,10 @@ lines than the scene holds. It stands for one pass of diffuse bounce rays from a
 - Only the bounce rays are sent, on context 0, in that order and in warps of 32. The primary rays are not
   part of the measurement, because they already arrive coherent in tile order.
 
-The context is programmed as a driver would program it for this scene and for the 64 bins that it owns:
+The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
+owns. The shader's tile order already brings origin locality: the 1,024 rays that the store holds come from
+about 256 neighbouring pixels of one tile row. The key's bits are therefore spent on direction alone (octant,
+face, u and v), so that the rays of one window that also leave in one direction share a bin.
 
 .. list-table::
    :header-rows: 1
@@ -887,10 +895,12 @@ The context is programmed as a driver would program it for this scene and for th
      - The grid covers the whole room
    * - Grid bits
      - 2 on every axis
-     - The coarsest grid that the register allows, of which the hash mask keeps the top bit
+     - The hash mask keeps no origin bit, so the grid does not reach the key. It is left at the coarsest
+       value that the register allows.
    * - Hash mask
-     - 0x07E00 (the top grid bit of each axis and the three octant bits)
-     - Exactly 64 keys, so that the fold into 64 bins puts no two keys into one bin
+     - 0x1FF000 (octant, face, u and v)
+     - Direction within the store's window of rays, where the arrival order already groups origins. The 384
+       direction keys fold into the 64 bins.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
