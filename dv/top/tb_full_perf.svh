@@ -396,12 +396,24 @@
   endtask
 
   // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
+  // Diagnostic runs may replace the driver's hash mask, grid bits and threshold by plusargs
   task automatic perf_sort_setup(logic bypass);
+    logic [31:0] hash_mask;
+    int grid_bits;
+    int threshold;
+    hash_mask = {11'b0, PERF_HASH_MASK};
+    grid_bits = PERF_GRID_BITS;
+    threshold = 16;
+    void'($value$plusargs("perf_hash_mask=%h", hash_mask));
+    void'($value$plusargs("perf_grid=%d", grid_bits));
+    void'($value$plusargs("perf_threshold=%d", threshold));
+    if ((threshold != 8) && (threshold != 16)) fail($sformatf("threshold %0d is not 8 or 16", threshold));
+    note($sformatf("hash mask 0x%06h, %0d grid bits, threshold %0d%s", hash_mask, grid_bits, threshold,
+                   bypass ? ", bypass" : ""));
     full_setup(bypass, 6, PERF_AGE_LIMIT);
-    set_shadow(0, CREG_GRID, {
-               21'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS), 1'b0, 3'(PERF_GRID_BITS)});
-    set_shadow(0, CREG_HASH_MASK, {11'b0, PERF_HASH_MASK});
-    set_shadow(0, CREG_RELEASE, {30'b0, bypass, 1'b1});
+    set_shadow(0, CREG_GRID, {21'b0, 3'(grid_bits), 1'b0, 3'(grid_bits), 1'b0, 3'(grid_bits)});
+    set_shadow(0, CREG_HASH_MASK, hash_mask);
+    set_shadow(0, CREG_RELEASE, {30'b0, bypass, threshold == 16});
     begin
       longint done;
       commit_now(0, done);
