@@ -950,20 +950,44 @@ For each run the test prints:
    * - Cycles and rays a cycle
      - The testbench
 
-The full measurement runs for 500,000 to 600,000 cycles, which took 215 to 337 seconds of wall-clock time on
-a shared machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside ``make test``.
-``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two bounce rays a
-hit, checks every result, the counters and the release accounting, and prints the same figures, but does not
-check the target.
+Two diagnostics show where node reads are lost. They are options of the test, and ``make perf`` and
+``full_perf_sort`` set both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Diagnostic
+   * - ``+perf_presort``
+     - A third run sends the same rays with the bypass bit set, in an order sorted outside the design. The
+       rays are cut into windows of 1,024 arrivals, the store's size, and each window is grouped by the
+       model's bin under the sorted setting. A bin keeps its rays in arrival order, and the bins of a window
+       follow each other in the order of their first ray. Its cut against the bypassed run is the cut that
+       the key alone allows, without the release rules, the admission and the issue order of the design.
+   * - ``+perf_levels``
+     - Every run also splits its node-line reads by the level in the scene's tree of the line read. The
+       levels come from a walk of the scene image from the TLAS root: TLAS nodes and instance records (the
+       room's own nodes included, because the room lies in the TLAS), BLAS levels 0 and 1, BLAS level 2 and
+       below, and triangle records. A read of a line outside the tree fails the test.
+
+For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N`` and ``+perf_threshold=N``
+replace the hash mask, the grid bits and the release threshold of the setting, for example
+``make perf BUILD=build/diag perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
++perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``.
+
+The measurement runs for about 900,000 cycles with the presorted run, which took 25 minutes of wall-clock
+time on a heavily loaded machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside
+``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two
+bounce rays a hit, checks every result, the counters and the release accounting, and prints the same
+figures, but does not check the target.
 
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1), run before the last pipeline changes of the
-testers and the hit unit. On the present RTL the same run reads 51,274 lines sorted against 48,995 bypassed,
-a cut of -4.7%. They are the second design measured against the target, in which the high watermark counts only the rays in open lists, with the cache's tree
-pseudo-LRU replacement. Both runs read 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory
-reads are a small part of the total.
+These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the design with the face coordinates
+in its key, with the setting given above. It is the measurement. Sorting reads 10.6% more node lines than
+the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
+same 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory reads are a small part of the total.
 
 .. list-table::
    :header-rows: 1
@@ -971,84 +995,140 @@ reads are a small part of the total.
    * - Figure (``make perf``, ``perf_sort``)
      - Sorted
      - Bypassed
+     - Presorted, bypassed
    * - Node-line reads
-     - 51,138
-     - 48,970
+     - 54,141
+     - 48,971
+     - 53,193
    * - Cut against bypass (target at least 30%)
-     - -4.4%
+     - -10.6%
      -
-   * - Distinct lines read
-     - 6,462
-     - 6,462
+     - -8.6%
    * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
-     - 271, 19,985, 24,420
-     - 351, 18,369, 23,788
-   * - Reads of the 634 (599) lines read 20 or more times
-     - 18,416
-     - 17,000
+     - 326, 23,421, 23,932
+     - 362, 18,143, 24,004
+     - 310, 22,597, 23,824
+   * - Lines read 20 or more times, and their reads
+     - 709, 20,478
+     - 600, 17,020
+     - 661, 19,035
    * - Reads of the TLAS root line
-     - 21
-     - 17
+     - 19
+     - 20
+     - 16
    * - Cache hit rate of new lookups
-     - 74.9%
+     - 74.2%
      - 77.4%
+     - 74.5%
    * - Packets, mean rays a packet
-     - 1,049, 15.62
+     - 1,061, 15.44
      - 1,024, 16.00
-   * - Releases by threshold, rays each
-     - 999, 16.00
      - 1,024, 16.00
-   * - Releases by age, rays each
-     - 33, 8.64
-     - 0
-   * - Releases by flush, rays each
-     - 17, 6.76
-     - 0
-   * - Releases by high watermark
-     - 0
-     - 0
+   * - Releases by threshold, by flush (mean rays)
+     - 1,004 (16.00), 57 (5.61)
+     - 1,024 (16.00), 0
+     - 1,024 (16.00), 0
    * - Root lookups after one of the same line on their bank
-     - 10,130 of 16,384
-     - 10,142 of 16,384
+     - 10,248 of 16,384
+     - 10,121 of 16,384
+     - 10,468 of 16,384
    * - Other lookups after one of the same line on their bank
-     - 47,491 of 222,209
-     - 43,605 of 222,209
+     - 40,966 of 222,209
+     - 44,690 of 222,209
+     - 41,353 of 222,209
    * - Rays a cycle
-     - 0.054
-     - 0.057
+     - 0.052
+     - 0.056
+     - 0.053
 
-Bins fill before they are released. In the sorted run 999 of the 1,049 releases are threshold releases of 16
-rays, the lists of the rarest bins leave by age, and the flush at the end of the pass takes the rest. The
-watermark releases nothing, so the open lists never held more than 896 rays. In the bypassed run every ray
-goes to one bin, so its packets are the arrival order in groups of 16.
+The same run splits the reads by tree level:
 
-Sorting still reads 4.4% (now 4.7%) more lines than the arrival order, because the arrival order is already coherent and
-the bins are coarse. A shader core issues the four samples of a tile one warp after another, so consecutive
-warps start at the same 32 neighbouring hit points and traverse the same instances. With the 64 keys of the
-driver's setting, a bin of average share gathers its 16 rays of one octant from an eighth of the room over
-about 1,000 arrivals (some 30 warps), so a packet's rays share a direction but not a neighbourhood, and their
-paths part below the top levels of the tree. Packets stay together a little more than warps do (21.4% of the lookups below the root
-follow one of the same line on their bank, against 19.6% bypassed), but more lines are read again after 1,000
-to 10,000 cycles and the hit rate falls from 77.4% to 74.9%.
+.. list-table::
+   :header-rows: 1
 
-A finer origin key within the 64 bins of the context has to give up the octant bits. As a diagnostic, not as
-the measurement, ``make perf`` was run once with PERF_HASH_MASK in ``dv/top/tb_full_perf.svh`` set to
-0x00FC0 (the top two grid bits of each axis, no octant bits). It read 49,529 lines sorted against 48,958
-bypassed, a cut of -1.2%, with 1,012 of the 1,035 sorted releases at the threshold. Origin locality narrows
-the loss, but a bin of that key still spans a 20 x 7.5 x 20 unit cell of the room, far more than the patch
-that a tile's warps start from, so 64 bins do not reach the reuse of the tile order on this workload.
+   * - Level (``make perf``, ``perf_sort``)
+     - Distinct lines
+     - Sorted
+     - Bypassed
+     - Presorted
+     - Cut sorted, presorted
+   * - TLAS nodes and instance records
+     - 851
+     - 15,674
+     - 14,371
+     - 15,186
+     - -9.1%, -5.7%
+   * - BLAS levels 0 and 1
+     - 15
+     - 643
+     - 595
+     - 625
+     - -8.1%, -5.0%
+   * - BLAS level 2 and below
+     - 596
+     - 6,976
+     - 5,828
+     - 6,998
+     - -19.7%, -20.1%
+   * - Triangle records
+     - 5,000
+     - 30,848
+     - 28,177
+     - 30,384
+     - -9.5%, -7.8%
 
-The replacement does not lose the lines that a packet shares while it uses them: only 0.6% of the repeated
-reads come within 1,000 cycles of the previous read of the line. The tree pseudo-LRU keeps the lines that
-every ray reads, because their hits keep pointing the tree away from them, so the TLAS root line was read 21
-times in the sorted run and 17 times in the bypassed one.
+The key alone allows no cut on this workload. Grouped by the model's bin in windows of 1,024 arrivals, the
+same rays read 8.6% more lines than in arrival order. A bin of the direction key gathers its rays from the
+256 pixels of one tile row, whose hit points span the room, so a packet's rays share a direction but start
+far apart. The arrival order instead starts four consecutive warps at the same 32 neighbouring hit points,
+which enter the same instances and the same part of the room's tree. The loss is largest in the lower BLAS
+levels (-20% in both sorted runs), where the rays of a packet reach different subtrees, and triangle
+records, three fifths of every run's reads, lose 7.8% to 9.5%.
 
-The first design counted every ray in the store against STORE_HWM, the rays waiting in the release chains
-included. Traversal takes a ray every 15 to 18 cycles, so the chains soon held most of the store, every ray
-accepted above 896 released the oldest open list, and 99.6% of the sorted releases were watermark releases of
-about one ray. The sorted order was then the arrival order again, and the same measurement gave -0.1% with
-round-robin replacement (53,827 against 53,781 reads, the TLAS root line read 135 times in each run) and -0.3%
-with the tree pseudo-LRU (48,839 against 48,695 reads).
+The design loses 2.0 points beyond the key (54,141 against 53,193 reads). The presorted run passes through the
+same admission, issue order and cache as the sorted one, so the difference lies in the releases: the sorted
+run ends with 57 flush releases of 5.6 rays on average, because the rarest bins do not reach 16 rays, and its
+threshold releases leave in the order in which bins fill rather than in the order of their first ray. The
+extra reads fall on the TLAS (488) and on triangle records (464), with the lower BLAS levels equal. The
+replacement is not where reads are lost: in every run under 1% of the repeated reads come within 1,000
+cycles of the previous read of the line, and the TLAS root line was read 16 to 20 times. The interleaving of
+packets at admission and the issue order were not probed on their own. They work the same way in the
+presorted and the sorted run, so they cannot account for the difference between the two.
+
+Earlier designs and settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures are diagnostics, not the measurement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design and setting (``make perf``)
+     - Sorted reads
+     - Bypassed reads
+     - Cut
+   * - 17-bit key, hash mask 0x07E00 (top grid bit of each axis and octant), threshold 16
+     - 51,274
+     - 48,995
+     - -4.7%
+   * - 17-bit key, hash mask 0x00FC0 (top two grid bits of each axis), threshold 16
+     - 49,529
+     - 48,958
+     - -1.2%
+   * - First release design, whose watermark counted every ray in the store, round-robin replacement
+     - 53,827
+     - 53,781
+     - -0.1%
+   * - First release design, tree pseudo-LRU
+     - 48,839
+     - 48,695
+     - -0.3%
+
+In the first release design every ray accepted above 896 released the oldest open list, because traversal
+takes a ray every 15 to 18 cycles and the release chains soon held most of the store. 99.6% of its sorted
+releases were watermark releases of about one ray, so its sorted order was the arrival order again. With the
+origin keys of the 17-bit design, a bin spans an eighth or a sixty-fourth of the room, far more than the patch
+that a tile's warps start from, so 64 bins did not reach the reuse of the tile order either.
 
 Box tester workload
 ~~~~~~~~~~~~~~~~~~~

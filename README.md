@@ -70,7 +70,7 @@ software is `include/bhr_regs.h`.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.2% | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -4.7% (sorting reads more) | `make perf` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -10.6% (sorting reads more); the key alone, presorted outside the design: -8.6% | `make perf` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
@@ -91,11 +91,12 @@ no violations (`make pnr`).
 
 ## Known issues
 
-- Sorting does not reach its target. With the release rules as specified (bins fill to 16 rays, the
-  watermark counts only the rays of open lists) sorting reads 4.7% more node lines than bypass on the team
-  scene's bounce rays. The shader's tile order is already coherent, and the driver's 64 keys group rays of
-  one octant from an eighth of the room, whose paths part below the top of the tree. Two designs of the
-  release rules were measured (`doc/verification.rst`, Performance).
+- Sorting does not reach its target. With the driver's setting for bounce rays, a key of direction alone
+  (octant, face and face coordinates), sorting reads 10.6% more node lines than bypass on the team scene's
+  bounce rays, and the same rays presorted by the key outside the design read 8.6% more. The shader's tile
+  order already starts consecutive warps at the same hit points, while a bin of the direction key gathers
+  rays from a whole tile row, whose paths part below the top of the tree (`doc/verification.rst`,
+  Performance).
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
