@@ -411,7 +411,7 @@ package bhr_model_pkg;
     return int'(bits);
   endfunction
 
-  // Sort key of the specification, wider than the design's key field until the design carries it
+  // Key width of the specification, kept apart from the design package's KEY_W
   localparam int MODEL_KEY_W = 21;
   typedef logic [MODEL_KEY_W-1:0] model_key_t;
 
