@@ -127,10 +127,11 @@ cannot move on. ``leaf_done`` follows 3 cycles after the verdict's handshake whe
 When a matched verdict waits behind a ``tri_res`` beat, the unit raises ``tri_hold`` for one cycle, once per
 waiting verdict. The triangle tester does not pop its queue in that cycle, so the cycle its latency later
 carries no result, and the verdict enters the update stages in the cycle after. Its queue and the credits in
-front of it absorb the missed pop. With the tester's latency of 39 cycles, ``verdict_ready`` is low for at
-most 39 + 2 = 41 consecutive cycles while a verdict waits at the port. The exception is a slot release that
-waits for the ``slot_free`` port (see Known limitations). A free cycle that passes during such a release
-allows one more hold.
+front of it absorb the missed pop. With the tester's latency of 39 cycles, this gives the verdict bound of
+the interface specification, 39 + 2 = 41 cycles. A matched verdict also waits while a slot release waits
+for the ``slot_free`` port (see Results and slot release). That wait lasts at most 7 cycles, fewer than the
+tester's latency, so it is over before the free cycle of the verdict's hold arrives. A free cycle that passes
+during such a release allows one more hold.
 
 .. list-table::
    :header-rows: 1
@@ -169,9 +170,15 @@ closest hit, or MISS if the ray has none. ST_FAULT and ST_ABORTED give that stat
 HIT carries zero ``t``, ``u``, ``v``, ``prim_id`` and ``front_face`` and an ``inst_id`` of 0xFFFFFFFF.
 Results of different slots leave in any order.
 
-``slot_free`` carries the slot one cycle after its result is taken on the port, or, for a ray that an abort
-ended while its candidate was on its way or outstanding, one cycle after the later of that handshake and the
-verdict's handshake. The slot's state is written by the next ``slot_init`` and needs no clearing.
+``slot_free`` carries the slot one cycle after its result is taken on the port. A ray that an abort ended
+while its candidate was on its way or outstanding owes a verdict, and its slot is released once both the
+result and the verdict are taken. When the verdict comes last, its release competes with the releases of
+taken results for the one beat per cycle of ``slot_free``. It waits in a one-entry register for a cycle
+without a traversal result taken on the hit port, and while it waits the result path reads no further slot.
+The results already read, at most four in the result buffer and two in the arbiter's skid buffer, leave
+first, so the register is full for at most 4 + 3 = 7 cycles (``RELEASE_HOLD_BOUND`` in ``bhr_hit_pkg``)
+and the release follows on ``slot_free`` in the next cycle. The slot's state is written by the next
+``slot_init`` and needs no clearing.
 
 Abort
 -----
@@ -261,7 +268,11 @@ with the candidate port stalled, an abort of 24 waiting rays while a triangle re
 its result is taken. A further section presents 16 verdicts and 4 strays while a triangle result arrives in
 every cycle that the holds leave, with the tester's latency modeled on ``tri_hold``. Each verdict must wait
 at most 41 cycles at the port (``make test TESTS=hit_full`` sees exactly 41 on every seed), every verdict
-must be applied, and there may be at most one held cycle per verdict. The arbiter section saturates all sources and requires 300 results in 300 cycles. The
+must be applied, and there may be at most one held cycle per verdict. Another section settles the owed
+verdict of an aborted ray whose result was taken, with a matched verdict and a stray behind it, while 160
+rays end one per cycle and the hit port takes a traversal result whenever one is offered. The verdicts must
+wait at most 41 cycles, the owed slot must be released, and the port may go at most 7 cycles without a
+result (``make test TESTS=hit_full`` sees a wait of 4 cycles and 4 such cycles). The arbiter section saturates all sources and requires 300 results in 300 cycles. The
 random sections run about 5,000 rays per seed with random backpressure on the hit and candidate ports, random
 verdict delays, stray and duplicate verdicts, aborts of random contexts and a reset in mid-traffic. Every
 result, candidate, ``leaf_done``, ``slot_free`` and ``closest_t`` is compared, a waiting source may see at
@@ -281,12 +292,10 @@ The testbench cannot tell from the ports alone which candidates had reached the 
 acted, so it accepts a candidate presented after its ray ended, as long as the slot is not released before
 that candidate's verdict.
 
-A verdict that settles the owed verdict of an aborted ray whose result was already taken releases the slot
-through a one-entry register, which waits for a cycle without another release on ``slot_free``. A matched
-verdict taken behind it waits as long, so under a traversal result taken on the hit port in every cycle
-``verdict_ready`` has no bound in that case. Outside it the checker ``bhr_hit_cand_chk`` asserts the bound
-(``a_verdict_wait_bound``) from the parameter ``TRI_LATENCY`` of ``bhr_hit``, whose default is the
-tester's latency ``TRI_LAT`` of ``bhr_pkg``.
+The checker ``bhr_hit_cand_chk`` asserts the verdict bound (``a_verdict_wait_bound``) from the parameter
+``TRI_LATENCY`` of ``bhr_hit``, whose default is the tester's latency ``TRI_LAT`` of ``bhr_pkg``, and the
+wait of a slot release (``a_hold_drains``). The verdict bound holds only while the tester's latency is at
+least ``RELEASE_HOLD_BOUND``, which the checker checks at elaboration.
 
 Synthesis figures of the unit are in the timing document. Its only failing paths at the shared port budget
 run from an input port to an output port of the unit through at most three gates (``source_valid`` to

@@ -361,6 +361,10 @@ A ray has at most one candidate outstanding. A verdict counts only if its slot's
 candidate port before the verdict's own handshake. Any other verdict, a repeated one included, is accepted and
 discarded. Verdicts may come back in any order. A verdict kind of 3 acts as IGNORE.
 
+Once initialization is over, a verdict presented on the port is taken within 41 cycles: ``verdict_ready`` is
+never low for more than 41 consecutive cycles while ``verdict_valid`` is high, whatever the triangle traffic,
+the aborts and the rate at which the hit return port takes results.
+
 Memory formats
 --------------
 

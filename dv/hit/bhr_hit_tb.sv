@@ -19,6 +19,8 @@ module bhr_hit_tb
   // Cycles from the triangle tester's pop to its result
   localparam int TRI_LATENCY = TRI_LAT;
   localparam int VERDICT_WAIT_BOUND = TRI_LATENCY + 2;
+  // Cycles a slot release that settles an owed verdict may wait for the slot_free port
+  localparam int RELEASE_WAIT_BOUND = 7;
 
   typedef enum logic [2:0] {
     PH_FREE,
@@ -1593,6 +1595,101 @@ module bhr_hit_tb
     end
   endtask
 
+  // A verdict behind the settled owed verdict of an aborted ray, while a traversal result is taken
+  // in every cycle that the design offers one
+  task automatic test_verdict_behind_release();
+    localparam int OWED = 240;
+    localparam int WAITER = 241;
+    localparam int STRAY = 250;
+    localparam int BUSY = 160;
+    localparam int WINDOW = BUSY;
+    int next_finish;
+    int stall;
+    int worst;
+    int idle;
+    int taken_before;
+    bit sent;
+    $display("[%0d] verdict behind an owed verdict's release, a result taken in every cycle",
+             cycle);
+    quiet_phase();
+
+    // Leave OWED with its result taken and its verdict owed, and WAITER with a candidate out
+    step();
+    drive_init(OWED, 2'd3, 8'h00, 32'h0000_0000, 32'h4000_0000);
+    step();
+    drive_init(WAITER, 2'd0, 8'h00, 32'h0000_0000, 32'h4000_0000);
+    step();
+    drive_proc(OWED, 32'd5, 32'd5);
+    step();
+    drive_proc(WAITER, 32'd6, 32'd6);
+    wait_candidate(OWED);
+    wait_candidate(WAITER);
+    step();
+    ctx_abort[3] = 1'b1;
+    wait_phase(OWED, PH_READY, "leaf done after the abort");
+    step();
+    drive_finish(OWED, ST_HIT);
+    while (!slots[OWED].result_taken) step();
+    ctx_abort[3] = 1'b0;
+
+    // Fill the result path with rays that end one per cycle
+    for (int index = 0; index < BUSY; index++) begin
+      step();
+      drive_init(index, 2'd1, 8'h00, 32'h0000_0000, 32'h4000_0000);
+    end
+    next_finish = 0;
+    stall = 0;
+    worst = 0;
+    idle = 0;
+    sent = 1'b0;
+    taken_before = results_checked;
+    for (int count = 0; count < WINDOW; count++) begin
+      step();
+      if (next_finish < BUSY) begin
+        drive_finish(next_finish, ST_HIT);
+        next_finish++;
+      end
+      if (count == 20) begin
+        plan_directed_verdict(OWED, VERDICT_ACCEPT, 32'h3f80_0000);
+        plan_directed_verdict(WAITER, VERDICT_ACCEPT, 32'h3f80_0000);
+        plan_directed_verdict(STRAY, VERDICT_IGNORE, 32'h3f80_0000);
+        sent = 1'b1;
+      end
+      if (count >= 12 && count < WINDOW - 8 && !(hit_valid && hit_ready)) begin
+        idle++;
+      end
+      if (verdict_valid && !verdict_ready) begin
+        stall++;
+        if (stall > worst) worst = stall;
+      end else begin
+        stall = 0;
+      end
+    end
+    $display(
+        "verdict behind a release: %0d results taken in %0d cycles, %0d without one, longest verdict wait %0d cycles, bound %0d",
+        results_checked - taken_before, WINDOW, idle, worst, VERDICT_WAIT_BOUND);
+    if (!sent || slots[WAITER].phase != PH_READY || slots[OWED].phase != PH_FREE) begin
+      errors++;
+      $error("verdict behind the release not applied (waiter %s, owed slot %s)",
+             slots[WAITER].phase.name(), slots[OWED].phase.name());
+    end
+    if (worst > VERDICT_WAIT_BOUND) begin
+      errors++;
+      $error("verdict waited %0d cycles behind a slot release, bound %0d", worst,
+             VERDICT_WAIT_BOUND);
+    end
+    if (idle > RELEASE_WAIT_BOUND) begin
+      errors++;
+      $error("%0d cycles without a taken result, at most %0d expected", idle,
+             RELEASE_WAIT_BOUND);
+    end
+
+    wait_phase(WAITER, PH_READY, "leaf done after the verdict");
+    step();
+    drive_finish(WAITER, ST_HIT);
+    drain();
+  endtask
+
   // Every source saturated: one result a cycle and a bounded wait for each
   task automatic test_arbiter();
     int taken_before;
@@ -1812,6 +1909,7 @@ module bhr_hit_tb
           test_verdicts_under_traffic();
           test_duplicate_verdict();
           test_release_race();
+          test_verdict_behind_release();
         end
         test_random(6000, 100, 100, 1'b0);
         test_random(8000, 50, 40, 1'b1);

@@ -150,6 +150,7 @@ module bhr_hit
     logic                          free_valid;
     logic          [   SLOT_W-1:0] free_slot;
     logic                          trav_taken;
+    logic                          release_wait;
 
     // Open the verdict port once every context has finished its initialization
     always_ff @(posedge clk) begin
@@ -250,7 +251,8 @@ module bhr_hit
         .taken_slot   (taken_slot),
         .aborted      (aborted),
         .free_valid   (free_valid),
-        .free_slot    (free_slot)
+        .free_slot    (free_slot),
+        .release_wait (release_wait)
     );
 
     assign slot_free.valid = free_valid;
@@ -265,6 +267,7 @@ module bhr_hit
         .finish_data (finish_q_data),
         .has_hit     (has_hit),
         .aborted     (aborted),
+        .read_stall  (release_wait),
         .read_valid  (read_valid),
         .read_slot   (read_slot),
         .read_entry  (read_entry),

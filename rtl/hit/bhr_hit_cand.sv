@@ -57,9 +57,10 @@ module bhr_hit_cand
 
     output logic [NUM_SLOTS-1:0] aborted,
 
-    // Slots released
+    // Slots released, and a release waiting for its turn
     output logic              free_valid,
-    output logic [SLOT_W-1:0] free_slot
+    output logic [SLOT_W-1:0] free_slot,
+    output logic              release_wait
 );
 
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -467,7 +468,10 @@ module bhr_hit_cand
     end
   end
 
-  // Release a slot once its result is taken and no verdict is owed to it
+  // Release a slot once its result is taken and no verdict is owed to it. A release that settles an
+  // owed verdict waits in a register for a cycle without a taken result, and the result path stops
+  // reading while it waits, so that cycle comes once the results already read have left.
+  assign release_wait = hold_valid;
   assign taken_owed = taken_valid && aborted_q[taken_slot] && sent[taken_slot] &&
       !(verdict_resolve && (verdict_q_slot == taken_slot));
   assign free_now = taken_valid && !taken_owed;

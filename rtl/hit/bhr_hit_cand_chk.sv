@@ -36,10 +36,19 @@ module bhr_hit_cand_chk
 );
 
   // A verdict held off by the register waits for the tester's free cycle after one hold: the hold
-  // register, the tester's latency and the input register
+  // register, the tester's latency and the input register. A slot release that waits for its port
+  // is gone before that free cycle, as long as the tester is deeper than the release's wait.
   localparam int VERDICT_WAIT_BOUND = TRI_LATENCY + 2;
 
   int verdict_wait;
+  int release_hold;
+
+  initial begin
+    if (TRI_LATENCY + 1 < RELEASE_HOLD_BOUND) begin
+      $error("tester latency %0d is below the slot release wait of %0d cycles", TRI_LATENCY,
+             RELEASE_HOLD_BOUND);
+    end
+  end
 
   // A slot has one candidate at a time
   a_single_triangle :
@@ -74,9 +83,23 @@ module bhr_hit_cand_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> out_free != '0)
   else $error("candidate read without room in the output buffer");
 
+  // A slot release waiting for its port leaves within a fixed number of cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n || !hold_valid) begin
+      release_hold <= 0;
+    end else begin
+      release_hold <= release_hold + 1;
+    end
+  end
+
   a_hold_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> ##[0:NUM_SLOTS] free_valid)
-  else $error("held slot release never sent");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid |-> release_hold < RELEASE_HOLD_BOUND)
+  else $error("slot release waited beyond the bound of %0d cycles", RELEASE_HOLD_BOUND);
+
+  a_hold_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid ##1 !hold_valid |-> free_valid)
+  else $error("waiting slot release left without a beat on slot_free");
 
   // Late verdicts of aborted rays are dropped
   a_update_not_aborted :
@@ -101,10 +124,9 @@ module bhr_hit_cand_chk
     end
   end
 
-  // Count the cycles a verdict waits at the port, restarting while a slot release waits for its
-  // port, which may hold the register without a bound
+  // Count the cycles a verdict waits at the port
   always_ff @(posedge clk) begin
-    if (!rst_n || !open || !verdict_valid || verdict_ready || hold_valid) begin
+    if (!rst_n || !open || !verdict_valid || verdict_ready) begin
       verdict_wait <= 0;
     end else begin
       verdict_wait <= verdict_wait + 1;
@@ -113,7 +135,7 @@ module bhr_hit_cand_chk
 
   a_verdict_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_wait >= VERDICT_WAIT_BOUND |-> !open || !verdict_valid || verdict_ready || hold_valid)
+      verdict_wait >= VERDICT_WAIT_BOUND |-> !open || !verdict_valid || verdict_ready)
   else $error("verdict waited at the port beyond the bound of %0d cycles", VERDICT_WAIT_BOUND);
 
 endmodule

@@ -18,6 +18,10 @@ package bhr_hit_pkg;
   localparam int ABORT_PICK_BOUND = 2 * NUM_SLOTS + 4;
   localparam int PARK_BOUND = NUM_SLOTS;
 
+  // Cycles a settled owed verdict's slot release may wait for the slot_free port: the results
+  // already read when it starts waiting, in the result buffer and the port's skid buffer, leave first
+  localparam int RELEASE_HOLD_BOUND = OUT_DEPTH + 3;
+
   // Hit record, as kept for the closest hit and for a triangle candidate
   typedef struct packed {
     logic        front_face;

@@ -14,6 +14,7 @@ module bhr_hit_result
 
     input logic [NUM_SLOTS-1:0] has_hit,
     input logic [NUM_SLOTS-1:0] aborted,
+    input logic                 read_stall,
 
     // Hit RAM read
     output logic                    read_valid,
@@ -93,8 +94,8 @@ module bhr_hit_result
       .index  (pick_slot)
   );
 
-  // Read its hit once the output buffer has room
-  assign read_valid = pick_q_valid && (out_free > OUT_COUNT_W'(read_q_valid));
+  // Read its hit once the output buffer has room and no slot release waits for a free cycle
+  assign read_valid = pick_q_valid && !read_stall && (out_free > OUT_COUNT_W'(read_q_valid));
   assign read_slot  = pick_q_slot;
   assign pick_load  = (!pick_q_valid || read_valid) && pick_valid;
 

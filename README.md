@@ -45,8 +45,8 @@ the full build (0) or the sort-only build (1).
   child that float64 hits is culled over the whole FP32 range), a watertight FP32 triangle tester (one
   triangle per cycle, 39 cycles deep) and an instance transformer.
 - Closest hit per slot with a fixed tie rule, candidate and verdict ports for non-opaque triangles and
-  procedural leaves, fixed bounds on a verdict's wait under continuous triangle results and on the end of an
-  aborted ray that waits for a verdict, and results out of order by tag.
+  procedural leaves, fixed bounds on a verdict's wait under continuous triangle and hit traffic and on the end
+  of an aborted ray that waits for a verdict, and results out of order by tag.
 - One AXI4 128-bit master with 6-bit IDs. Errors end the affected rays with FAULT and never hang.
 - The sort-only build's packet writer, with one descriptor ring per context.
 - FIFOs over 4,096 bits keep their entries in the RAM wrapper, which maps them onto the PDK's macros.
@@ -103,9 +103,6 @@ no violations (`make pnr`).
   build by 21 ps at one register of the packet writer's room check. By synthesis's layout estimate the full
   build misses by 8 ps on the paths from `rst_n` to the output ports that the reset holds low. Runs of
   nearly equal RTL moved these figures by up to 100 ps (`doc/timing.rst`).
-- A verdict's wait has a fixed bound (41 cycles) except behind the owed verdict of an aborted ray whose result
-  was already taken. That verdict's slot release waits for a cycle without another release on `slot_free`,
-  so under a traversal result taken in every cycle the verdict behind it has no fixed bound (`doc/hit.rst`).
 - Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
   one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
 - The specification does not say whether a flush covers rays that the intake accepted before the flush but
