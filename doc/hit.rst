@@ -59,7 +59,8 @@ Ports
      - ``init_done`` and ``abort``
    * - ``evt``
      - ``bhr_evt_if.hit``
-     - ``retire_*`` in the cycle after every handshake of the hit port
+     - ``retire_*`` in the cycle after every handshake of the hit port, ``invalid_*`` in the cycle after
+       every INVALID result taken from the key generator
 
 Return arbiter
 --------------

@@ -26,6 +26,8 @@ module bhr_bin_lint
     input  logic        [NUM_CTX-1:0]                  ctx_abort,
     input  logic        [NUM_CTX-1:0]                  flush,
     input  logic        [NUM_CTX-1:0]                  commit,
+    output logic                                       store_valid,
+    output logic        [  CTX_W-1:0]                  store_ctx,
     output logic        [NUM_CTX-1:0]                  flush_busy,
     output logic                                       store_init_done,
     output logic                                       perf_packet,
@@ -58,6 +60,8 @@ module bhr_bin_lint
   assign cfg.ring         = '0;
   assign cfg.init_done    = '1;
   assign cfg.ring_rptr    = '0;
+  assign store_valid      = evt.store_valid;
+  assign store_ctx        = evt.store_ctx;
   assign flush_busy       = evt.flush_busy;
   assign store_init_done  = evt.store_init_done;
   assign perf_packet      = evt.perf_packet;

@@ -46,7 +46,9 @@ module bhr_hit_lint
     input  logic [NUM_CTX-1:0] ctx_abort,
     output logic               retire_valid,
     output logic [  CTX_W-1:0] retire_ctx,
-    output logic               retire_epoch
+    output logic               retire_epoch,
+    output logic               invalid_valid,
+    output logic [  CTX_W-1:0] invalid_ctx
 );
 
   bhr_vr_if #(.T(hit_t)) invalid_res ();
@@ -99,6 +101,8 @@ module bhr_hit_lint
   assign retire_valid = evt.retire_valid;
   assign retire_ctx = evt.retire_ctx;
   assign retire_epoch = evt.retire_epoch;
+  assign invalid_valid = evt.invalid_valid;
+  assign invalid_ctx = evt.invalid_ctx;
 
   bhr_hit #(
       .BUILD(SORT_BUILD ? BUILD_SORT : BUILD_FULL)

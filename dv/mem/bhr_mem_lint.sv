@@ -169,6 +169,10 @@ module bhr_mem_lint
   assign evt.retire_valid = 1'b0;
   assign evt.retire_ctx = '0;
   assign evt.retire_epoch = 1'b0;
+  assign evt.store_valid = 1'b0;
+  assign evt.store_ctx = '0;
+  assign evt.invalid_valid = 1'b0;
+  assign evt.invalid_ctx = '0;
   assign evt.trav_fault_valid = 1'b0;
   assign evt.trav_fault = '0;
   assign evt.flush_busy = '0;
@@ -189,6 +193,10 @@ module bhr_mem_lint
           evt.retire_valid,
           evt.retire_ctx,
           evt.retire_epoch,
+          evt.store_valid,
+          evt.store_ctx,
+          evt.invalid_valid,
+          evt.invalid_ctx,
           evt.trav_fault_valid,
           evt.trav_fault,
           evt.flush_busy,

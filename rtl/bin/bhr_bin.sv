@@ -166,4 +166,24 @@ module bhr_bin
 
   assign evt.store_init_done = store_ready;
 
+  // Report every ray taken from the intake queue a cycle late, which keeps the port's handshake off
+  // the context manager's counts
+  logic store_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_q <= 1'b0;
+    end else begin
+      store_q <= ray_in.valid && ray_in.ready;
+    end
+  end
+
+  assign evt.store_valid = store_q;
+
+  always_ff @(posedge clk) begin
+    if (ray_in.valid && ray_in.ready) begin
+      evt.store_ctx <= ray_in.data.ray.ctx;
+    end
+  end
+
 endmodule

@@ -9,6 +9,10 @@ interface bhr_evt_if;
   logic                                 retire_valid;
   logic [CTX_W-1:0]                     retire_ctx;
   logic                                 retire_epoch;
+  logic                                 store_valid;
+  logic [CTX_W-1:0]                     store_ctx;
+  logic                                 invalid_valid;
+  logic [CTX_W-1:0]                     invalid_ctx;
   logic                                 publish_valid;
   logic [CTX_W-1:0]                     publish_ctx;
   logic                                 publish_epoch;
@@ -43,6 +47,7 @@ interface bhr_evt_if;
   modport ctx(
       input accept_valid, input accept_ctx, input accept_epoch,
       input retire_valid, input retire_ctx, input retire_epoch,
+      input store_valid, input store_ctx, input invalid_valid, input invalid_ctx,
       input publish_valid, input publish_ctx, input publish_epoch, input publish_count,
       input trav_fault_valid, input trav_fault, input mem_fault_valid, input mem_fault,
       input ring_wptr, input ring_iptr, input flush_busy, input store_init_done,
@@ -51,8 +56,14 @@ interface bhr_evt_if;
       input perf_refill, input perf_age_release
   );
   modport key(output accept_valid, output accept_ctx, output accept_epoch, output perf_intake_stall);
-  modport hit(output retire_valid, output retire_ctx, output retire_epoch);
-  modport bin(output flush_busy, output store_init_done, output perf_packet, output perf_age_release);
+  modport hit(
+      output retire_valid, output retire_ctx, output retire_epoch, output invalid_valid,
+      output invalid_ctx
+  );
+  modport bin(
+      output store_valid, output store_ctx, output flush_busy, output store_init_done,
+      output perf_packet, output perf_age_release
+  );
   modport mem(
       output publish_valid, output publish_ctx, output publish_epoch, output publish_count,
       output mem_fault_valid, output mem_fault, output ring_wptr, output ring_iptr,

@@ -119,6 +119,25 @@ module bhr_hit
     end
   end
 
+  // Report every INVALID result taken from the key generator a cycle late, off the arbiter's paths
+  logic invalid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalid_q <= 1'b0;
+    end else begin
+      invalid_q <= invalid_res.valid && invalid_res.ready;
+    end
+  end
+
+  assign evt.invalid_valid = rst_n && invalid_q;
+
+  always_ff @(posedge clk) begin
+    if (invalid_res.valid && invalid_res.ready) begin
+      evt.invalid_ctx <= invalid_res.data.ctx;
+    end
+  end
+
   if (TRAVERSAL) begin : g_traversal
     logic                          open;
     cand_t                         cand_out;
