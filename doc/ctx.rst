@@ -28,11 +28,12 @@ Ports
      - Level interrupt
    * - ``cfg``
      - ``bhr_cfg_if.ctx``
-     - Active banks, active ring, unbanked settings, epochs, ``init_done``, abort level, flush and commit
+     - Active banks, active ring, unbanked settings, epochs, ``init_done``, abort and flush levels, commit
        pulses, ring read pointers
    * - ``evt``
      - ``bhr_evt_if.ctx``
-     - Acceptances, retirements and publications, faults, ring pointers, bin state and performance events
+     - Acceptances, rays taken by the bin manager, INVALID results, retirements and publications, faults,
+       ring pointers, bin state and performance events
 
 APB access
 ----------
@@ -82,11 +83,30 @@ from *T* + 2. Each bank carries the sequence number of the commit that filled it
      - Set at the end of the write, cleared at the edge where both counts become zero. An abort written while
        nothing is in flight reads busy for one cycle.
    * - FLUSH_BUSY
-     - High in the cycle of the ``cfg.flush`` pulse (*T* + 1), in the cycle after it, and while
+     - High while ``cfg.flush`` is high (from *T* + 1), in the cycle after it falls, and while
        ``evt.flush_busy`` is high
 
 A ray accepted in the cycle its context's count reaches zero keeps ABORT_BUSY set, because the count
 includes it. Writing COMMIT and ABORT together sets both, and the commit waits for the abort to finish.
+
+Flush
+-----
+
+Each context counts the rays ahead of the store. It adds every acceptance on ``evt.accept_*`` and subtracts
+every ray that the bin manager takes from the intake queue (``evt.store_*``) and every INVALID result that
+the return arbiter takes from the key generator (``evt.invalid_*``). Both of these events come one cycle
+after the handshake they report, so the count may be one too high for a cycle and is never too low. It does
+not depend on the depth of the key generator's pipeline or queue.
+
+A FLUSH write that completes in cycle *T* copies the count, including a ray accepted in *T*, into a flush
+count. ``cfg.flush`` pulses in *T* + 1 and then stays high while the flush count is nonzero. The flush count
+falls by one with every ``evt.store_*`` of the context and is cleared once no ray of the context is ahead of
+the store. The key generator keeps the rays of a context in order, so the rays accepted up to *T* are the
+first to reach the bin manager. An INVALID result can overtake them, so it is not counted down, and the
+flush count then covers a later ray instead. ``cfg.flush`` therefore stays high until the cycle after the
+report of the last such ray, which is after the cycle in which the bin manager took it. The bin manager marks
+every ray of the context that it takes while ``cfg.flush`` is high (see the bin manager's Releases section).
+The count is 8 bits wide per context, and the checker asserts that it never wraps.
 
 Fault records and counters
 --------------------------
@@ -138,7 +158,9 @@ unmapped and misaligned addresses, the shadow write refused while a commit is pe
 backward, forward past RING_WPTR and across the 32-bit wrap, commit timing (*T* + 1 and *T* + 2), a commit
 held by rays, by an abort and by a ring change, the retire sequence, the abort and flush status, the fault
 rules including saturation and the stored response of each memory fault kind with SLVERR and DECERR
-(literal FAULT_INFO values), the counters with freeze and clear, the interrupt levels, the sequence numbers
+(literal FAULT_INFO values), flushes with a ray in the key pipeline, with three rays (one of them INVALID)
+waiting in front of a full store beside a ray of another context, and with a later ray behind an INVALID
+one, the counters with freeze and clear, the interrupt levels, the sequence numbers
 across the 16-bit wrap, random traffic, and a reset in mid-traffic followed by an access in the first cycle
 after it. A C program built from ``include/bhr_regs.h`` dumps the header, and the testbench checks every
 offset, field and reset value in it against its own table. Checker modules ``bhr_ctx_chk`` and

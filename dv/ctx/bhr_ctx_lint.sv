@@ -29,6 +29,10 @@ module bhr_ctx_lint
     input logic       [      CTX_W-1:0]                 publish_ctx,
     input logic                                         publish_epoch,
     input logic       [PKT_COUNT_W-1:0]                 publish_count,
+    input logic                                         store_valid,
+    input logic       [      CTX_W-1:0]                 store_ctx,
+    input logic                                         invalid_valid,
+    input logic       [      CTX_W-1:0]                 invalid_ctx,
     input logic                                         trav_fault_valid,
     input fault_evt_t                                   trav_fault,
     input logic                                         mem_fault_valid,
@@ -65,6 +69,10 @@ module bhr_ctx_lint
     assign evt.publish_ctx = publish_ctx;
     assign evt.publish_epoch = publish_epoch;
     assign evt.publish_count = publish_count;
+    assign evt.store_valid = store_valid;
+    assign evt.store_ctx = store_ctx;
+    assign evt.invalid_valid = invalid_valid;
+    assign evt.invalid_ctx = invalid_ctx;
     assign evt.trav_fault_valid = trav_fault_valid;
     assign evt.trav_fault = trav_fault;
     assign evt.mem_fault_valid = mem_fault_valid;

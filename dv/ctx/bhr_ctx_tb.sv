@@ -243,6 +243,8 @@ module bhr_ctx_tb;
   bit m_abort[CTXS];
   bit m_flush[CTXS];
   bit m_flush_hold[CTXS];
+  int m_intake[CTXS];
+  int m_flush_left[CTXS];
   int m_inflight[CTXS][2];
   logic [15:0] m_epoch_seq[CTXS];
   logic [15:0] m_bank_seq[CTXS][2];
@@ -289,6 +291,8 @@ module bhr_ctx_tb;
       m_abort[c] = 0;
       m_flush[c] = 0;
       m_flush_hold[c] = 0;
+      m_intake[c] = 0;
+      m_flush_left[c] = 0;
       m_inflight[c][0] = 0;
       m_inflight[c][1] = 0;
       m_epoch_seq[c] = 0;
@@ -316,6 +320,11 @@ module bhr_ctx_tb;
     m_ready = 0;
     m_held = 0;
     m_irq = 0;
+  endfunction
+
+  // Flush level: the pulse, then while rays accepted up to the write are ahead of the store
+  function automatic bit model_flush(input int c);
+    return m_flush[c] || (m_flush_left[c] != 0);
   endfunction
 
   function automatic bit ring_differs(input int c);
@@ -365,7 +374,7 @@ module bhr_ctx_tb;
         27'b0,
         m_empty[c],
         m_epoch[c],
-        m_flush[c] || m_flush_hold[c] || evt.flush_busy[c],
+        model_flush(c) || m_flush_hold[c] || evt.flush_busy[c],
         m_abort[c],
         m_pending[c]
       };
@@ -451,6 +460,7 @@ module bhr_ctx_tb;
     bit retire_clear[CTXS];
     bit perf_clear;
     int next[2];
+    int intake_next;
     int events;
     int old_epoch;
     logic [11:0] irq_status;
@@ -488,8 +498,8 @@ module bhr_ctx_tb;
           fail($sformatf("ctx %0d epoch %b, model %b", c, cfg.epoch[c], m_epoch[c]));
         if (cfg.abort[c] !== m_abort[c])
           fail($sformatf("ctx %0d abort %b, model %b", c, cfg.abort[c], m_abort[c]));
-        if (cfg.flush[c] !== m_flush[c])
-          fail($sformatf("ctx %0d flush %b, model %b", c, cfg.flush[c], m_flush[c]));
+        if (cfg.flush[c] !== model_flush(c))
+          fail($sformatf("ctx %0d flush %b, model %b", c, cfg.flush[c], model_flush(c)));
         if (cfg.ring_rptr[c] !== m_rptr[c]) fail($sformatf("ctx %0d ring_rptr differs", c));
         if (cfg.ring[c] !== model_ring(c)) fail($sformatf("ctx %0d active ring differs", c));
         if (cfg.global_cfg.quota[c] !== m_quota[c][8:0])
@@ -604,7 +614,19 @@ module bhr_ctx_tb;
         // Abort until both counts are zero, flush pulse and its hold cycle
         if (cmd_abort[c]) m_abort[c] = 1;
         else if (next[0] == 0 && next[1] == 0) m_abort[c] = 0;
-        m_flush_hold[c] = m_flush[c];
+        // Rays ahead of the store: accepted, less those the bin manager took or that returned
+        // INVALID, as reported a cycle later. A flush covers the rays ahead at its write, counted
+        // down by the rays the bin manager takes, until none is ahead.
+        intake_next = m_intake[c];
+        if (evt.accept_valid && evt.accept_ctx == c) intake_next++;
+        if (evt.store_valid && evt.store_ctx == c) intake_next--;
+        if (evt.invalid_valid && evt.invalid_ctx == c) intake_next--;
+        if (intake_next < 0) fail($sformatf("testbench took more rays of ctx %0d than it accepted", c));
+        m_flush_hold[c] = model_flush(c);
+        if (cmd_flush[c]) m_flush_left[c] = intake_next;
+        else if (intake_next == 0) m_flush_left[c] = 0;
+        else if (evt.store_valid && evt.store_ctx == c && m_flush_left[c] > 0) m_flush_left[c]--;
+        m_intake[c] = intake_next;
         m_flush[c] = cmd_flush[c];
 
         m_inflight[c][0] = next[0];
@@ -690,6 +712,60 @@ module bhr_ctx_tb;
     evt.perf_spill = 0;
     evt.perf_refill = 0;
     evt.perf_age_release = 0;
+  endtask
+
+  // Key generator and bin manager stand-in: every accepted ray later leaves the key generator, taken by
+  // the bin manager or returned INVALID, and is reported a cycle after that. The directed flush
+  // sections place the departures themselves.
+  typedef struct {
+    longint due;
+    int     ctx;
+    bit     invalid;
+  } departure_t;
+
+  departure_t departures[$];
+  int departure_delay = 12;
+  int invalid_percent = 10;
+  bit departures_manual = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      departures.delete();
+    end else if (evt.accept_valid && !departures_manual) begin
+      departures.push_back('{cycle + longint'(departure_delay), int'(evt.accept_ctx),
+                             $urandom_range(0, 99) < invalid_percent});
+    end
+  end
+
+  always @(negedge clk) begin
+    bit stored;
+    bit returned;
+    evt.store_valid = 0;
+    evt.invalid_valid = 0;
+    stored = 0;
+    returned = 0;
+    if (rst_n) begin
+      for (int i = 0; i < departures.size(); i++) begin
+        if (departures[i].due > cycle) continue;
+        if (!departures[i].invalid && !stored) begin
+          evt.store_valid = 1;
+          evt.store_ctx = 2'(departures[i].ctx);
+          stored = 1;
+          departures.delete(i);
+          i--;
+        end else if (departures[i].invalid && !returned) begin
+          evt.invalid_valid = 1;
+          evt.invalid_ctx = 2'(departures[i].ctx);
+          returned = 1;
+          departures.delete(i);
+          i--;
+        end
+      end
+    end
+  end
+
+  task automatic place_departure(input int c, input bit invalid, input int delay);
+    departures.push_back('{cycle + longint'(delay), c, invalid});
   endtask
 
   // Events to drive in the completion cycle of the next APB access
@@ -1109,6 +1185,82 @@ module bhr_ctx_tb;
 
     // Flush and commit written together
     write_reg(creg(c, 8'h60), 32'h5);
+  endtask
+
+  // FLUSH_BUSY and the flush level of one context, read over APB and at the port
+  task automatic expect_flushing(input int c, input bit busy, input bit level, input string what);
+    logic [31:0] data;
+    read_reg(creg(c, 8'h64), data);
+    checks++;
+    if (data[2] !== busy) fail($sformatf("%s: FLUSH_BUSY %b, expected %b", what, data[2], busy));
+    if (cfg.flush[c] !== level)
+      fail($sformatf("%s: flush level %b, expected %b", what, cfg.flush[c], level));
+  endtask
+
+  // Rays that the intake accepted before the FLUSH write and that have not reached the store keep
+  // the flush level up until the bin manager has taken them
+  task automatic check_flush_intake();
+    int c = 2;
+    int other = 0;
+    $display("[ctx] flush with rays ahead of the store");
+    departures_manual = 1;
+    idle(2 * departure_delay);
+
+    // One ray in the key pipeline at the write
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    write_reg(creg(c, 8'h60), 32'h4);
+    for (int i = 0; i < 3; i++) expect_flushing(c, 1, 1, "ray in the key pipeline");
+    place_departure(c, 0, 0);
+    idle(1);
+    evt.flush_busy[c] = 1;
+    idle(2);
+    checks++;
+    if (cfg.flush[c] !== 1'b0) fail("flush level still up after the ray was stored");
+    expect_flushing(c, 1, 0, "ray stored, its list releasing");
+    evt.flush_busy[c] = 0;
+    idle(1);
+    expect_flushing(c, 0, 0, "flush done");
+
+    // Three rays waiting for a full store, the first of them INVALID, and a ray of another context
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    ray_events(.accept_ctx(other), .accept_epoch(cfg.epoch[other]));
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    write_reg(creg(c, 8'h60), 32'h4);
+    place_departure(c, 1, 0);
+    place_departure(other, 0, 1);
+    for (int i = 0; i < 12; i++) begin
+      expect_flushing(c, 1, 1, "rays waiting for the store");
+      checks++;
+      if (cfg.flush[other] !== 1'b0) fail("flush level raised for another context");
+    end
+    place_departure(c, 0, 0);
+    idle(3);
+    expect_flushing(c, 1, 1, "one ray of the write still waiting");
+    place_departure(c, 0, 0);
+    idle(1);
+    evt.flush_busy[c] = 1;
+    idle(2);
+    expect_flushing(c, 1, 0, "every ray of the write stored");
+    evt.flush_busy[c] = 0;
+    idle(1);
+    expect_flushing(c, 0, 0, "flush done");
+
+    // An INVALID ray ahead at the write and a later ray, which may join the flush
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    write_reg(creg(c, 8'h60), 32'h4);
+    ray_events(.accept_ctx(c), .accept_epoch(cfg.epoch[c]));
+    place_departure(c, 1, 0);
+    idle(4);
+    expect_flushing(c, 1, 1, "later ray ahead of the store");
+    place_departure(c, 0, 0);
+    idle(3);
+    expect_flushing(c, 0, 0, "later ray stored");
+
+    // Return every ray of the section
+    retire_rays(c, cfg.epoch[c], 6);
+    retire_rays(other, cfg.epoch[other], 1);
+    departures_manual = 0;
   endtask
 
   task automatic set_ring_pointers(input int c, input logic [31:0] wptr, input logic [31:0] iptr);
@@ -1589,6 +1741,7 @@ module bhr_ctx_tb;
     check_commit_held();
     check_abort();
     check_flush();
+    check_flush_intake();
     check_ring();
     check_faults();
     check_counters();

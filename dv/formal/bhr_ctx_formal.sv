@@ -18,6 +18,8 @@ module bhr_ctx_formal
     input logic                   publish,
     input logic                   publish_epoch,
     input logic [PKT_COUNT_W-1:0] publish_count,
+    input logic                   store,
+    input logic                   invalid,
 
     input logic       mem_fault_valid,
     input fault_evt_t mem_fault,
@@ -65,6 +67,8 @@ module bhr_ctx_formal
       .publish         (publish),
       .publish_epoch   (publish_epoch),
       .publish_count   (publish_count),
+      .store           (store),
+      .invalid         (invalid),
       .mem_fault_valid (mem_fault_valid),
       .mem_fault       (mem_fault),
       .trav_fault_valid(trav_fault_valid),

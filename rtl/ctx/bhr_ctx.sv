@@ -127,6 +127,8 @@ module bhr_ctx
         .publish(evt.publish_valid && (evt.publish_ctx == CTX_W'(c))),
         .publish_epoch(evt.publish_epoch),
         .publish_count(evt.publish_count),
+        .store(evt.store_valid && (evt.store_ctx == CTX_W'(c))),
+        .invalid(evt.invalid_valid && (evt.invalid_ctx == CTX_W'(c))),
         .mem_fault_valid(evt.mem_fault_valid && (evt.mem_fault.ctx == CTX_W'(c))),
         .mem_fault(evt.mem_fault),
         .trav_fault_valid(evt.trav_fault_valid && (evt.trav_fault.ctx == CTX_W'(c))),

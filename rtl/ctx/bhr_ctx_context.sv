@@ -22,6 +22,10 @@ module bhr_ctx_context
     input logic                   publish_epoch,
     input logic [PKT_COUNT_W-1:0] publish_count,
 
+    // Rays leaving the key generator, taken by the bin manager or returned INVALID
+    input logic store,
+    input logic invalid,
+
     // Faults of this context; the caller has matched the context field
     input logic       mem_fault_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -54,6 +58,7 @@ module bhr_ctx_context
 
   localparam int SHADOW_WORDS = 17;
   localparam int FAULT_COUNT_W = 16;
+  localparam int INTAKE_W = 8;
 
   typedef logic [SHADOW_WORDS-1:0][31:0] shadow_t;
 
@@ -157,6 +162,9 @@ module bhr_ctx_context
   logic abort_q;
   logic flush_q;
   logic flush_hold_q;
+  logic [INTAKE_W-1:0] intake_q;
+  logic [INTAKE_W-1:0] flush_left_q;
+  logic flush_level;
   logic [1:0][INFLIGHT_W-1:0] inflight_q;
   logic [1:0][INFLIGHT_W-1:0] inflight_next;
   logic [SEQ_W-1:0] epoch_seq_q;
@@ -319,16 +327,68 @@ module bhr_ctx_context
     else if (next_zero[0] && next_zero[1]) abort_q <= 1'b0;
   end
 
-  // Pulse flush and cover the cycle before the bin reports busy
+  // Count the rays accepted and not yet out of the key generator. The events that take a ray out come
+  // a cycle late, so the count may be one cycle high, never low. The count and its zero test are formed
+  // for every number of rays in and out beforehand, and the events only select, because the acceptance
+  // arrives late from the ray port.
+  logic [2:0][1:0][INTAKE_W-1:0] intake_if;
+  logic [2:0][1:0] intake_empty_if;
+  logic [1:0] leaving;
+  logic [INTAKE_W-1:0] intake_next;
+  logic intake_empty;
+
+  always_comb begin
+    for (int out = 0; out < 3; out++) begin
+      for (int in = 0; in < 2; in++) begin
+        intake_if[out][in] = intake_q + INTAKE_W'(in) - INTAKE_W'(out);
+        intake_empty_if[out][in] = intake_q == INTAKE_W'(out - in);
+      end
+    end
+  end
+
+  assign leaving = 2'(store) + 2'(invalid);
+  assign intake_next = intake_if[leaving][accept];
+  assign intake_empty = intake_empty_if[leaving][accept];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) intake_q <= '0;
+    else intake_q <= intake_next;
+  end
+
+  // Keep the flush level up until the bin manager has taken as many rays of the context as were
+  // ahead of the store at the write, or none is left. The rays leave the key generator in order, but
+  // an INVALID result may overtake a valid ray, so only the rays taken by the bin manager count down.
+  logic [INTAKE_W-1:0] flush_less;
+  logic flush_counting;
+
+  assign flush_less = flush_left_q - 1'b1;
+  assign flush_counting = flush_left_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_left_q <= '0;
+    end else if (flush_cmd) begin
+      flush_left_q <= intake_next;
+    end else if (intake_empty) begin
+      flush_left_q <= '0;
+    end else if (store && flush_counting) begin
+      flush_left_q <= flush_less;
+    end
+  end
+
+  // Pulse flush, then hold the level while rays of the write are ahead of the store, and cover the
+  // cycle before the bin reports busy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flush_q <= 1'b0;
       flush_hold_q <= 1'b0;
     end else begin
       flush_q <= flush_cmd;
-      flush_hold_q <= flush_q;
+      flush_hold_q <= flush_level;
     end
   end
+
+  assign flush_level = flush_q || flush_counting;
 
   // Record faults; the memory port's fault counts as first in a shared cycle
   addr_t first_addr;
@@ -380,7 +440,7 @@ module bhr_ctx_context
   // Read back
   logic flush_status;
 
-  assign flush_status = flush_q || flush_hold_q || flush_busy;
+  assign flush_status = flush_level || flush_hold_q || flush_busy;
 
   always_comb begin
     read_data = '0;
@@ -416,7 +476,7 @@ module bhr_ctx_context
   assign quota = quota_q;
   assign epoch = epoch_q;
   assign abort_busy = abort_q;
-  assign flush = flush_q;
+  assign flush = flush_level;
   assign ring_rptr = rptr_q;
   assign commit_pending = pending_q;
   assign ring_level = level_q;

@@ -20,6 +20,9 @@ module bhr_ctx_context_chk
     input logic                                       ring_change,
     input logic                                       idle,
     input logic                                       flush_q,
+    input logic                                       store,
+    input logic                                       invalid,
+    input logic     [            7:0]                 intake_q,
     input logic     [      SEQ_W-1:0]                 epoch_seq_q,
     input logic     [      SEQ_W-1:0]                 retired_seq_q,
     input logic                                       retire_wait_q,
@@ -129,6 +132,21 @@ module bhr_ctx_context_chk
   assert property (@(posedge clk) disable iff (!rst_n) flush_q |=> !flush_q)
   else $error("flush pulse longer than one cycle");
 
+  // Rays ahead of the store
+  logic [9:0] intake_rise;
+  logic [9:0] intake_fall;
+
+  assign intake_rise = 10'(intake_q) + 10'(accept);
+  assign intake_fall = 10'(store) + 10'(invalid);
+
+  a_intake_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_fall <= intake_rise)
+  else $error("count of rays ahead of the store would fall below zero");
+
+  a_intake_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_rise - intake_fall < 10'(256))
+  else $error("count of rays ahead of the store would wrap");
+
   // Fault count only grows until cleared
   a_fault_count :
   assert property (@(posedge clk) disable iff (!rst_n) !fault_clear |=> fault_count_q >= $past(
@@ -156,6 +174,9 @@ bind bhr_ctx_context bhr_ctx_context_chk u_context_chk (
     .ring_change(ring_change),
     .idle(idle),
     .flush_q(flush_q),
+    .store(store),
+    .invalid(invalid),
+    .intake_q(intake_q),
     .epoch_seq_q(epoch_seq_q),
     .retired_seq_q(retired_seq_q),
     .retire_wait_q(retire_wait_q),
