@@ -46,11 +46,12 @@ Ports
      - ABORTED results to the return arbiter
    * - ``cfg``
      - ``bhr_cfg_if.unit``
-     - Threshold and age limit of every (context, epoch) bank, epoch bits, abort levels, flush and
+     - Threshold and age limit of every (context, epoch) bank, epoch bits, abort and flush levels,
        commit pulses, STORE_HWM
    * - ``evt``
      - ``bhr_evt_if.bin``
-     - ``flush_busy``, ``store_init_done``, ``perf_packet``, ``perf_age_release``
+     - ``store_*`` in the cycle after every ray taken from ``ray_in``, ``flush_busy``,
+       ``store_init_done``, ``perf_packet``, ``perf_age_release``
 
 Parameters
 ----------
@@ -154,7 +155,8 @@ under:
      - Open-ray count and opening-order queue
    * - 6
      - Flush of the owning context, both epochs
-     - Flush pending bit, set for the lists open in the pulse cycle
+     - Flush pending bit, set for the lists open while the flush level is high and for the list that a
+       marked ray joins or opens
    * - 7
      - Commit of the owning context, lists of the old epoch
      - Commit pending bit, set in the pulse cycle for the lists whose epoch bit is the context's epoch
@@ -191,10 +193,17 @@ A release is registered and, in the next cycle, links the list behind the last e
 chain with one pointer write, or starts the chain. It never waits for the consumer. Several releases of
 one context in one cycle are linked in slot order, the intake's last.
 
+``cfg.flush`` of a context is a level. It is high for one cycle after a FLUSH write, and longer while rays of
+the context that were accepted up to the write have not yet been taken from ``ray_in`` (see the context
+manager's Flush section). While it is high, every open list of the context gets the flush pending bit. A ray
+of the context taken from ``ray_in`` while the level is high is marked, and so is a ray that is in the intake
+register in a cycle with the level high. The mark stays with the ray while it waits in the register, and the
+list the ray joins or opens gets the flush pending bit, even when the level has fallen by then.
+
 ``evt.flush_busy`` of a context is registered. It is high in every cycle that follows a cycle in which any
-list of the context carries the flush pending bit, so it rises two cycles after the flush pulse and falls one
-cycle after the last such list is released. The context manager covers the pulse and the cycle after it
-itself. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
+list of the context carries the flush pending bit or the intake register holds a marked ray of the context,
+so it falls one cycle after the last such list is released. The context manager covers the level and the
+cycle after it itself. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
 ``releases_per_cycle`` + 1 age releases can happen in one cycle, so the pulses are queued in a counter
 and leave one per cycle.
 
@@ -380,6 +389,11 @@ packet a second time. Configuration and commands are driven directly.
      - Random bins and contexts, with random ``take`` and ``ready``
    * - ``flush``, ``commit``, ``abort``, ``conflict``
      - Random traffic with each command, and with overlapping bin ranges
+   * - ``flush_intake``
+     - One ray in each stage ahead of the bins at a flush, with the flush level driven as the context
+       manager drives it: in the key pipeline, in the intake register (taken in the cycle before the
+       pulse) and in the intake queue behind a full store. Each ray's list must be released by the flush
+       within 200 cycles, against an age limit of 600
    * - ``hwm``
      - With the drain stopped and the open rays above the watermark, no list leaves after a younger list
        released by the watermark or stays open, and the open rays end at or below the watermark

@@ -257,7 +257,8 @@ module bhr_bin_sb
         end
       end
       REASON_FLUSH: begin
-        if (flush_cycle[c] < 0 || first.arrival >= flush_cycle[c]) begin
+        // A flush covers the rays taken in or before the last cycle of its level
+        if (flush_cycle[c] < 0 || first.arrival > flush_cycle[c]) begin
           fail($sformatf("list %0d released by a flush that came before it", l));
         end
       end

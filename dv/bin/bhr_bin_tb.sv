@@ -554,6 +554,90 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // A ray ahead of the bins when its context is flushed: the context manager keeps the flush level
+  // up from the pulse until the cycle after the bin manager takes the ray, or pulses it alone when
+  // the ray was taken before the write. Each must leave in a flush release, long before its age.
+  localparam int INTAKE_AGE = 600;
+  localparam int INTAKE_WAIT = 200;
+
+  task automatic hold_flush_until_taken(int c);
+    do @(posedge clk); while (!(ray_valid && ray_in.ready));
+    @(posedge clk);
+    flush[c] <= 1'b0;
+  endtask
+
+  // Wait for the release of the ray's list, and require a flush as its reason
+  task automatic expect_flush_release(string stage, int c, int b, int log_start);
+    longint start;
+    int list;
+    int found;
+    list = int'(epoch[c]) * BINS + b;
+    start = cycle;
+    found = -1;
+    while (found < 0 && cycle - start < INTAKE_WAIT) begin
+      @(posedge clk);
+      for (int i = log_start; i < u_sb.release_log_list.size(); i++) begin
+        if (u_sb.release_log_list[i] == list) found = i;
+      end
+    end
+    if (found < 0) begin
+      expect_that(1'b0, $sformatf("ray %s at the flush: its list %0d not released within %0d cycles",
+                                  stage, list, INTAKE_WAIT));
+    end else begin
+      expect_that(u_sb.release_log_reason[found] == REASON_FLUSH, $sformatf(
+                  "ray %s at the flush: list %0d released by %s", stage, list,
+                  u_sb.release_log_reason[found].name()));
+      $display("[%0d] ray %s at the flush: list %0d released by %s after %0d cycles", cycle, stage,
+               list, u_sb.release_log_reason[found].name(), cycle - start);
+    end
+  endtask
+
+  task automatic test_flush_intake();
+    int log_start;
+    longint start;
+    begin_test("flush_intake");
+    for (int c = 1; c < NUM_CTX; c++) begin
+      for (int e = 0; e < 2; e++) bank[c][e] <= make_cfg(1'b1, INTAKE_AGE);
+    end
+    repeat (2) @(posedge clk);
+
+    // In the key pipeline: the flush level rises before the ray reaches the intake queue
+    log_start = u_sb.release_log_list.size();
+    @(posedge clk);
+    flush[1] <= 1'b1;
+    repeat (8) @(posedge clk);
+    send(1, 3);
+    hold_flush_until_taken(1);
+    expect_flush_release("in the key pipeline", 1, 3, log_start);
+
+    // In the bin manager's intake register: taken in the cycle before the pulse
+    log_start = u_sb.release_log_list.size();
+    send(2, 4);
+    do @(posedge clk); while (!(ray_valid && ray_in.ready));
+    flush[2] <= 1'b1;
+    @(posedge clk);
+    flush[2] <= 1'b0;
+    expect_flush_release("in the intake register", 2, 4, log_start);
+
+    // In the intake queue behind a full store: the level stays up until the store takes the ray
+    drain_on <= 1'b0;
+    for (int i = 0; i < DEPTH; i++) send(3, i % 8);
+    start = cycle;
+    while (u_dut.used != (STORE_IDX_W + 1)'(DEPTH) && cycle - start < 4 * DEPTH) @(posedge clk);
+    expect_that(u_dut.used == (STORE_IDX_W + 1)'(DEPTH), "store not full");
+    log_start = u_sb.release_log_list.size();
+    send(3, 20);
+    repeat (4) @(posedge clk);
+    flush[3] <= 1'b1;
+    repeat (60) @(posedge clk);
+    expect_that(source.size() != 0, "ray taken into a full store");
+    drain_on <= 1'b1;
+    hold_flush_until_taken(3);
+    expect_flush_release("in the intake queue", 3, 20, log_start);
+    drain_all();
+    end_test();
+  endtask
+
   task automatic test_backpressure();
     begin_test("backpressure");
     random_settings();
@@ -932,6 +1016,7 @@ module bhr_bin_tb
         if (which == "all" || which == "threshold") test_threshold();
         if (which == "all" || which == "order") test_order();
         if (which == "all" || which == "flush") test_flush();
+        if (which == "all" || which == "flush_intake") test_flush_intake();
         if (which == "all" || which == "backpressure") test_backpressure();
         if (which == "all" || which == "conflict") test_conflict();
         if (which == "all" || which == "commit") test_commit();

@@ -133,6 +133,8 @@ module bhr_bin_lists
 
   logic    intake_valid;
   intake_t intake;
+  logic    intake_flush_q;
+  logic    intake_flush;
   logic    intake_go;
   logic [INDEX_W:0] room;
 
@@ -160,6 +162,21 @@ module bhr_bin_lists
       intake_valid <= 1'b0;
     end
   end
+
+  // Mark a ray that a flush of its context must release. The flush level covers the rays ahead of the
+  // store, so the mark is taken with the ray and kept while it waits here, and the list it joins or
+  // opens carries the flush even after the level has fallen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      intake_flush_q <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      intake_flush_q <= flush[in_data.ray.ctx];
+    end else if (intake_valid) begin
+      intake_flush_q <= intake_flush;
+    end
+  end
+
+  assign intake_flush = intake_flush_q || flush[intake.ray.ctx];
 
   // Stamp the arrival and keep the bank's age limit. The deadline is formed in the next stage, so
   // that no adder sits behind the intake port.
@@ -337,7 +354,7 @@ module bhr_bin_lists
       end else if (open_here) begin
         list_open[i]   <= 1'b1;
         list_due[i]    <= 1'b0;
-        list_flush[i]  <= 1'b0;
+        list_flush[i]  <= intake_flush;
         list_commit[i] <= 1'b0;
       end else if (close_here) begin
         list_open[i]   <= 1'b0;
@@ -346,7 +363,8 @@ module bhr_bin_lists
         list_commit[i] <= 1'b0;
       end else begin
         list_due[i] <= list_due[i] || due_hit[i];
-        list_flush[i] <= list_flush[i] || (list_open[i] && flush[list_owner[i]]);
+        list_flush[i] <= list_flush[i] || (list_open[i] && flush[list_owner[i]]) ||
+            (intake_here && intake_flush);
         list_commit[i] <= list_commit[i] ||
             (list_open[i] && commit[list_owner[i]] && (epoch[list_owner[i]] == list_epoch));
       end
@@ -617,8 +635,8 @@ module bhr_bin_lists
     end
   end
 
-  // Flushes still releasing, registered after the reduction over every list. The context manager
-  // covers the pulse and the cycle after it with its own copy of the command.
+  // Flushes still releasing, registered after the reduction over every list and the intake
+  // register. The context manager covers its flush level and the cycle after it itself.
   logic [NUM_CTX-1:0] flushing;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_flush_busy
@@ -628,7 +646,8 @@ module bhr_bin_lists
       assign owned[i] = list_owner[i] == CTX_W'(c);
     end
 
-    assign flushing[c] = (list_flush & owned) != '0;
+    assign flushing[c] = ((list_flush & owned) != '0) ||
+        (intake_valid && intake_flush && (intake.ray.ctx == CTX_W'(c)));
   end
 
   always_ff @(posedge clk) begin
