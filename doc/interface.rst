@@ -823,8 +823,18 @@ complete normally.
 Flush
 ~~~~~
 
-Writing CMD.FLUSH releases every open list of the context, under both epoch bits. FLUSH_BUSY is set until the
-releases are done. Rays accepted after the write completes may land in new lists.
+Writing CMD.FLUSH releases every ray of the context that the intake accepted in or before the cycle in which
+the write completes and that has not yet been released. Rays in open lists, under both epoch bits, leave with
+their lists. Rays that are still being keyed, wait in the intake queue or have not yet joined a list join or
+open a list when they reach the store, and that list is released by the flush as well. While the store is
+full, these rays wait in front of it and the flush waits for them. FLUSH_BUSY is set from the cycle after the
+write completes until every one of these rays has left its list in a release. An invalid ray returns INVALID
+as usual.
+
+A ray of the context accepted after the write may go with the flush's releases or land in a new list, and
+which of the two happens is free. The flush takes at most one more ray at the store than the context had
+accepted and not yet stored or returned INVALID when the write completed, so new rays cannot keep
+FLUSH_BUSY set.
 
 Binning
 -------
@@ -1147,7 +1157,8 @@ Ordering and meeting points
    * - Commit and abort of one context
      - A commit is held while the abort is busy. An abort does not cancel a pending commit.
    * - Flush and rays arriving
-     - Rays that reached a list before the release go with it, later ones open new lists.
+     - Rays accepted in or before the cycle in which the FLUSH write completes leave in the flush's
+       releases. A later ray may go with them or open a new list.
    * - A verdict for a slot that has no candidate outstanding
      - Accepted and discarded.
    * - Clearing FAULT_INFO and a new fault in one cycle

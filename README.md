@@ -105,8 +105,6 @@ no violations (`make pnr`).
   nearly equal RTL moved these figures by up to 100 ps (`doc/timing.rst`).
 - Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
   one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
-- The specification does not say whether a flush covers rays that the intake accepted before the flush but
-  had not yet written to the store. Such rays join a list after the flush and leave at their age limit.
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
 - Only one small unit has been placed and routed; neither build has a layout.
