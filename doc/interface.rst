@@ -832,9 +832,9 @@ write completes until every one of these rays has left its list in a release. An
 as usual.
 
 A ray of the context accepted after the write may go with the flush's releases or land in a new list, and
-which of the two happens is free. The flush takes at most one more ray at the store than the context had
-accepted and not yet stored or returned INVALID when the write completed, so new rays cannot keep
-FLUSH_BUSY set.
+which of the two happens is free. At most two more such rays go with the flush than the context had rays
+accepted up to the write that had neither reached the store nor returned INVALID when the write completed,
+so new rays cannot keep FLUSH_BUSY set.
 
 Binning
 -------

@@ -331,24 +331,23 @@ module bhr_ctx_context
   // a cycle late, so the count may be one cycle high, never low. The count and its zero test are formed
   // for every number of rays in and out beforehand, and the events only select, because the acceptance
   // arrives late from the ray port.
-  logic [2:0][1:0][INTAKE_W-1:0] intake_if;
-  logic [2:0][1:0] intake_empty_if;
-  logic [1:0] leaving;
+  logic [3:0][1:0][INTAKE_W-1:0] intake_if;
+  logic [3:0][1:0] intake_empty_if;
   logic [INTAKE_W-1:0] intake_next;
   logic intake_empty;
 
+  // Index the forms by {store, invalid}
   always_comb begin
-    for (int out = 0; out < 3; out++) begin
+    for (int leave = 0; leave < 4; leave++) begin
       for (int in = 0; in < 2; in++) begin
-        intake_if[out][in] = intake_q + INTAKE_W'(in) - INTAKE_W'(out);
-        intake_empty_if[out][in] = intake_q == INTAKE_W'(out - in);
+        intake_if[leave][in] = intake_q + INTAKE_W'(in) - INTAKE_W'(leave[1]) - INTAKE_W'(leave[0]);
+        intake_empty_if[leave][in] = intake_if[leave][in] == '0;
       end
     end
   end
 
-  assign leaving = 2'(store) + 2'(invalid);
-  assign intake_next = intake_if[leaving][accept];
-  assign intake_empty = intake_empty_if[leaving][accept];
+  assign intake_next = intake_if[{store, invalid}][accept];
+  assign intake_empty = intake_empty_if[{store, invalid}][accept];
 
   always_ff @(posedge clk) begin
     if (!rst_n) intake_q <= '0;
