@@ -829,7 +829,8 @@ their lists. Rays that are still being keyed, wait in the intake queue or have n
 open a list when they reach the store, and that list is released by the flush as well. While the store is
 full, these rays wait in front of it and the flush waits for them. FLUSH_BUSY is set from the cycle after the
 write completes until every one of these rays has left its list in a release. An invalid ray returns INVALID
-as usual.
+as usual. In the sort-only build a full store empties only as ring entries are consumed, so software that
+waits for FLUSH_BUSY must go on consuming the rings meanwhile.
 
 A ray of the context accepted after the write may go with the flush's releases or land in a new list, and
 which of the two happens is free. At most two more such rays go with the flush than the context had rays
