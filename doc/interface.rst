@@ -361,6 +361,10 @@ A ray has at most one candidate outstanding. A verdict counts only if its slot's
 candidate port before the verdict's own handshake. Any other verdict, a repeated one included, is accepted and
 discarded. Verdicts may come back in any order. A verdict kind of 3 acts as IGNORE.
 
+Once initialization is over, a verdict presented on the port is taken within 41 cycles: ``verdict_ready`` is
+never low for more than 41 consecutive cycles while ``verdict_valid`` is high, whatever the triangle traffic,
+the aborts and the rate at which the hit return port takes results.
+
 Memory formats
 --------------
 
@@ -819,8 +823,19 @@ complete normally.
 Flush
 ~~~~~
 
-Writing CMD.FLUSH releases every open list of the context, under both epoch bits. FLUSH_BUSY is set until the
-releases are done. Rays accepted after the write completes may land in new lists.
+Writing CMD.FLUSH releases every ray of the context that the intake accepted in or before the cycle in which
+the write completes and that has not yet been released. Rays in open lists, under both epoch bits, leave with
+their lists. Rays that are still being keyed, wait in the intake queue or have not yet joined a list join or
+open a list when they reach the store, and that list is released by the flush as well. While the store is
+full, these rays wait in front of it and the flush waits for them. FLUSH_BUSY is set from the cycle after the
+write completes until every one of these rays has left its list in a release. An invalid ray returns INVALID
+as usual. In the sort-only build a full store empties only as ring entries are consumed, so software that
+waits for FLUSH_BUSY must go on consuming the rings meanwhile.
+
+A ray of the context accepted after the write may go with the flush's releases or land in a new list, and
+which of the two happens is free. At most two more such rays go with the flush than the context had rays
+accepted up to the write that had neither reached the store nor returned INVALID when the write completed,
+so new rays cannot keep FLUSH_BUSY set.
 
 Binning
 -------
@@ -1143,7 +1158,8 @@ Ordering and meeting points
    * - Commit and abort of one context
      - A commit is held while the abort is busy. An abort does not cancel a pending commit.
    * - Flush and rays arriving
-     - Rays that reached a list before the release go with it, later ones open new lists.
+     - Rays accepted in or before the cycle in which the FLUSH write completes leave in the flush's
+       releases. A later ray may go with them or open a new list.
    * - A verdict for a slot that has no candidate outstanding
      - Accepted and discarded.
    * - Clearing FAULT_INFO and a new fault in one cycle

@@ -119,6 +119,25 @@ module bhr_hit
     end
   end
 
+  // Report every INVALID result taken from the key generator a cycle late, off the arbiter's paths
+  logic invalid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      invalid_q <= 1'b0;
+    end else begin
+      invalid_q <= invalid_res.valid && invalid_res.ready;
+    end
+  end
+
+  assign evt.invalid_valid = rst_n && invalid_q;
+
+  always_ff @(posedge clk) begin
+    if (invalid_res.valid && invalid_res.ready) begin
+      evt.invalid_ctx <= invalid_res.data.ctx;
+    end
+  end
+
   if (TRAVERSAL) begin : g_traversal
     logic                          open;
     cand_t                         cand_out;
@@ -150,6 +169,7 @@ module bhr_hit
     logic                          free_valid;
     logic          [   SLOT_W-1:0] free_slot;
     logic                          trav_taken;
+    logic                          release_wait;
 
     // Open the verdict port once every context has finished its initialization
     always_ff @(posedge clk) begin
@@ -250,7 +270,8 @@ module bhr_hit
         .taken_slot   (taken_slot),
         .aborted      (aborted),
         .free_valid   (free_valid),
-        .free_slot    (free_slot)
+        .free_slot    (free_slot),
+        .release_wait (release_wait)
     );
 
     assign slot_free.valid = free_valid;
@@ -265,6 +286,7 @@ module bhr_hit
         .finish_data (finish_q_data),
         .has_hit     (has_hit),
         .aborted     (aborted),
+        .read_stall  (release_wait),
         .read_valid  (read_valid),
         .read_slot   (read_slot),
         .read_entry  (read_entry),
