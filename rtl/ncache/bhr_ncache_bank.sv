@@ -47,6 +47,13 @@ module bhr_ncache_bank
   logic       [   NUM_SETS-1:0][NUM_WAYS-1:0][NUM_CTX-1:0] valid;
   plru_t      [   NUM_SETS-1:0]                            plru;
 
+  // Valid bits of an install, written a cycle after the compare
+  logic                                                    install_q;
+  logic       [      SET_W-1:0]                            install_set_q;
+  logic       [      WAY_W-1:0]                            install_way_q;
+  ctx_mask_t                                               install_valid_q;
+  logic       [   NUM_WAYS-1:0][NUM_CTX-1:0]               set_valid;
+
   // Tag array
   logic                                                    tag_re;
   logic                                                    tag_we;
@@ -128,11 +135,19 @@ module bhr_ncache_bank
   assign compare_set = set_of(compare_op.request.line);
   assign compare_tag = tag_of(compare_op.request.line);
 
+  // Forward the valid bits of an install in the previous cycle, which the flops do not hold yet
+  always_comb begin
+    set_valid = valid[compare_set];
+    if (install_q && (install_set_q == compare_set)) begin
+      set_valid[install_way_q] = install_valid_q;
+    end
+  end
+
   always_comb begin
     for (int way = 0; way < NUM_WAYS; way++) begin
       tag_match[way] = (tags[way] == compare_tag);
-      hit_ways[way] = tag_match[way] && valid[compare_set][way][compare_op.request.ctx];
-      present_ways[way] = tag_match[way] && (valid[compare_set][way] != '0);
+      hit_ways[way] = tag_match[way] && set_valid[way][compare_op.request.ctx];
+      present_ways[way] = tag_match[way] && (set_valid[way] != '0);
     end
   end
 
@@ -146,7 +161,7 @@ module bhr_ncache_bank
       if (present_ways[way]) present_way = WAY_W'(way);
     end
     for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (valid[compare_set][way] == '0) begin
+      if (set_valid[way] == '0) begin
         empty = 1'b1;
         empty_way = WAY_W'(way);
       end
@@ -174,6 +189,22 @@ module bhr_ncache_bank
   assign fill_read = compare_install;
   assign fill_mshr = compare_op.mshr;
 
+  // Register the installed line's bits. The tag compare, the way select and a write decoded over
+  // every set do not fit one cycle, so the write waits a cycle and the compare stage forwards it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_q <= 1'b0;
+    end else begin
+      install_q <= install_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    install_set_q   <= compare_set;
+    install_way_q   <= target_way;
+    install_valid_q <= new_valid;
+  end
+
   // Clear committed contexts and set the installed line's bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,8 +215,8 @@ module bhr_ncache_bank
           valid[set][way] <= valid[set][way] & ~commit;
         end
       end
-      if (install_write) begin
-        valid[compare_set][target_way] <= new_valid;
+      if (install_q) begin
+        valid[install_set_q][install_way_q] <= install_valid_q & ~commit;
       end
     end
   end

@@ -34,6 +34,8 @@ module bhr_ncache_bank_chk
   line_ptr_t                          shadow_line     [NUM_SETS*NUM_WAYS];
   logic       [NUM_SETS*NUM_WAYS-1:0] shadow_written;
   logic       [         NUM_SETS-1:0] shadow_set_written;
+  logic                               written_install;
+  logic       [            SET_W-1:0] written_set;
   logic                               checked_install;
   logic       [            SET_W-1:0] checked_set;
   logic                               duplicate;
@@ -55,10 +57,13 @@ module bhr_ncache_bank_chk
     end
   end
 
-  // After each install, look for a line present in two ways of its set
+  // After each install, look for a line present in two ways of its set. The valid bits are written a
+  // cycle after the tags, so the check waits two cycles.
   always @(posedge clk) begin
-    checked_install <= rst_n && tag_we;
-    checked_set     <= set_of(compare_line);
+    written_install <= rst_n && tag_we;
+    written_set     <= set_of(compare_line);
+    checked_install <= rst_n && written_install;
+    checked_set     <= written_set;
   end
 
   always_comb begin
