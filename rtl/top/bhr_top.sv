@@ -116,15 +116,50 @@ module bhr_top
   fp32_t closest_t[NUM_SLOTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ray_in.valid = ray_valid;
-  assign ray_in.data  = ray_data;
-  assign ray_ready    = ray_in.ready;
+  // Reset of the units and their outputs before the port gates
+  logic rst_n_q;
+  logic unit_rst_n;
+  logic unit_pready;
+  logic unit_irq;
+  logic unit_awvalid;
+  logic unit_wvalid;
+  logic unit_bready;
+  logic unit_arvalid;
+  logic unit_rready;
+  logic unit_hit_valid;
+  logic unit_cand_valid;
+  logic unit_verdict_ready;
+
+  // Reset the units from rst_n and its registered copy, so that their reset tree hangs off a gate of
+  // its own and rst_n reaches the port gates below directly. The units leave reset a cycle after
+  // rst_n rises.
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  assign unit_rst_n = rst_n && rst_n_q;
+
+  // Hold the transfer controls low while rst_n is low
+  assign ray_ready     = rst_n && ray_in.ready;
+  assign pready        = rst_n && unit_pready;
+  assign irq           = rst_n && unit_irq;
+  assign m_axi_awvalid = rst_n && unit_awvalid;
+  assign m_axi_wvalid  = rst_n && unit_wvalid;
+  assign m_axi_bready  = rst_n && unit_bready;
+  assign m_axi_arvalid = rst_n && unit_arvalid;
+  assign m_axi_rready  = rst_n && unit_rready;
+  assign hit_valid     = rst_n && unit_hit_valid;
+  assign cand_valid    = rst_n && unit_cand_valid;
+  assign verdict_ready = rst_n && unit_verdict_ready;
+
+  assign ray_in.valid  = ray_valid;
+  assign ray_in.data   = ray_data;
 
   bhr_ctx #(
       .BUILD(BUILD_SEL)
   ) u_ctx (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -133,9 +168,9 @@ module bhr_top
       .pstrb  (pstrb),
       .pprot  (pprot),
       .prdata (prdata),
-      .pready (pready),
+      .pready (unit_pready),
       .pslverr(pslverr),
-      .irq    (irq),
+      .irq    (unit_irq),
       .cfg    (cfg),
       .evt    (evt)
   );
@@ -144,7 +179,7 @@ module bhr_top
       .BUILD(BUILD_SEL)
   ) u_key (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .ray_in     (ray_in),
       .keyed_out  (keyed),
       .invalid_out(invalid_res),
@@ -156,7 +191,7 @@ module bhr_top
       .BUILD(BUILD_SEL)
   ) u_bin (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n),
       .ray_in (keyed),
       .pkt    (pkt),
       .aborted(aborted_res),
@@ -168,7 +203,7 @@ module bhr_top
       .BUILD(BUILD_SEL)
   ) u_mem (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),
@@ -176,17 +211,17 @@ module bhr_top
       .m_axi_awburst(m_axi_awburst),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awvalid(unit_awvalid),
       .m_axi_awready(m_axi_awready),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wvalid (unit_wvalid),
       .m_axi_wready (m_axi_wready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
       .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bready (unit_bready),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -194,14 +229,14 @@ module bhr_top
       .m_axi_arburst(m_axi_arburst),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(unit_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_rready (unit_rready),
       .fill_rd      (fill_rd),
       .refill_rd    (refill_rd),
       .spill_wr     (spill_wr),
@@ -215,15 +250,15 @@ module bhr_top
       .BUILD(BUILD_SEL)
   ) u_hit (
       .clk          (clk),
-      .rst_n        (rst_n),
-      .hit_valid    (hit_valid),
+      .rst_n        (unit_rst_n),
+      .hit_valid    (unit_hit_valid),
       .hit_ready    (hit_ready),
       .hit_data     (hit_data),
-      .cand_valid   (cand_valid),
+      .cand_valid   (unit_cand_valid),
       .cand_ready   (cand_ready),
       .cand_data    (cand_data),
       .verdict_valid(verdict_valid),
-      .verdict_ready(verdict_ready),
+      .verdict_ready(unit_verdict_ready),
       .verdict_data (verdict_data),
       .invalid_res  (invalid_res),
       .aborted_res  (aborted_res),
@@ -266,7 +301,7 @@ module bhr_top
 
     bhr_sched u_sched (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (unit_rst_n),
         .pkt        (pkt),
         .lookup     (lookup),
         .box_res    (box_res),
@@ -288,7 +323,7 @@ module bhr_top
 
     bhr_ncache u_ncache (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (unit_rst_n),
         .lookup    (lookup),
         .box_out   (box_in),
         .tri_out   (tri_in),
@@ -301,7 +336,7 @@ module bhr_top
 
     bhr_box u_box (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n),
         .node_in     (box_in),
         .world_ray_wr(world_setup),
         .inst_ray_wr (inst_setup),
@@ -312,7 +347,7 @@ module bhr_top
 
     bhr_tri u_tri (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (unit_rst_n),
         .tri_in      (tri_in),
         .world_ray_wr(world_setup),
         .inst_ray_wr (inst_setup),
@@ -324,7 +359,7 @@ module bhr_top
 
     bhr_inst u_inst (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (unit_rst_n),
         .inst_in    (inst_in),
         .world_ray  (world_ray),
         .inst_ray_wr(inst_setup),
