@@ -52,7 +52,7 @@ module bhr_ncache_bank
   logic       [      SET_W-1:0]                            install_set_q;
   logic       [      WAY_W-1:0]                            install_way_q;
   ctx_mask_t                                               install_valid_q;
-  logic       [   NUM_WAYS-1:0][NUM_CTX-1:0]               set_valid;
+  logic       [   NUM_WAYS-1:0][ NUM_CTX-1:0]              set_valid;
 
   // Tag array
   logic                                                    tag_re;

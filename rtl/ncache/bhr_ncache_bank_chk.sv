@@ -30,8 +30,8 @@ module bhr_ncache_bank_chk
 );
 
   // Shadow of the tags and of the line each data entry holds
-  cache_tag_t [         NUM_WAYS-1:0] shadow_tags     [         NUM_SETS];
-  line_ptr_t                          shadow_line     [NUM_SETS*NUM_WAYS];
+  cache_tag_t [         NUM_WAYS-1:0] shadow_tags        [         NUM_SETS];
+  line_ptr_t                          shadow_line        [NUM_SETS*NUM_WAYS];
   logic       [NUM_SETS*NUM_WAYS-1:0] shadow_written;
   logic       [         NUM_SETS-1:0] shadow_set_written;
   logic                               written_install;
