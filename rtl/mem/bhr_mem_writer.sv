@@ -166,38 +166,49 @@ module bhr_mem_writer
   logic [TAG_ADDR_W-1:0] tag_raddr;
 
   // Room per context, from the pointers of the previous cycle and the read pointer of the cycle before
-  // that, registered here off the context manager's wires. The completion and read pointers only add
-  // room and a rewind only removes entries, so their old values are safe. A start adds an entry,
-  // and starts are at least two cycles apart because the address must be sent first, so the room is
-  // known both after a start in the last cycle and after one in this cycle. A commit may change the
-  // ring, and a rewind moves the issue pointer, so a context starts nothing in the cycle after either.
+  // that. The completion and read pointers only add room and a rewind only removes entries, so their
+  // old values are safe. A start adds an entry, and starts are at least two cycles apart because the
+  // address must be sent first, so the room is known both after a start in the last cycle and after
+  // one in this cycle. A commit may change the ring, and a rewind moves the issue pointer, so a context
+  // starts nothing in the cycle after either.
   logic [NUM_CTX-1:0] room0_q;
   logic [NUM_CTX-1:0] room1_q;
   logic [NUM_CTX-1:0] start_q;
   logic [NUM_CTX-1:0] settle_q;
   addr_t [NUM_CTX-1:0] next_addr_q;
-  ring_ptr_t [NUM_CTX-1:0] rptr_q;
+  ring_ptr_t [NUM_CTX-1:0] base_fill_q;
   logic [NUM_CTX-1:0] rewind;
 
+  // Subtract the read pointer a cycle ahead, from the issue pointer before the start of the last
+  // cycle, so that the room registers see no carry chain. The ring fill is then this difference plus
+  // that start. The read pointer never passes the completion pointer, so the sum does not wrap.
   always_ff @(posedge clk) begin
-    rptr_q <= cfg.ring_rptr;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      base_fill_q[c] <= (rewind[c] ? done_ptr[c] : issue_ptr[c]) - cfg.ring_rptr[c];
+    end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      ring_ptr_t ring_fill;
-      ring_ptr_t table_fill;
       ring_ptr_t entry_mask;
+      ring_ptr_t fill_low;
+      logic [ENTRY_W:0] table_fill;
       logic below_size;
+      logic last_free;
+      logic last_two_free;
 
-      // Compare the fill with the ring size through the entry mask, with no magnitude compare
-      ring_fill = issue_ptr[c] - rptr_q[c];
-      table_fill = issue_ptr[c] - done_ptr[c];
+      // Compare the fill with the ring size through the entry mask, with no magnitude compare. The
+      // table never holds more than TABLE_DEPTH entries, so the low bits of its fill are exact.
       entry_mask = ~(ring_ptr_t'('1) << cfg.ring[c].log2_entries);
-      below_size = (ring_fill & ~entry_mask) == '0;
-      room0_q[c] <= below_size && (table_fill < TABLE_DEPTH);
-      room1_q[c] <= below_size && ((ring_fill & entry_mask) != entry_mask) &&
-          (table_fill < TABLE_DEPTH - 1);
+      fill_low = base_fill_q[c] & entry_mask;
+      below_size = (base_fill_q[c] & ~entry_mask) == '0;
+      last_free = (fill_low == entry_mask);
+      last_two_free = ((fill_low | ring_ptr_t'(1)) == entry_mask);
+      table_fill = (ENTRY_W + 1)'(issue_ptr[c] - done_ptr[c]);
+      room0_q[c] <= below_size && !(start_q[c] && last_free) &&
+          (table_fill < (ENTRY_W + 1)'(TABLE_DEPTH));
+      room1_q[c] <= below_size && !last_free && !(start_q[c] && last_two_free) &&
+          (table_fill < (ENTRY_W + 1)'(TABLE_DEPTH - 1));
       next_addr_q[c] <= entry_address(
           cfg.ring[c].base[ADDR_W-1:RING_ENTRY_OFFSET_W], cfg.ring[c].log2_entries, issue_ptr[c]
       );
