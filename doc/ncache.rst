@@ -128,8 +128,8 @@ once it is issued.
    * - Compare
      - The tags are compared with the line. A way whose tag matches and whose valid bit of the lookup's
        context is set is a hit, and it becomes the set's most recently used way.
-     - The way is chosen, and the tags, the valid bits and the replacement bits are written. The fill
-       buffers are read.
+     - The way is chosen and the tags are written. The fill buffers are read. The valid bits and the
+       replacement bits are written a cycle later.
    * - Search
      - A hit reads the data RAM. A miss searches the MSHRs and merges, allocates or is held.
      - The data RAM is written, the MSHR's waiting list is appended to the replay list and the MSHR is freed.
@@ -138,8 +138,11 @@ once it is issued.
      -
 
 The tag array has a read port for the issue stage and a write port for the install in compare, so an install
-uses one issue cycle. The valid bits are flops, read in compare. An install and a hit both use the data RAM
-in the search stage, which holds one operation, so they never meet there.
+uses one issue cycle. The valid bits are flops, read in compare. The install writes them in the following
+cycle, because the tag compare, the choice of the way and a write decoded over every set do not fit one cycle
+at 400 MHz. The replacement bits of a hit or an install are written a cycle late for the same reason. An
+install and a hit both use the data RAM in the search stage, which holds one operation, so they never meet
+there.
 
 Operations of one bank never overtake each other, and this keeps installs and lookups of a set consistent
 without stalling the bank:
@@ -149,8 +152,10 @@ without stalling the bank:
   overwritten.
 - A lookup issued in the cycle after an install reads the tag array in the cycle of the install's tag write,
   which the array does not yet return. In compare it takes the tags of its set from the install, which is then
-  in the search stage, instead of from the array. Later lookups read the new tags from the array. All of them
-  read the new valid bits and, on a hit, the new data.
+  in the search stage, instead of from the array. Later lookups read the new tags from the array. The same
+  lookup takes the valid bits of the installed way from the install's registered write, which the flops hold
+  only from the next cycle. Every lookup after the install therefore sees the new valid bits and, on a hit,
+  the new data.
 - An install chooses its way in compare with the same forward, so two installs into one set in consecutive
   cycles see each other.
 
