@@ -113,22 +113,24 @@
   end
 
   // Releases of the bin manager by reason
-  always @(posedge clk) begin
-    if (probe_on && rst_n) begin
-      for (int k = 0; k < PERF_RELEASE_PORTS; k++) begin
-        if (u_dut.u_bin.release_valid[k]) begin
-          int reason;
-          reason = int'(u_dut.u_bin.release_reason[k]);
-          probe_releases[reason]++;
-          probe_release_rays[reason] += longint'(u_dut.u_bin.release_count[k]);
+  if (!NETLIST) begin : g_release_probe
+    always @(posedge clk) begin
+      if (probe_on && rst_n) begin
+        for (int k = 0; k < PERF_RELEASE_PORTS; k++) begin
+          if (u_dut.u_bin.release_valid[k]) begin
+            int reason;
+            reason = int'(u_dut.u_bin.release_reason[k]);
+            probe_releases[reason]++;
+            probe_release_rays[reason] += longint'(u_dut.u_bin.release_count[k]);
+          end
         end
       end
     end
   end
 
-  // The cache's statistics module, which only the full build has; the sort-only build elaborates the
-  // same names, never called, so that the performance tasks build in both
-  if (BUILD == BUILD_FULL) begin : g_stats
+  // The cache's statistics module, which only the full build has; the sort-only build and a netlist
+  // elaborate the same names, never called, so that the performance tasks build in both
+  if ((BUILD == BUILD_FULL) && !NETLIST) begin : g_stats
     function automatic void stats_clear();
       u_dut.g_traversal.u_ncache.u_ncache_stats.clear();
     endfunction
@@ -162,7 +164,7 @@
 
   // Cache, box tester and scheduler probes. Re-point the assignments at the top of this block when
   // those units change. The per-bank cache figures come from the cache's statistics module.
-  if (BUILD == BUILD_FULL) begin : g_probe
+  if ((BUILD == BUILD_FULL) && !NETLIST) begin : g_probe
     logic [1:0] port_valid;
     logic [1:0] port_ready;
     line_ptr_t port_line[2];

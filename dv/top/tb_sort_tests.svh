@@ -729,7 +729,11 @@
 
   task automatic run_sort_test(string name);
     case (name)
-      "sort_basic": sort_basic();
+      "sort_basic": begin
+        int warps;
+        if (!$value$plusargs("warps=%d", warps)) warps = 160;
+        sort_basic(warps);
+      end
       "sort_order": sort_order();
       "sort_commit": sort_commit();
       "sort_abort": sort_abort();

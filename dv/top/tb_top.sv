@@ -89,9 +89,18 @@ module tb_top;
   logic m_axi_rvalid;
   logic m_axi_rready;
 
+  // A synthesized netlist has the build fixed and no hierarchy to probe
+`ifdef BHR_NETLIST
+  localparam bit NETLIST = 1'b1;
+
+  bhr_top u_dut (
+`else
+  localparam bit NETLIST = 1'b0;
+
   bhr_top #(
       .BUILD(BUILD)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .ray_valid(ray_valid),
@@ -324,6 +333,29 @@ module tb_top;
       if (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid)
         fail("AXI valid in reset or initialization");
       if (m_axi_rready || m_axi_bready) fail("AXI rready or bready in reset or initialization");
+    end
+    // Every transfer control and pslverr must be known in each cycle after a reset ends. A netlist
+    // started from unknown values shows here whether its reset reaches every output.
+    if (rst_n && $isunknown(
+            {
+              ray_ready,
+              hit_valid,
+              cand_valid,
+              verdict_ready,
+              irq,
+              pready,
+              pslverr,
+              m_axi_awvalid,
+              m_axi_wvalid,
+              m_axi_bready,
+              m_axi_arvalid,
+              m_axi_rready
+            }
+        )) begin
+      fail($sformatf(
+           "control output unknown after reset: ray_ready %b hit_valid %b cand_valid %b verdict_ready %b irq %b pready %b pslverr %b awvalid %b wvalid %b bready %b arvalid %b rready %b",
+           ray_ready, hit_valid, cand_valid, verdict_ready, irq, pready, pslverr, m_axi_awvalid,
+           m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready));
     end
     if (SORT && rst_n) begin
       if (cand_valid) fail("cand_valid in the sort-only build");
@@ -1291,6 +1323,15 @@ module tb_top;
     end
   endfunction
 
+  // Reset a block that starts from unknown values, then stay through initialization and a few idle
+  // cycles, in which the port checks fail any unknown control
+  task automatic reset_known();
+    reset_block();
+    wait_init();
+    repeat (20) @(posedge clk);
+    note($sformatf("initialization ended %0d cycles after the reset", init_cycle - reset_release));
+  endtask
+
   `include "tb_sort_tests.svh"
   `include "tb_full_tests.svh"
   `include "tb_full_perf.svh"
@@ -1314,12 +1355,14 @@ module tb_top;
     u_mem.mem = scene.mem;
     u_sink.policy = policy;
 
-    if (SORT) run_sort_test(test_name);
+    if (test_name == "reset_known") reset_known();
+    else if (SORT) run_sort_test(test_name);
     else run_full_test(test_name);
 
     report_counts();
     if (u_mem.violations > u_mem.violations_expected) fail("AXI rule violations");
     if (u_sink.violations != 0) fail("hit or candidate port rule violations");
+    note($sformatf("%0d cycles run", cycle));
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;

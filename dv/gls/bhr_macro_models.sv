@@ -1,0 +1,209 @@
+// RAM macro models for netlist simulation
+//
+// The PDK gives its fakeram and fakeregfile macros no simulation models. These follow the pins of the
+// macros' LEF and Liberty views and the contract of the RAM wrappers: read data is valid in the cycle
+// after a read and unknown otherwise, and a read of an address written in the same cycle is unknown.
+// An unknown enable or address makes the words it may reach unknown.
+
+// Single-port macro
+module bhr_gls_ram_1p #(
+    parameter  int WIDTH  = 256,
+    parameter  int DEPTH  = 256,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              ce_in,
+    input  logic              we_in,
+    input  logic [ADDR_W-1:0] addr_in,
+    input  logic [ WIDTH-1:0] wd_in,
+    output logic [ WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+
+  // Write the word, or spoil the words that an unknown control may have written
+  always @(posedge clk) begin
+    if ((ce_in !== 1'b0) && (we_in !== 1'b0)) begin
+      if ($isunknown(addr_in)) begin
+        for (int word = 0; word < DEPTH; word++) memory[word] <= 'x;
+      end else if ((ce_in === 1'b1) && (we_in === 1'b1)) begin
+        memory[addr_in] <= wd_in;
+      end else begin
+        memory[addr_in] <= 'x;
+      end
+    end
+  end
+
+  // Read the word, with unknown data outside the cycle after a clean read
+  always @(posedge clk) begin
+    if ((ce_in === 1'b1) && (we_in === 1'b0) && !$isunknown(addr_in)) begin
+      rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
+
+// One read and one write port, with a bit mask on the write
+module bhr_gls_regfile #(
+    parameter  int WIDTH  = 64,
+    parameter  int DEPTH  = 128,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              rclk,
+    input  logic              ren_in,
+    input  logic [ADDR_W-1:0] raddr_in,
+    output logic [ WIDTH-1:0] rdata_out,
+    input  logic              wclk,
+    input  logic              wen_in,
+    input  logic [ADDR_W-1:0] waddr_in,
+    input  logic [ WIDTH-1:0] wdata_in,
+    input  logic [ WIDTH-1:0] wmask_in
+);
+
+  logic [WIDTH-1:0] memory[DEPTH];
+  logic             write_now;
+
+  // Write the masked bits, or spoil the words that an unknown control may have written
+  always @(posedge wclk) begin
+    if (wen_in !== 1'b0) begin
+      if ($isunknown(waddr_in)) begin
+        for (int word = 0; word < DEPTH; word++) memory[word] <= 'x;
+      end else if (wen_in === 1'b1) begin
+        for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+          if (wmask_in[bit_index] === 1'b1) begin
+            memory[waddr_in][bit_index] <= wdata_in[bit_index];
+          end else if (wmask_in[bit_index] !== 1'b0) begin
+            memory[waddr_in][bit_index] <= 1'bx;
+          end
+        end
+      end else begin
+        memory[waddr_in] <= 'x;
+      end
+    end
+  end
+
+  // Read the old word, unknown if the same edge writes it
+  assign write_now = (wen_in !== 1'b0) && ($isunknown(waddr_in) || (waddr_in == raddr_in));
+
+  always @(posedge rclk) begin
+    if ((ren_in === 1'b1) && !$isunknown(raddr_in) && !write_now) begin
+      rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+
+endmodule
+
+// Macros by name, with the pins of their views
+module fakeram7_256x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+
+  bhr_gls_ram_1p #(
+      .WIDTH(256),
+      .DEPTH(256)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  bhr_gls_regfile #(
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule
+
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  bhr_gls_regfile #(
+      .WIDTH(64),
+      .DEPTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule
+
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  bhr_gls_regfile #(
+      .WIDTH(46),
+      .DEPTH(32)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

@@ -1,0 +1,8 @@
++define+BHR_NETLIST
+rtl/common/bhr_pkg.sv
+rtl/ncache/bhr_ncache_pkg.sv
+dv/gls/bhr_macro_models.sv
+dv/model/bhr_model_pkg.sv
+-f dv/bfm/bfm.f
++incdir+dv/top
+dv/top/tb_top.sv
