@@ -24,3 +24,4 @@ TOOL_VERSION_COMMANDS := poppy --version; gatesyn --version; laypnr --version; e
 
 # Synthesis and layout
 include tools/synth.mk
+include tools/gls.mk
