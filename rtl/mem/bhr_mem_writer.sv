@@ -176,20 +176,34 @@ module bhr_mem_writer
   logic [NUM_CTX-1:0] start_q;
   logic [NUM_CTX-1:0] settle_q;
   addr_t [NUM_CTX-1:0] next_addr_q;
-  ring_ptr_t [NUM_CTX-1:0] base_fill_q;
+  ring_ptr_t [NUM_CTX-1:0] issue_fill_q;
+  ring_ptr_t [NUM_CTX-1:0] done_fill_q;
+  logic [NUM_CTX-1:0] rewind_q;
   logic [NUM_CTX-1:0] rewind;
 
   // Subtract the read pointer a cycle ahead, from the issue pointer before the start of the last
-  // cycle, so that the room registers see no carry chain. The ring fill is then this difference plus
-  // that start. The read pointer never passes the completion pointer, so the sum does not wrap.
+  // cycle and from the completion pointer, to which a rewind in the last cycle moved the issue pointer.
+  // The room registers then see no carry chain, and the ring fill is the selected difference plus that
+  // start. The read pointer never passes the completion pointer, so the sum does not wrap. Both
+  // differences are registered because a rewind comes late in the cycle.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      base_fill_q[c] <= (rewind[c] ? done_ptr[c] : issue_ptr[c]) - cfg.ring_rptr[c];
+      issue_fill_q[c] <= issue_ptr[c] - cfg.ring_rptr[c];
+      done_fill_q[c]  <= done_ptr[c] - cfg.ring_rptr[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rewind_q <= '0;
+    end else begin
+      rewind_q <= rewind;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CTX; c++) begin
+      ring_ptr_t base_fill;
       ring_ptr_t entry_mask;
       ring_ptr_t fill_low;
       logic [ENTRY_W:0] table_fill;
@@ -199,9 +213,10 @@ module bhr_mem_writer
 
       // Compare the fill with the ring size through the entry mask, with no magnitude compare. The
       // table never holds more than TABLE_DEPTH entries, so the low bits of its fill are exact.
+      base_fill = rewind_q[c] ? done_fill_q[c] : issue_fill_q[c];
       entry_mask = ~(ring_ptr_t'('1) << cfg.ring[c].log2_entries);
-      fill_low = base_fill_q[c] & entry_mask;
-      below_size = (base_fill_q[c] & ~entry_mask) == '0;
+      fill_low = base_fill & entry_mask;
+      below_size = (base_fill & ~entry_mask) == '0;
       last_free = (fill_low == entry_mask);
       last_two_free = ((fill_low | ring_ptr_t'(1)) == entry_mask);
       table_fill = (ENTRY_W + 1)'(issue_ptr[c] - done_ptr[c]);
