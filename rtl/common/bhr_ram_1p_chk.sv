@@ -20,7 +20,8 @@ module bhr_ram_1p_chk #(
   logic             started;
   logic [WIDTH-1:0] expected;
 
-  // Skip the first edge, where a random start state leaves the read flag undefined
+  // Skip the first edge, where a random start state leaves the read flag undefined, as it does
+  // the enables before a registered reset reaches them
   initial begin
     written = '0;
     started = 1'b0;
@@ -42,7 +43,7 @@ module bhr_ram_1p_chk #(
 
   // Requests
   a_known_controls :
-  assert property (@(posedge clk) !$isunknown({en, we}))
+  assert property (@(posedge clk) started |-> !$isunknown({en, we}))
   else $error("unknown enable or write enable");
 
   a_addr_in_range :

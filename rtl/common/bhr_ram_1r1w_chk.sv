@@ -25,7 +25,8 @@ module bhr_ram_1r1w_chk #(
 
   assign collision = re && we && raddr == waddr;
 
-  // Skip the first edge, where a random start state leaves the read flag undefined
+  // Skip the first edge, where a random start state leaves the read flag undefined, as it does
+  // the enables before a registered reset reaches them
   initial begin
     written = '0;
     started = 1'b0;
@@ -48,7 +49,7 @@ module bhr_ram_1r1w_chk #(
 
   // Requests
   a_known_controls :
-  assert property (@(posedge clk) !$isunknown({re, we}))
+  assert property (@(posedge clk) started |-> !$isunknown({re, we}))
   else $error("unknown read or write enable");
 
   a_raddr_in_range :

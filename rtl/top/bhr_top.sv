@@ -130,14 +130,15 @@ module bhr_top
   logic unit_cand_valid;
   logic unit_verdict_ready;
 
-  // Reset the units from rst_n and its registered copy, so that their reset tree hangs off a gate of
-  // its own and rst_n reaches the port gates below directly. The units leave reset a cycle after
-  // rst_n rises.
+  // Reset the units from a registered copy of rst_n, so that rst_n itself drives only this flop and
+  // the port gates below. Gated by rst_n as well, the units' reset logic merges it into every flop in
+  // synthesis, and the reset tree then lies between rst_n and the ports. The units enter and leave
+  // reset a cycle after rst_n, while the port gates hold every transfer off from the first cycle.
   always_ff @(posedge clk) begin
     rst_n_q <= rst_n;
   end
 
-  assign unit_rst_n = rst_n && rst_n_q;
+  assign unit_rst_n = rst_n_q;
 
   // Hold the transfer controls low while rst_n is low
   assign ray_ready     = rst_n && ray_in.ready;
