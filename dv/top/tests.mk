@@ -6,8 +6,10 @@ bfm_loop_F := dv/bfm/tb_bfm_loop.f
 bfm_loop_TOP := tb_bfm_loop
 bfm_loop_SEEDS := 1 2 3
 
-# Modules started from random state in the random-initial-state runs
-TOP_RANDOM_INIT_SORT := bhr_top bhr_ctx bhr_key bhr_bin bhr_mem bhr_hit bhr_fifo bhr_skid bhr_rr_arb \
+# Modules started from random state in the random-initial-state runs. bhr_top is left unknown: its only
+# flop is the registered reset, and a random 1 there lets the units take one step from random state in
+# the first reset cycle, which their bound checkers report while the ports are still held off.
+TOP_RANDOM_INIT_SORT := bhr_ctx bhr_key bhr_bin bhr_mem bhr_hit bhr_fifo bhr_skid bhr_rr_arb \
   bhr_age_matrix bhr_pipe
 TOP_RANDOM_INIT_FULL := $(TOP_RANDOM_INIT_SORT) bhr_sched bhr_ncache bhr_box bhr_tri bhr_inst
 
