@@ -23,7 +23,7 @@ define gls_run
 	  [ -f $$netlist ] || { echo "gls $(1) $(2): failed, no netlist, run make synth-$(1) first"; exit 1; }; \
 	  [ -d "$(GLS_CELL_DIR)" ] || { echo "gls $(1) $(2): failed, no cell models in $(GLS_CELL_DIR)"; exit 1; }; \
 	  echo "gls $(1) $(2): netlist $$netlist, log $$log"; start=$$(date +%s); \
-	  poppy sim -f $(GLS_F) $$netlist $(addprefix -v ,$(GLS_CELLS)) -nospecify --top tb_top \
+	  poppy sim -f $(GLS_F) $$netlist $(addprefix -v ,$(GLS_CELLS)) -nospecify --timescale 1ns/1ps --top tb_top \
 	    --seed $(GLS_SEED) $(3) > $$log 2>&1; status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	  grep -E '^(PASS|FAIL)|cycles run|initialization ended' $$log | cut -c1-200; \
 	  if [ $$status -eq 0 ] && grep -q '^PASS' $$log; then \
