@@ -144,9 +144,9 @@ Reset and initialization
 which ``rst_n`` is low until initialization has finished, no port accepts a transfer and no output offers
 one. The logic behind the ports registers ``rst_n`` and so enters and leaves reset one cycle after it,
 while ``rst_n`` itself holds the outputs of the table below low from the first cycle. Initialization starts
-in the cycle after ``rst_n`` rises. It walks the free lists of the ray store and takes at most 1,100 cycles in the full build and 2,100 in
-the sort-only build, counted from the rise of ``rst_n``. It ends in the cycle in which ``ray_ready`` first
-rises.
+in the cycle after ``rst_n`` rises. It walks the free lists of the ray store and takes at most 1,100
+cycles in the full build and 2,100 in the sort-only build, counted from the rise of ``rst_n``. It ends in the
+cycle in which ``ray_ready`` first rises.
 
 .. list-table::
    :header-rows: 1
