@@ -6,11 +6,11 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
 
-The block does not quite close 400 MHz. On the netlist as written the full build misses the clock by 6 ps,
-at the node cache's valid bits, and the sort-only build by 21 ps, at one register of the packet writer.
-Synthesis's own figure meets the clock in the sort-only build and misses it by 8 ps in the full build, on
-the paths from ``rst_n`` to the output ports that the reset must hold low. Neither build has been laid
-out. The paths that still fail are listed below.
+The netlists of both builds as written meet 400 MHz, with 37 ps to spare in the full build and 131 ps in
+the sort-only build. Synthesis's own figure meets the clock in the sort-only build by 6 ps and misses it by
+15 ps in the full build, on the path from ``rst_n`` to ``verdict_ready``, in a run made before the last
+change of the reset structure. Neither build has been laid out. The paths that still fail are listed
+below.
 
 Running synthesis
 -----------------
@@ -121,32 +121,35 @@ flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,047,151
-     - 493,604
+     - 1,050,539
+     - 494,065
    * - Registers
-     - 195,597
-     - 68,631
+     - 196,130
+     - 68,764
    * - Macros
      - 205
      - 45
    * - Area
-     - 219,424
-     - 115,311
+     - 220,010
+     - 115,279
    * - Worst slack, synthesis's own
-     - -8
-     - 7
+     - -15
+     - 6
    * - Estimate, register to register
-     - 51
-     - 28
+     - 53
+     - 25
    * - Netlist, worst slack
-     - -6
-     - -21
+     - 37
+     - 131
    * - Netlist, register to register
-     - -6
-     - -21
+     - 116
+     - 133
    * - Failing endpoints, in all and between registers
-     - 512, 512
-     - 1, 1
+     - 0, 0
+     - 0, 0
+
+The full-build column was measured before the last change of the top level's reset, with the units reset by
+``rst_n`` AND its registered copy. The sort-only column is the present RTL.
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays).
@@ -246,14 +249,14 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 4, 0
    * - Node cache
      - ``make synth-ncache``
-     - 111,690
-     - 26,892
+     - 111,459
+     - 26,906
      - 36
-     - 31,265
-     - 6
-     - 139
-     - 65
-     - 65
+     - 31,181
+     - 2
+     - 135
+     - 93
+     - 93
      - 0, 0
    * - Box tester
      - ``make synth-box``
@@ -323,15 +326,15 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 3, 0
    * - Memory port, sort-only build
      - ``make synth-mem_sort``
-     - 11,815
-     - 2,542
+     - 12,641
+     - 2,674
      - 4
-     - 2,748
-     - -629
-     - 67
-     - -635
-     - 131
-     - 53, 0
+     - 2,848
+     - -699
+     - 539
+     - -715
+     - 534
+     - 254, 0
    * - Ray setup
      - ``make synth-setup``
      - 39,042
@@ -361,33 +364,47 @@ budget as Constraints explains.
 Paths that miss the clock
 -------------------------
 
+Three paths missed the clock in the runs before the present RTL. The table gives their slack then and now.
+
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Path
-     - Worst slack
-     - Endpoints
-   * - Full, netlist as written
-     - the node cache bank's install: ``compare_op`` through the tag compare, the choice of the way and the
-       decode of the set to the valid bits ``valid[set][way][context]``
-     - -6
-     - 512
-   * - Full, synthesis's estimate
-     - ``rst_n`` to ``m_axi_rready``, ``ray_ready`` and ``m_axi_arvalid``, through the reset's buffer tree and
-       the gate that holds each port low from the first cycle of a reset
-     - -8
-     - 3
-   * - Sort-only, netlist as written
-     - ``issue_ptr`` of the packet writer to its room register ``room1_q``: a subtraction of ring pointers
-       and the test against the entry mask
-     - -21
-     - 1
+   * - Path
+     - Before
+     - Now
+     - Change
+   * - Full build, netlist as written (``make synth-full``): the node cache bank's install, from
+       ``compare_op`` through the tag compare, the choice of the way and the decode of the set to the valid
+       bits ``valid[set][way][context]``
+     - -6 ps at 512 endpoints
+     - no failing endpoint, worst path of the build elsewhere at 37 ps; ``make synth-ncache`` 93 ps between
+       registers (65 before)
+     - The install registers its set, way and bits and writes them a cycle later. The compare stage forwards
+       that write to a lookup of the same set, so every lookup sees the same bits as before.
+   * - Full build, synthesis's estimate: ``rst_n`` to ``m_axi_rready``, ``ray_ready`` and ``m_axi_arvalid``,
+       through the reset's buffer tree and the gate that holds each port low
+     - -8 ps at 3 endpoints
+     - -15 ps (``rst_n`` to ``verdict_ready``) with the first form below. The present form is measured in
+       the sort-only build only: 169 ps from ``rst_n``, 6 ps from the reset register to ``pready``
+     - The units are reset from a registered copy of ``rst_n``, and ``rst_n`` itself drives only that flop
+       and one AND gate in front of each port control.
+   * - Sort-only build, netlist as written (``make synth-sort``): ``issue_ptr`` of the packet writer to its
+       room register ``room1_q``, through a subtraction of ring pointers and the test against the entry mask
+     - -21 ps at 1 endpoint
+     - no failing endpoint, worst path of the build elsewhere at 131 ps; ``make synth-mem_sort`` 534 ps
+       between registers (131 before)
+     - The differences of the issue and completion pointers from ``cfg.ring_rptr`` are registered a cycle
+       earlier, and the room registers add the last start to the one a registered rewind selects.
 
-The reset paths follow from the interface, which requires the AXI valids and readies, ``ray_ready`` and
-``irq`` to be low in every cycle in which ``rst_n`` is low, and from the constraint that times ``rst_n`` as
-arriving at 500 ps. The install path of the node cache is the write of the valid bits of the installed way,
-which the next lookup of the set must see, so it cannot be delayed like the replacement bits.
+The reset paths follow from the interface, which requires the transfer controls to be low in every cycle in
+which ``rst_n`` is low, and from the constraint that times ``rst_n`` as arriving at 500 ps. An AND of
+``rst_n`` with its registered copy as the units' reset, tried first, did not help. Synthesis merged the AND
+into the reset logic of every flop, so ``rst_n`` again reached the ports through the reset tree and two
+gates, and the estimate gave -15 ps from ``rst_n`` to ``verdict_ready`` in the full build. With the units
+on the registered copy alone, ``rst_n`` reaches the ports of the sort-only build with 169 ps to spare. The
+latest reset path there starts at the reset register and runs through the units' reset tree and their own
+port gates to ``pready`` and ``irq``, with 6 ps to spare by the estimate. The full build has three times
+the registers on that tree.
 
 The port paths of the unit runs are within the unit budgets. The table gives the worst of each and the delay
 inside the unit.
@@ -426,10 +443,10 @@ inside the unit.
      - -592
      - 42 ps
    * - mem, sort-only build
-     - ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready`` (feed-through), and ``ring`` to the
-       writer's room and next-address registers (input to register)
-     - -635
-     - 85 ps
+     - ``pkt_data`` and ``pkt_valid`` to ``pkt_take`` and ``pkt_ready`` (feed-through), and ``ring_rptr``
+       and ``ring`` to the writer's ring differences and next-address registers (input to register)
+     - -715
+     - 165 ps
    * - sched
      - ``head_count`` to ``take`` (feed-through)
      - -666
@@ -591,9 +608,62 @@ The ray setup was laid out once with an earlier FP32 library (``make pnr PNR_UNI
 figures no longer apply. No other unit and neither build has been laid out, so routing with no DRC
 violation and no negative slack at both corners is shown for the adder alone.
 
+Netlist simulation
+------------------
+
+``make gls`` runs one short top-level test on the netlist of each build, and ``make gls-reset`` runs the
+``reset_known`` test on both: a reset from unknown values, initialization and 20 idle cycles. Both use the
+netlists that ``make synth-sort`` and ``make synth-full`` leave in ``build/syn/synth``, the platform's cell
+models without timing, and the RAM macro models of ``dv/gls``. Every flop and every macro word starts
+unknown. A run fails if any transfer control of a port, ``irq``, ``pready`` or ``pslverr`` is unknown in a
+cycle after a reset ends, and on every check of the top-level testbench, including the comparison of each
+closest hit with the reference model. ``tools/README.rst`` gives the commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Test
+     - Result
+     - Cycles
+     - Time
+   * - ``make gls-reset-full``
+     - full build
+     - ``reset_known``
+     - pass, every control known from the first cycle after the reset, initialization 514 cycles
+     - 546
+     - 46 s
+   * - ``make gls-full``
+     - full build
+     - ``full_scene`` on a small team scene, 32 rays, every closest hit compared
+     - pass
+     - 3,870
+     - 181 s
+   * - ``make gls-reset-sort``
+     - sort-only build
+     - ``reset_known``
+     - pass, every control known from the first cycle after the reset, initialization 1,026 cycles
+     - 1,058
+     - 21 s
+   * - ``make gls-sort``
+     - sort-only build
+     - ``sort_basic`` with 8 warps: 107 rays, 24 ring entries written, 105 rays published
+     - pass
+     - 2,933
+     - 71 s
+
+The full-build runs used the netlist of an earlier form of the top level, in which the units' reset was
+``rst_n`` AND its registered copy. The present top level resets the units from the registered copy alone
+(Paths that miss the clock), and its full-build netlist has not been simulated. The times are wall time on a
+shared machine under a load of about 60.
+
 What was not run
 ----------------
 
 - Layout of either build, and of any unit but the FP32 adder, at full or reduced size.
-- Equivalence of a netlist with its RTL, and simulation of a netlist.
+- Equivalence of a netlist with its RTL.
+- Netlist simulation with timing (SDF), of more than one short test per build, and of the full build's
+  netlist of the present top level.
+- Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.
 - Hold timing in synthesis, which times setup only.
