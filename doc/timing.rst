@@ -6,11 +6,9 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
 
-The netlists of both builds as written meet 400 MHz, with 37 ps to spare in the full build and 131 ps in
-the sort-only build. Synthesis's own figure meets the clock in the sort-only build by 6 ps and misses it by
-15 ps in the full build, on the path from ``rst_n`` to ``verdict_ready``, in a run made before the last
-change of the reset structure. Neither build has been laid out. The paths that still fail are listed
-below.
+Both builds meet 400 MHz by every figure of synthesis. The netlists as written have 145 ps to spare in the
+full build and 131 ps in the sort-only build, and synthesis's own figure 23 ps and 6 ps. Neither build has
+been laid out. The paths that missed the clock before are listed below.
 
 Running synthesis
 -----------------
@@ -121,35 +119,32 @@ flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,050,539
+     - 1,052,104
      - 494,065
    * - Registers
-     - 196,130
+     - 196,124
      - 68,764
    * - Macros
      - 205
      - 45
    * - Area
-     - 220,010
+     - 219,988
      - 115,279
    * - Worst slack, synthesis's own
-     - -15
+     - 23
      - 6
    * - Estimate, register to register
-     - 53
+     - 37
      - 25
    * - Netlist, worst slack
-     - 37
+     - 145
      - 131
    * - Netlist, register to register
-     - 116
+     - 145
      - 133
    * - Failing endpoints, in all and between registers
      - 0, 0
      - 0, 0
-
-The full-build column was measured before the last change of the top level's reset, with the units reset by
-``rst_n`` AND its registered copy. The sort-only column is the present RTL.
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays).
@@ -377,15 +372,14 @@ Three paths missed the clock in the runs before the present RTL. The table gives
        ``compare_op`` through the tag compare, the choice of the way and the decode of the set to the valid
        bits ``valid[set][way][context]``
      - -6 ps at 512 endpoints
-     - no failing endpoint, worst path of the build elsewhere at 37 ps; ``make synth-ncache`` 93 ps between
+     - no failing endpoint, worst path of the build elsewhere at 145 ps; ``make synth-ncache`` 93 ps between
        registers (65 before)
      - The install registers its set, way and bits and writes them a cycle later. The compare stage forwards
        that write to a lookup of the same set, so every lookup sees the same bits as before.
    * - Full build, synthesis's estimate: ``rst_n`` to ``m_axi_rready``, ``ray_ready`` and ``m_axi_arvalid``,
        through the reset's buffer tree and the gate that holds each port low
      - -8 ps at 3 endpoints
-     - -15 ps (``rst_n`` to ``verdict_ready``) with the first form below. The present form is measured in
-       the sort-only build only: 169 ps from ``rst_n``, 6 ps from the reset register to ``pready``
+     - 23 ps (``rst_n`` to ``m_axi_rready``), the latest path of the build
      - The units are reset from a registered copy of ``rst_n``, and ``rst_n`` itself drives only that flop
        and one AND gate in front of each port control.
    * - Sort-only build, netlist as written (``make synth-sort``): ``issue_ptr`` of the packet writer to its
@@ -401,10 +395,11 @@ which ``rst_n`` is low, and from the constraint that times ``rst_n`` as arriving
 ``rst_n`` with its registered copy as the units' reset, tried first, did not help. Synthesis merged the AND
 into the reset logic of every flop, so ``rst_n`` again reached the ports through the reset tree and two
 gates, and the estimate gave -15 ps from ``rst_n`` to ``verdict_ready`` in the full build. With the units
-on the registered copy alone, ``rst_n`` reaches the ports of the sort-only build with 169 ps to spare. The
-latest reset path there starts at the reset register and runs through the units' reset tree and their own
-port gates to ``pready`` and ``irq``, with 6 ps to spare by the estimate. The full build has three times
-the registers on that tree.
+on the registered copy alone, ``rst_n`` passes the port's buffer, two inverters and the gate of the port
+(23 ps to spare in the full build, 169 ps in the sort-only build). The paths from the reset register
+through the units' reset tree and their own port gates take the place of the old ones. They have 42 ps to
+spare in the full build (``cand_valid``, ``verdict_ready``) and 6 ps in the sort-only build (``pready``,
+``irq``), where they are the latest paths of the build.
 
 The port paths of the unit runs are within the unit budgets. The table gives the worst of each and the delay
 inside the unit.
@@ -633,13 +628,13 @@ closest hit with the reference model. ``tools/README.rst`` gives the commands.
      - ``reset_known``
      - pass, every control known from the first cycle after the reset, initialization 514 cycles
      - 546
-     - 46 s
+     - 19 s
    * - ``make gls-full``
      - full build
      - ``full_scene`` on a small team scene, 32 rays, every closest hit compared
      - pass
      - 3,870
-     - 181 s
+     - 111 s
    * - ``make gls-reset-sort``
      - sort-only build
      - ``reset_known``
@@ -653,10 +648,7 @@ closest hit with the reference model. ``tools/README.rst`` gives the commands.
      - 2,933
      - 71 s
 
-The full-build runs used the netlist of an earlier form of the top level, in which the units' reset was
-``rst_n`` AND its registered copy. The present top level resets the units from the registered copy alone
-(Paths that miss the clock), and its full-build netlist has not been simulated. The times are wall time on a
-shared machine under a load of about 60.
+The times are wall time on a shared machine under a load of 30 to 60.
 
 What was not run
 ----------------

@@ -83,13 +83,12 @@ software is `include/bhr_regs.h`.
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
-The full build has 1,050,539 cells, 196,130 registers and 205 macros in 220,010 um2, the sort-only build
-494,065 cells, 68,764 registers and 45 macros in 115,279 um2. The written netlists of both builds meet
-400 MHz (worst slack 37 ps in the full build and 131 ps in the sort-only build). Synthesis's own layout
-estimate meets it in the sort-only build (6 ps) and misses it by 15 ps in the full build, on the
-path from `rst_n` to `verdict_ready` of a run before the last change of the reset structure. The netlists
-pass one short top-level test each and leave reset with every control output known (`make gls`,
-`make gls-reset`). One unit, the FP32 adder, was placed and routed with no violations (`make pnr`).
+The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 um2, the sort-only build
+494,065 cells, 68,764 registers and 45 macros in 115,279 um2. Both meet 400 MHz by every figure of
+synthesis: the written netlists with 145 ps and 131 ps to spare, synthesis's own layout estimate with 23 ps
+and 6 ps. The netlists pass one short top-level test each and leave reset with every control output known
+(`make gls`, `make gls-reset`). One unit, the FP32 adder, was placed and routed with no violations
+(`make pnr`).
 
 ## Known issues
 
@@ -101,19 +100,13 @@ pass one short top-level test each and leave reset with every control output kno
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
-- Timing at 400 MHz is closed on the written netlists of both builds, but not everywhere by synthesis's
-  layout estimate. In the sort-only build the estimate meets it by 6 ps, and its latest path runs from the
-  units' registered reset through their reset tree and their own port gates to `pready`. The full build has
-  three times the registers on that tree, and the present reset structure has not been synthesized in the
-  full build, where an earlier form missed by 15 ps from `rst_n` to `verdict_ready`. Runs of nearly equal RTL moved these figures by up
-  to 100 ps (`doc/timing.rst`).
+- Timing at 400 MHz is met with little margin by synthesis's layout estimate (23 ps in the full build, 6 ps
+  in the sort-only build), on paths from `rst_n` and from the units' registered reset to the ports. Runs of
+  nearly equal RTL moved the figures by up to 100 ps, and neither build has been laid out
+  (`doc/timing.rst`).
 - The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
   there lets the units take one step from random state in the first cycle of a reset, and their bound
   checkers report that step, while the ports are held off by `rst_n`.
-- The formal proofs `bhr_ncache_bank.bounded` and `bhr_mem_writer.bounded` pass but took 700 s and 577 s
-  under a load of about 65, past their 300 s limit. The RTL before the timing fixes took 568 s and 433 s in
-  the same conditions, so `make formal` fails on both under such a load. They have not been run on a
-  quieter machine since the fixes.
 - A verdict's wait has a fixed bound (41 cycles) except behind the owed verdict of an aborted ray whose result
   was already taken. That verdict's slot release waits for a cycle without another release on `slot_free`,
   so under a traversal result taken in every cycle the verdict behind it has no fixed bound (`doc/hit.rst`).
