@@ -1297,7 +1297,11 @@ In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 2
 in 6 min 54 s. The times of ``bhr_ctx.prove``, ``bhr_mem_writer.bounded`` and ``bhr_ncache_bank.bounded`` in
 the table come from that run, in which the ``bhr_bin`` tasks took 39 and 54 seconds and the
 ``bhr_ncache_mshr`` tasks 82 and 215 seconds. The writer's proof took 47 seconds before its two new
-assertions, on a less loaded machine. The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks in the
+assertions, on a less loaded machine. After the timing fixes of the node cache bank and the writer's room
+registers, ``make formal-run/bhr_ncache_bank.bounded`` passed in 180 s and
+``make formal-run/bhr_mem_writer.bounded`` in 123 s, run together under a load of about 30. Under a load of
+about 65 both took longer than their 300 s limit (700 s and 577 s with the limit raised), as did the RTL
+before the fixes (568 s and 433 s). The times of the ``bhr_bin`` and ``bhr_ncache_mshr`` tasks in the
 table are their wall time in an earlier run of ``make formal`` with ``JOBS=2`` on a loaded machine, 7
 minutes for the 26 tasks of that time. The other times come from a run with ``JOBS=8``, 56 seconds in all,
 and the same tasks took 2 to 83 seconds each in the loaded runs.
