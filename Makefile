@@ -63,6 +63,8 @@ help:
 	@echo "make model          run the node cache protocol models (outside CI)"
 	@echo "make synth          synthesize every unit and build at the slow corner (outside CI)"
 	@echo "make pnr            place and route one unit through the open flow (outside CI)"
+	@echo "make gls            one short top-level test on each synthesized netlist (outside CI)"
+	@echo "make gls-reset      reset of each synthesized netlist from unknown values (outside CI)"
 	@echo "make clean          remove $(BUILD)"
 	@echo "make check-tools    check that every tool is on PATH"
 	@echo "make tool-versions  print the versions of the tools in tools/"
