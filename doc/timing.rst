@@ -356,8 +356,8 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
 No unit fails between registers. Every failing endpoint of a unit run is a port path, timed with the top's
 budget as Constraints explains.
 
-Paths that miss the clock
--------------------------
+Paths that missed the clock
+---------------------------
 
 Three paths missed the clock in the runs before the present RTL. The table gives their slack then and now.
 
@@ -655,7 +655,6 @@ What was not run
 
 - Layout of either build, and of any unit but the FP32 adder, at full or reduced size.
 - Equivalence of a netlist with its RTL.
-- Netlist simulation with timing (SDF), of more than one short test per build, and of the full build's
-  netlist of the present top level.
+- Netlist simulation with timing (SDF), and of more than one short test per build.
 - Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.
 - Hold timing in synthesis, which times setup only.
