@@ -101,11 +101,11 @@ The two room conditions come from registers computed from the pointers of the cy
 rewind only removes entries, so their old values are safe. A start adds one entry, and starts are at least two
 cycles apart because the address goes first, so registers for the room with one and with two more entries give
 the exact room after the last start and after one in the current cycle. The ring fill is not subtracted in
-the cycle before the room registers. The difference between the issue pointer (or the completion pointer, in
-the cycle of a rewind) and ``cfg.ring_rptr`` is registered a cycle earlier, and the room registers add the
-start of the last cycle to it through the entry mask. Because software can never move RING_RPTR past
-RING_WPTR, this difference does not wrap. The table fill never exceeds eight entries, so its low four bits
-are compared. The address of each context's next entry is registered the same way. A context starts nothing
+the cycle before the room registers. The differences of the issue pointer and of the completion pointer from
+``cfg.ring_rptr`` are both registered a cycle earlier. The room registers take the second after a rewind in
+the last cycle and the first otherwise, and add the start of the last cycle to it through the entry mask.
+Because software can never move RING_RPTR past RING_WPTR, this sum does not wrap. The table fill never
+exceeds eight entries, so its low four bits are compared. The address of each context's next entry is registered the same way. A context starts nothing
 in the cycle after a commit or a rewind, which may change its ring or its issue pointer. No path therefore
 runs from ``cfg.ring_rptr`` or ``cfg.ring`` to ``take``, ``pkt.ready`` or the write address.
 
