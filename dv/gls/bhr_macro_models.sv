@@ -1,11 +1,7 @@
 // RAM macro models for netlist simulation
-//
-// The PDK gives its fakeram and fakeregfile macros no simulation models. These follow the pins of the
-// macros' LEF and Liberty views and the contract of the RAM wrappers: read data is valid in the cycle
-// after a read and unknown otherwise, and a read of an address written in the same cycle is unknown.
-// An unknown enable or address makes the words it may reach unknown.
 
-// Single-port macro
+// Single-port macro. Read data is valid only in the cycle after a read, as the RAM wrappers promise, and an
+// unknown enable or address spoils the words it may reach.
 module bhr_gls_ram_1p #(
     parameter  int WIDTH  = 256,
     parameter  int DEPTH  = 256,
@@ -45,7 +41,8 @@ module bhr_gls_ram_1p #(
 
 endmodule
 
-// One read and one write port, with a bit mask on the write
+// One read and one write port, with a bit mask on the write. A read of the word written at the same edge
+// is unknown, because the wrappers leave it undefined.
 module bhr_gls_regfile #(
     parameter  int WIDTH  = 64,
     parameter  int DEPTH  = 128,
