@@ -61,7 +61,8 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 The test command is `make lint test elab mutants`. `.ci/run` installs the packages the tests import and runs
 `make lint test elab` as a first stage, then `make perf coverage formal mutants` as a second stage, and
 fails if any of them fails. `make help` lists every target, among them `make model` (protocol models of the
-node cache), `make synth` and `make pnr`, which run outside CI. Everything that names a particular
+node cache), `make synth`, `make pnr`, and `make gls` and `make gls-reset` (simulation of the synthesized
+netlists), which run outside CI. Everything that names a particular
 simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
 software is `include/bhr_regs.h`.
 
@@ -83,11 +84,12 @@ software is `include/bhr_regs.h`.
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
-The full build has 1,047,151 cells, 195,597 registers and 205 macros in 219,424 um2, the sort-only build
-493,604 cells, 68,631 registers and 45 macros in 115,311 um2. On the written netlist the full build misses
-400 MHz by 6 ps and the sort-only build by 21 ps, and synthesis's own layout estimate meets it in the
-sort-only build and misses it by 8 ps in the full build. One unit, the FP32 adder, was placed and routed with
-no violations (`make pnr`).
+The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 um2, the sort-only build
+494,065 cells, 68,764 registers and 45 macros in 115,279 um2. Both meet 400 MHz by every figure of
+synthesis: the written netlists with 145 ps and 131 ps to spare, synthesis's own layout estimate with 23 ps
+and 6 ps. The netlists pass one short top-level test each and leave reset with every control output known
+(`make gls`, `make gls-reset`). One unit, the FP32 adder, was placed and routed with no violations
+(`make pnr`).
 
 ## Known issues
 
@@ -100,11 +102,13 @@ no violations (`make pnr`).
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
-- Timing at 400 MHz is not quite closed after two rounds of RTL fixes. On the written netlist the full build
-  misses by 6 ps at 512 endpoints, in the node cache's install write of the valid bits, and the sort-only
-  build by 21 ps at one register of the packet writer's room check. By synthesis's layout estimate the full
-  build misses by 8 ps on the paths from `rst_n` to the output ports that the reset holds low. Runs of
-  nearly equal RTL moved these figures by up to 100 ps (`doc/timing.rst`).
+- Timing at 400 MHz is met with little margin by synthesis's layout estimate (23 ps in the full build, 6 ps
+  in the sort-only build), on paths from `rst_n` and from the units' registered reset to the ports. Runs of
+  nearly equal RTL moved the figures by up to 100 ps, and neither build has been laid out
+  (`doc/timing.rst`).
+- The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
+  there lets the units take one step from random state in the first cycle of a reset, and their bound
+  checkers report that step, while the ports are held off by `rst_n`.
 - Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
   one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
