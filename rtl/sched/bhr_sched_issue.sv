@@ -53,14 +53,23 @@ module bhr_sched_issue
 
   assign out_free = in_ready;
 
-  // Pair a box step with a leaf step of the other bank, alternating on a tie
+  // Pair a box step with a leaf step of the other bank. The pairing that sends more steps wins and a
+  // tie alternates, except that a queue passed over ISSUE_PASS_MAX times while it could issue wins next.
+  // Without that rule the pairing of two busy queues could hold off the other two for good.
 
-  logic       pair_box0;
-  logic       prefer_box0;
-  logic [1:0] box_ready;
-  logic [1:0] leaf_ready;
-  logic [1:0] pair_score;
-  logic [1:0] other_score;
+  localparam int PASS_W = $clog2(ISSUE_PASS_MAX + 1);
+
+  logic                               pair_box0;
+  logic                               prefer_box0;
+  logic [             1:0]            box_ready;
+  logic [             1:0]            leaf_ready;
+  logic [             1:0]            pair_score;
+  logic [             1:0]            other_score;
+  logic [READY_QUEUES-1:0]            ready;
+  logic [READY_QUEUES-1:0][PASS_W-1:0] passes;
+  logic [READY_QUEUES-1:0]            due;
+  logic                               pair_due;
+  logic                               other_due;
 
   assign box_ready[0]  = filled[BOX0] && out_free[0];
   assign box_ready[1]  = filled[BOX1] && out_free[1];
@@ -69,8 +78,22 @@ module bhr_sched_issue
   assign pair_score    = 2'(box_ready[0]) + 2'(leaf_ready[1]);
   assign other_score   = 2'(box_ready[1]) + 2'(leaf_ready[0]);
 
+  assign ready[BOX0]   = box_ready[0];
+  assign ready[BOX1]   = box_ready[1];
+  assign ready[LEAF0]  = leaf_ready[0];
+  assign ready[LEAF1]  = leaf_ready[1];
+
+  for (genvar q = 0; q < READY_QUEUES; q++) begin : g_due
+    assign due[q] = ready[q] && passes[q] == PASS_W'(ISSUE_PASS_MAX);
+  end
+
+  assign pair_due  = due[BOX0] || due[LEAF1];
+  assign other_due = due[BOX1] || due[LEAF0];
+
   always_comb begin
-    if (pair_score != other_score) begin
+    if (pair_due != other_due) begin
+      pair_box0 = pair_due;
+    end else if (!pair_due && pair_score != other_score) begin
       pair_box0 = pair_score > other_score;
     end else begin
       pair_box0 = prefer_box0;
@@ -80,8 +103,24 @@ module bhr_sched_issue
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_box0 <= 1'b1;
-    end else if (pair_score == other_score && pair_score != '0) begin
+    end else if ((pair_due && other_due) ||
+                 (!pair_due && !other_due && pair_score == other_score && pair_score != '0)) begin
       prefer_box0 <= !prefer_box0;
+    end
+  end
+
+  // Count the cycles in which each queue could issue and lost, until it issues
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passes <= '0;
+    end else begin
+      for (int q = 0; q < READY_QUEUES; q++) begin
+        if (pop[q] || !filled[q]) begin
+          passes[q] <= '0;
+        end else if (ready[q] && !due[q]) begin
+          passes[q] <= passes[q] + 1'b1;
+        end
+      end
     end
   end
 

@@ -82,6 +82,15 @@ package bhr_sched_pkg;
   localparam int EVENT_WAIT_MAX = NUM_SLOTS + NUM_SPILL_IDS + 4;
   localparam int READY_QUEUES = 4;
 
+  // Cycles in which a ready queue may lose the issue pairing before it wins, and the longest wait of a
+  // slot in a box or leaf queue, in cycles in which its bank's skid buffer has room
+  localparam int ISSUE_PASS_MAX = 2;
+  localparam int ISSUE_WAIT_MAX = NUM_SLOTS * (ISSUE_PASS_MAX + 2);
+
+  // Longest time from a refill's last beat to its group in the stack: every other read ahead in the
+  // completion queue, two cycles each, then the buffer read
+  localparam int REFILL_LAND_MAX = 2 * NUM_REFILL_IDS + 2;
+
   // Enqueue ports, in the order in which same-cycle arrivals join a queue
   localparam int PUSH_ADMIT = 0;
   localparam int PUSH_BOX = 1;
@@ -189,6 +198,10 @@ package bhr_sched_pkg;
     step.level = level;
     step.work  = work_of(child.kind);
     return step;
+  endfunction
+
+  function automatic int queue_bank(queue_e queue);
+    return (queue == QUEUE_BOX1 || queue == QUEUE_LEAF1) ? 1 : 0;
   endfunction
 
   // Bank 1 holds the odd lines
