@@ -302,15 +302,13 @@ module bhr_sched
   stack_row_t              box_stack_wdata;
   logic                    refill_stack_we;
   logic       [SLOT_W-1:0] refill_stack_waddr;
-  stack_row_t              refill_stack_wdata;
+  spill_group_t            refill_stack_wdata;
   logic                    stack_we;
-  logic       [SLOT_W-1:0] stack_waddr;
-  stack_row_t              stack_wdata;
+  stack_row_t              box_stack_raw;
+  stack_row_t              leaf_stack_raw;
 
   // Gate the RAM enables with the reset, because the enables must be known from the first edge
-  assign stack_we    = (box_stack_we || refill_stack_we) && rst_n;
-  assign stack_waddr = box_stack_we ? box_stack_waddr : refill_stack_waddr;
-  assign stack_wdata = box_stack_we ? box_stack_wdata : refill_stack_wdata;
+  assign stack_we = box_stack_we && rst_n;
 
   bhr_ram_1r1w #(
       .WIDTH(STACK_ROW_W),
@@ -319,10 +317,10 @@ module bhr_sched
       .clk  (clk),
       .re   (box_stack_re),
       .raddr(box_stack_raddr),
-      .rdata(box_stack_rdata),
+      .rdata(box_stack_raw),
       .we   (stack_we),
-      .waddr(stack_waddr),
-      .wdata(stack_wdata)
+      .waddr(box_stack_waddr),
+      .wdata(box_stack_wdata)
   );
 
   bhr_ram_1r1w #(
@@ -332,11 +330,77 @@ module bhr_sched
       .clk  (clk),
       .re   (leaf_stack_re),
       .raddr(leaf_stack_raddr),
-      .rdata(leaf_stack_rdata),
+      .rdata(leaf_stack_raw),
       .we   (stack_we),
-      .waddr(stack_waddr),
-      .wdata(stack_wdata)
+      .waddr(box_stack_waddr),
+      .wdata(box_stack_wdata)
   );
+
+  // Refilled groups go to RAMs of their own, so that a refill never waits for the box lane's
+  // stack writes. A slot's bottom four entries come from them until the box lane rewrites its row.
+
+  logic                          refill_group_we;
+  spill_group_t                  box_group_raw;
+  spill_group_t                  leaf_group_raw;
+  logic         [ NUM_SLOTS-1:0] refilled;
+  logic         [    SLOT_W-1:0] box_read_slot;
+  logic         [    SLOT_W-1:0] leaf_read_slot;
+
+  assign refill_group_we = refill_stack_we && rst_n;
+
+  bhr_ram_1r1w #(
+      .WIDTH(GROUP_ROW_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_refill_box (
+      .clk  (clk),
+      .re   (box_stack_re),
+      .raddr(box_stack_raddr),
+      .rdata(box_group_raw),
+      .we   (refill_group_we),
+      .waddr(refill_stack_waddr),
+      .wdata(refill_stack_wdata)
+  );
+
+  bhr_ram_1r1w #(
+      .WIDTH(GROUP_ROW_W),
+      .DEPTH(NUM_SLOTS)
+  ) u_refill_leaf (
+      .clk  (clk),
+      .re   (leaf_stack_re),
+      .raddr(leaf_stack_raddr),
+      .rdata(leaf_group_raw),
+      .we   (refill_group_we),
+      .waddr(refill_stack_waddr),
+      .wdata(refill_stack_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refilled <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (refill_stack_we && refill_stack_waddr == SLOT_W'(s)) begin
+          refilled[s] <= 1'b1;
+        end else if ((box_stack_we && box_stack_waddr == SLOT_W'(s)) ||
+                     (admit_valid && admit_slot == SLOT_W'(s))) begin
+          refilled[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (box_stack_re) box_read_slot <= box_stack_raddr;
+    if (leaf_stack_re) leaf_read_slot <= leaf_stack_raddr;
+  end
+
+  // Merge the refilled group into the row read for each lane
+  always_comb begin
+    box_stack_rdata  = box_stack_raw;
+    leaf_stack_rdata = leaf_stack_raw;
+    if (refilled[box_read_slot]) box_stack_rdata[SPILL_GROUP-1:0] = box_group_raw;
+    if (refilled[leaf_read_slot]) leaf_stack_rdata[SPILL_GROUP-1:0] = leaf_group_raw;
+  end
 
   // Instance cursors, written by the leaf lane and pushed by the box lane
 
@@ -515,7 +579,6 @@ module bhr_sched
       .spill_base   (spill_base),
       .spill_stride (spill_stride),
       .axi          (refill_rd),
-      .box_writes   (box_stack_we),
       .stack_we     (refill_stack_we),
       .stack_waddr  (refill_stack_waddr),
       .stack_wdata  (refill_stack_wdata),

@@ -15,11 +15,10 @@ module bhr_sched_refill
     // Read channel
     bhr_axi_rd_if.req axi,
 
-    // Stack write, granted when the box lane leaves the write port free
-    input  logic                     box_writes,
+    // Refilled group, written beside the stack
     output logic                     stack_we,
     output logic        [SLOT_W-1:0] stack_waddr,
-    output stack_row_t               stack_wdata,
+    output spill_group_t             stack_wdata,
     output slot_write_t              slot_write,
     output push_t                    push,
     output logic                     perf_refill
@@ -264,7 +263,7 @@ module bhr_sched_refill
   logic                        hold_go;
   logic                        fetch_valid;
 
-  assign hold_go      = hold_valid && (hold_error || !box_writes);
+  assign hold_go      = hold_valid;
   assign done_pop     = done_valid && !fetch_valid && (!hold_valid || hold_go);
   assign buffer_re    = done_pop && rst_n;
   assign buffer_raddr = done_id;
@@ -300,19 +299,14 @@ module bhr_sched_refill
     end
   end
 
-  // Put the group at the bottom of the empty stack and hand the slot to the leaf lane
+  // Write the group as the bottom of the empty stack and hand the slot to the leaf lane
 
   assign id_release  = hold_go;
   assign release_id  = hold_id;
   assign stack_we    = hold_go && !hold_error;
   assign stack_waddr = hold_slot;
 
-  always_comb begin
-    stack_wdata = '0;
-    for (int e = 0; e < SPILL_GROUP; e++) begin
-      stack_wdata[e] = hold_group[e];
-    end
-  end
+  assign stack_wdata = hold_group;
 
   always_comb begin
     slot_write            = '0;
