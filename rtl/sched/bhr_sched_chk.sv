@@ -53,6 +53,8 @@ module bhr_sched_chk
     input lookup_req_t [               1:0]                    lookup_data,
     input logic                                                stack_we,
     input logic        [        SLOT_W-1:0]                    stack_waddr,
+    input logic                                                refill_we,
+    input logic        [        SLOT_W-1:0]                    refill_waddr,
     input logic                                                box_stack_re,
     input logic        [        SLOT_W-1:0]                    box_stack_raddr,
     input logic                                                leaf_stack_re,
@@ -80,6 +82,10 @@ module bhr_sched_chk
     input axi_id_t                                             r_id,
     input logic        [NUM_REFILL_IDS-1:0]                    refill_id_busy,
     input logic                                                refill_pop,
+    input logic        [               1:0]                    issue_room,
+    input logic        [   REFILL_ID_W-1:0]                    refill_last_id,
+    input logic                                                refill_land,
+    input logic        [   REFILL_ID_W-1:0]                    refill_land_id,
     input logic        [        SLOT_W-1:0]                    refill_head
 );
 
@@ -434,6 +440,105 @@ module bhr_sched_chk
         cycle_count - event_since[head[QUEUE_EVENT]]
     );
 
+  // Every ready queue issues its head within ISSUE_WAIT_MAX cycles in which the head's bank can take a
+  // step, counted from a running count of such cycles per bank
+  longint room_cycles[2];
+  longint room_since [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room_cycles <= '{0, 0};
+    end else begin
+      for (int b = 0; b < 2; b++) room_cycles[b] <= room_cycles[b] + longint'(issue_room[b]);
+    end
+    for (int p = 0; p < NUM_PUSH; p++) begin
+      if (push[p].valid && push[p].target inside {QUEUE_BOX0, QUEUE_BOX1, QUEUE_LEAF0, QUEUE_LEAF1})
+        room_since[push[p].slot] <= room_cycles[queue_bank(push[p].target)];
+    end
+  end
+
+  for (genvar q = 0; q < READY_QUEUES; q++) begin : g_issue_wait
+    a_issue_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[q] && filled[q] |->
+        room_cycles[queue_bank(queue_e'(q))] - room_since[head[q]] <= longint'(ISSUE_WAIT_MAX))
+    else
+      $error(
+          "slot %0d waited %0d cycles with room in queue %0d",
+          head[q],
+          room_cycles[queue_bank(queue_e'(q))] - room_since[head[q]],
+          q
+      );
+  end
+
+  // The refill and spill queues serve in arrival order, so a slot leaves within a pop of every slot
+  // ahead of it
+  longint pops        [NUM_QUEUES];
+  longint pop_since   [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) pops[q] <= 0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) pops[q] <= pops[q] + longint'(pop[q] && filled[q]);
+    end
+    for (int p = 0; p < NUM_PUSH; p++) begin
+      if (push[p].valid) pop_since[push[p].slot] <= pops[push[p].target];
+    end
+  end
+
+  for (genvar q = int'(QUEUE_REFILL); q <= int'(QUEUE_SPILL); q++) begin : g_order_wait
+    a_order_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop[q] && filled[q] |-> pops[q] - pop_since[head[q]] < longint'(NUM_SLOTS))
+    else $error("slot %0d left queue %0d after %0d pops", head[q], q, pops[q] - pop_since[head[q]]);
+  end
+
+  // A refill's group is in the stack, and its slot in the event queue, within REFILL_LAND_MAX cycles of
+  // its last beat
+  longint land_since[NUM_REFILL_IDS];
+
+  always_ff @(posedge clk) begin
+    if (refill_done_in) land_since[refill_last_id] <= cycle_count;
+  end
+
+  a_refill_land :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill_land |-> cycle_count - land_since[refill_land_id] <= longint'(REFILL_LAND_MAX))
+  else
+    $error(
+        "refill ID %0d landed %0d cycles after its last beat",
+        refill_land_id,
+        cycle_count - land_since[refill_land_id]
+    );
+
+  longint worst_issue;
+  longint worst_land;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_issue <= 0;
+      worst_land  <= 0;
+    end else begin
+      for (int q = 0; q < READY_QUEUES; q++) begin
+        if (pop[q] && filled[q] &&
+            room_cycles[queue_bank(queue_e'(q))] - room_since[head[q]] > worst_issue)
+          worst_issue <= room_cycles[queue_bank(queue_e'(q))] - room_since[head[q]];
+      end
+      if (refill_land && cycle_count - land_since[refill_land_id] > worst_land)
+        worst_land <= cycle_count - land_since[refill_land_id];
+    end
+  end
+
+  final
+    $display(
+        "sched checker: longest issue wait %0d cycles with room, bound %0d; longest refill landing %0d cycles, bound %0d",
+        worst_issue,
+        ISSUE_WAIT_MAX,
+        worst_land,
+        REFILL_LAND_MAX
+    );
+
   // Stack depth and spill area bounds
   a_box_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -483,6 +588,16 @@ module bhr_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       leaf_stack_re && stack_we |-> leaf_stack_raddr != stack_waddr)
   else $error("leaf lane reads stack row %0d while it is written", leaf_stack_raddr);
+
+  a_box_read_refill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      box_stack_re && refill_we |-> box_stack_raddr != refill_waddr)
+  else $error("box lane reads the refilled group of slot %0d while it is written", box_stack_raddr);
+
+  a_leaf_read_refill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_stack_re && refill_we |-> leaf_stack_raddr != refill_waddr)
+  else $error("leaf lane reads the refilled group of slot %0d while it is written", leaf_stack_raddr);
 
   // Lookup handshakes
   for (genvar b = 0; b < 2; b++) begin : g_lookup
@@ -600,7 +715,9 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .lookup_ready      ({lookup[1].ready, lookup[0].ready}),
     .lookup_data       ({lookup[1].data, lookup[0].data}),
     .stack_we          (stack_we),
-    .stack_waddr       (stack_waddr),
+    .stack_waddr       (box_stack_waddr),
+    .refill_we         (refill_stack_we),
+    .refill_waddr      (refill_stack_waddr),
     .box_stack_re      (box_stack_re),
     .box_stack_raddr   (box_stack_raddr),
     .leaf_stack_re     (leaf_stack_re),
@@ -628,6 +745,10 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .r_id              (refill_rd.r_id),
     .refill_id_busy    (u_refill.id_busy),
     .refill_pop        (refill_pop),
+    .issue_room        (u_issue.out_free),
+    .refill_last_id    (u_refill.r_index),
+    .refill_land       (u_refill.hold_go),
+    .refill_land_id    (u_refill.hold_id),
     .refill_head       (head[QUEUE_REFILL])
 );
 `endif
