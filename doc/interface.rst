@@ -1061,6 +1061,20 @@ popped.
 The stack holds eight entries per slot and spills the four oldest to the spill area when a push finds it
 full, and refills the four most recent when a pop finds it empty and spilled groups remain.
 
+No ray in traversal is starved by other rays, whatever their contexts, trees or memory traffic. With every
+slot busy and a memory that answers each burst within *L* cycles of its address, the scheduler holds a ray
+for at most:
+
+- 1,025 cycles per lookup, not counting cycles in which the node cache holds that bank's lookups back;
+- 4 cycles per box result, and 280 per triangle, instance or procedural result;
+- 16 (*L* + 14) + 4 cycles per spill;
+- 17 (*L* + 42) + 280 cycles per refill.
+
+A ray's time from intake to result is the sum of these, its time in its bin (at most AGE_LIMIT + 40 cycles),
+its wait for quota and free slots, and the time the node cache, the testers and the hit unit take for its
+lookups, for which no bound is specified. The Traversal scheduler document derives the figures (Progress
+bounds).
+
 Memory port
 -----------
 

@@ -134,9 +134,13 @@ held in a register, which a bank read refills in the cycle after a pop and a pus
 directly. The event queue also keeps, beside each slot, whether its event makes a fault record.
 
 In each cycle the issue logic sends at most one box step and one leaf step, and they go to different banks.
-It takes the pairing that sends the most steps and alternates between the two pairings on a tie. Each bank's
-port has a two-entry skid buffer, so issue depends only on registers and a step waits there while the cache
-holds ``ready`` low.
+It takes the pairing that sends the most steps and alternates between the two pairings on a tie. A queue is
+ready when it is not empty and its bank's skid buffer has room. Each ready queue counts the cycles in which
+it could issue and its pairing lost, and once a queue has lost ``ISSUE_PASS_MAX`` = 2 times its pairing wins
+the next cycle in which it is ready. When both pairings hold such a queue they alternate. The count clears
+when the queue issues or is empty. Without this rule two busy queues of one pairing would hold off the other
+pairing for as long as both stay filled. Each bank's port has a two-entry skid buffer, so issue depends only
+on registers and a step waits there while the cache holds ``ready`` low.
 
 Steps
 -----
@@ -190,9 +194,11 @@ Stack, spills and refills
 -------------------------
 
 The stack of a slot is one 512-bit row of eight entries, held in two copies of a 256 x 512 RAM so that the
-box lane and the leaf lane each have a read port. Writes go to both copies. The depth of each stack and the
-number of groups it has in memory are kept in flops. The box lane rewrites a row when it pushes, and a
-refill writes one when the write port is free of box lane writes. Pops only lower the depth.
+box lane and the leaf lane each have a read port. The box lane writes both copies when it pushes, and pops
+only lower the depth. The depth of each stack and the number of groups it has in memory are kept in flops.
+A refilled group goes to two copies of a 256 x 256 RAM of its own, and a flag per slot tells the lanes to
+read entries 0 to 3 from it instead of from the stack row. The box lane's next write of the row includes the
+group and clears the flag. The refill thus never waits for the box lane, which may write in every cycle.
 
 A push that finds the stack full spills its four oldest entries, as one group, to the slot's spill area::
 
@@ -206,7 +212,8 @@ oldest first. A pop that finds the stack empty while groups remain puts the slot
 read of the last group is sent only when every spill write of the slot has its response and one of the 16
 read IDs is free. The read address enters its skid buffer two cycles after the pop, because the group's
 offset in the spill area (slot times SPILL_STRIDE plus the group) is registered before SPILL_BASE is added.
-The group is written to the bottom of the stack, and the slot's pop continues in the leaf lane. SPILL_BASE
+The group is written as the bottom of the stack in the cycle after its buffers are read, and the slot's pop
+continues in the leaf lane. SPILL_BASE
 and SPILL_STRIDE must not change while rays are in traversal, because a refill finds its group by the same
 address.
 
@@ -251,6 +258,64 @@ record that arrives while an event waits can hold it back by one more cycle. The
 ``EVENT_WAIT_MAX`` and prints the longest stay, which was 201 cycles in ``sched_rate``, where each of the
 0.867 leaf steps issued a cycle returns an event.
 
+Progress bounds
+---------------
+
+Every wait of a slot in the scheduler has a bound that holds with every other slot busy. A slot is in at
+most one queue, and every queue keeps arrival order, so at most 255 slots are ahead of it. In the table, *L*
+is the longest time the memory takes from the port's offer of a burst's address (``m_axi_arvalid`` or
+``m_axi_awvalid``) to the burst's last read beat or its write response, ready gaps included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Bound
+     - Derivation
+   * - Box or leaf queue, to issue
+     - ``ISSUE_WAIT_MAX`` = 1,024 cycles in which the bank's skid buffer has room
+     - A ready queue issues at least once in every ``ISSUE_PASS_MAX`` + 2 = 4 cycles in which it is ready:
+       two lost cycles, one more if the other pairing also has a queue that is due, then its own turn.
+       256 x 4 = 1,024.
+   * - Event queue, to the leaf lane
+     - ``EVENT_WAIT_MAX`` = 276 cycles
+     - See Errors and abort.
+   * - Spill queue, to the spill write
+     - 16 (*L* + 14) cycles
+     - A pop needs one of 16 write IDs. An ID is busy from the pop to its response: at most 12 cycles to
+       the port's offer (the output queue, the port's arbiter and order queue), *L*, and two response
+       registers. 256 slots take 16 rounds of IDs.
+   * - Refill queue, to the read
+     - 17 (*L* + 42) cycles
+     - A pop needs the slot's spill responses and one of 16 read IDs. An ID is busy from the pop to the
+       landing of its group: at most 6 cycles to the port's offer, *L*, two data registers and
+       ``REFILL_LAND_MAX``. 256 slots take 16 rounds, and the head's own spill responses, at most
+       *L* + 14 cycles after their issue, add less than one more.
+   * - Refill, last beat to the event queue
+     - ``REFILL_LAND_MAX`` = 34 cycles
+     - The completion queue holds at most 16 reads and takes one every two cycles, then the group is
+       written in the next cycle.
+
+A step that waits in the spill queue does not wait in a box or leaf queue, and a slot leaves the refill
+queue only after its spills have their responses, so the terms of one step do not add up. For a ray, the
+scheduler's share of its time in traversal is at most:
+
+- ``ISSUE_WAIT_MAX`` cycles with room, plus 1 cycle of skid buffer, per lookup;
+- 4 cycles of box lane per box result, and ``EVENT_WAIT_MAX`` + 4 cycles per leaf done, instance result or
+  procedural verdict;
+- 16 (*L* + 14) + 4 cycles per spill;
+- 17 (*L* + 42) + ``EVENT_WAIT_MAX`` + 4 cycles per refill.
+
+The rest of a ray's time is spent in the node cache, the testers and the hit unit, and the node cache
+specifies no bound on a lookup's answer. The bounds above therefore give a ray progress whenever the node
+cache answers, and a ray's bound at the ports (Interface specification, Traversal) adds the cache's time. The
+cycles in which a skid buffer has no room are cycles in which the node cache holds that bank's ``ready`` low.
+
+The bound checker asserts ``ISSUE_WAIT_MAX``, ``EVENT_WAIT_MAX`` and ``REFILL_LAND_MAX``, and that a slot leaves
+the spill or the refill queue within 256 pops of its arrival. Because the spill and refill bounds depend on
+the memory, the checker asserts only their order. It prints the longest issue wait and landing of a run,
+which were 324 and 7 cycles in the scheduler's tests.
+
 Reset
 -----
 
@@ -286,8 +351,8 @@ refill is read before the spill responses of its slot and no slot is reused with
 and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
 on a second operation in flight, checks stack depth and spill area bounds, RAM read and write collisions,
 the lookup handshakes and the internal queues, that nothing is admitted while the free-slot queue is being
-filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and
-``EVENT_WAIT_MAX``. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
+filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and the
+progress bounds. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
 
 .. list-table::
    :header-rows: 1

@@ -106,8 +106,8 @@ no violations (`make pnr`).
 - A verdict's wait has a fixed bound (41 cycles) except behind the owed verdict of an aborted ray whose result
   was already taken. That verdict's slot release waits for a cycle without another release on `slot_free`,
   so under a traversal result taken in every cycle the verdict behind it has no fixed bound (`doc/hit.rst`).
-- Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
-  one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
+- A ray's time in traversal has a bound only beside the node cache's answer time, for which no bound is
+  specified. The scheduler bounds every wait of its own (`doc/sched.rst`, Progress bounds).
 - The specification does not say whether a flush covers rays that the intake accepted before the flush but
   had not yet written to the store. Such rays join a list after the flush and leave at their age limit.
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
