@@ -355,12 +355,15 @@ the memory port, 15 of them control logic. Later draws took four rows, two of th
 unit whose tests passed: the scheduler, the box and triangle testers, the instance transformer, the hit unit
 and the ray setup (``m031`` to ``m054``, one draw with ``--each 4``), then the bin manager (``m055`` to
 ``m058``) and the node cache (``m059`` to ``m062``). The rows of the ray setup name the box and triangle
-tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Six rows have left
+tests, and those of the scheduler leave out ``sched_rate``, which measures the issue rate. Seven rows have left
 the table because their lines are gone: ``m013``, ``m017`` and ``m021`` of the first draw, ``m056``, whose
 line the bin manager's watermark hold rewrote, ``m037``, the reset of the triangle tester's result register,
 which the range check on the output path replaced, and ``m047``, a compare of the order keys that the box
-tester's pairwise folds replaced. The runner follows a drawn line that edits above it have moved: to the line
+tester's pairwise folds replaced, and ``m031``, the scheduler's stack write data select, which went when
+refilled groups moved to RAMs of their own. The runner follows a drawn line that edits above it have moved: to the line
 with the same text nearest to the drawn number, when no other line with that text is as near.
+
+The table below is of the run of ``.ci/run`` before ``m031`` left.
 
 .. list-table:: ``make mutants`` in the run of ``.ci/run``
    :header-rows: 1
