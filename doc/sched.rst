@@ -369,6 +369,11 @@ progress bounds. In ``sched_errors`` half of the fill faults carry DECERR and th
      - An abort of context 2 for 3,000 cycles
    * - ``sched_rate``
      - Every context at its quota with stand-in latencies of 20 to 30 cycles, 5,000 rays
+   * - ``sched_issue_fair``
+     - The issue logic alone: box queue 0 and both leaf queues kept filled with both banks ready for 2,000
+       cycles, where the pairing that sends two steps a cycle used to hold off leaf queue 0 for good, then
+       random occupancy and readiness. Every ready queue must issue within ``ISSUE_PASS_MAX`` + 2 of its
+       ready cycles. Two seeds.
    * - ``sched_reset``
      - A reset at cycle 4,000 under traffic, then in the first cycle after it a result on every result port,
        a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The

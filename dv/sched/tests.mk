@@ -43,3 +43,10 @@ sched_reset_TOP := bhr_sched_tb
 sched_reset_SEEDS := 1 2 3
 sched_reset_RANDOM_INIT := bhr_sched
 sched_reset_ARGS := +test=reset +rays=$(SCHED_RAYS)
+
+# Issue pairing alone: three queues kept filled, so that one pairing could send two steps a cycle for
+# good, then random occupancy and readiness, against the issue wait bound
+TESTS += sched_issue_fair
+sched_issue_fair_F := dv/sched/sched_issue_tb.f
+sched_issue_fair_TOP := bhr_sched_issue_tb
+sched_issue_fair_SEEDS := 1 2

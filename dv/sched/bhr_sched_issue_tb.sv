@@ -1,0 +1,136 @@
+// Step issue fairness testbench
+module bhr_sched_issue_tb;
+  import bhr_pkg::*;
+  import bhr_sched_pkg::*;
+
+  localparam int STARVE_CYCLES = 2000;
+  localparam int RANDOM_CYCLES = 40000;
+  localparam int BANK_OF[READY_QUEUES] = '{0, 1, 0, 1};
+  localparam string NAME[READY_QUEUES] = '{"box0", "box1", "leaf0", "leaf1"};
+
+  logic                                     clk = 1'b0;
+  logic                                     rst_n = 1'b0;
+  logic        [READY_QUEUES-1:0]             filled;
+  logic        [READY_QUEUES-1:0][SLOT_W-1:0] head;
+  slot_state_t                              state  [NUM_SLOTS];
+  logic        [READY_QUEUES-1:0]             pop;
+  logic        [             1:0]             lookup_ready;
+
+  bhr_vr_if #(.T(lookup_req_t)) lookup[2] ();
+
+  always #5 clk = !clk;
+
+  assign lookup[0].ready = lookup_ready[0];
+  assign lookup[1].ready = lookup_ready[1];
+
+  bhr_sched_issue u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .filled      (filled),
+      .head        (head),
+      .state       (state),
+      .pop         (pop),
+      .lookup_bank0(lookup[0]),
+      .lookup_bank1(lookup[1])
+  );
+
+  // Queue contents: a length per queue, with the head slot fixed per queue
+  int     length     [READY_QUEUES];
+  int     ready_lost [READY_QUEUES];
+  int     worst_lost [READY_QUEUES];
+  int     errors = 0;
+  int     issued = 0;
+  longint cycle = 0;
+  logic   starve_phase = 1'b0;
+  logic   random_phase = 1'b0;
+  int     push_percent = 0;
+
+  always_comb begin
+    for (int q = 0; q < READY_QUEUES; q++) begin
+      filled[q] = length[q] != 0;
+      head[q]   = SLOT_W'(16 * q + 1);
+    end
+  end
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= 20) $display("sched_issue: ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // A queue is ready when it holds a slot and its bank's skid buffer has room. Each ready queue must
+  // issue within ISSUE_PASS_MAX + 2 of its ready cycles, and no pop may go to a queue that is not ready.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      for (int q = 0; q < READY_QUEUES; q++) begin
+        logic ready;
+        ready = filled[q] && u_dut.out_free[BANK_OF[q]];
+        if (pop[q] && !ready) error($sformatf("%s popped while not ready", NAME[q]));
+        if (pop[q]) begin
+          ready_lost[q] <= 0;
+        end else if (ready) begin
+          ready_lost[q] <= ready_lost[q] + 1;
+          if (ready_lost[q] + 1 > worst_lost[q]) worst_lost[q] <= ready_lost[q] + 1;
+          if (ready_lost[q] + 1 >= ISSUE_PASS_MAX + 2) begin
+            error($sformatf("%s ready for %0d cycles without a pop", NAME[q], ready_lost[q] + 1));
+          end
+        end else if (!filled[q]) begin
+          ready_lost[q] <= 0;
+        end
+      end
+      if ((pop[0] && pop[2]) || (pop[1] && pop[3])) error("two steps to one bank");
+      if ((pop[0] && pop[1]) || (pop[2] && pop[3])) error("two box or two leaf steps in a cycle");
+      issued <= issued + $countones(pop);
+    end
+  end
+
+  // Keep box 0, leaf 0 and leaf 1 filled in the starving phase, and fill the queues at random after it
+  always @(posedge clk) begin
+    for (int q = 0; q < READY_QUEUES; q++) begin
+      int next;
+      next = length[q] - int'(pop[q]);
+      if (random_phase && $urandom_range(99) < push_percent) next++;
+      if (starve_phase && q != 1) next = 100;
+      if (!rst_n) next = 0;
+      length[q] <= next;
+    end
+    lookup_ready[0] <= !random_phase || ($urandom_range(99) < 70);
+    lookup_ready[1] <= !random_phase || ($urandom_range(99) < 70);
+  end
+
+  initial begin
+    for (int s = 0; s < NUM_SLOTS; s++) state[s] = '0;
+    for (int q = 0; q < READY_QUEUES; q++) begin
+      ready_lost[q] = 0;
+      worst_lost[q] = 0;
+    end
+    lookup_ready = 2'b11;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Box 0 and leaf 1 always filled, so their pairing sends two steps a cycle against one of leaf 0
+    $display("sched_issue: box0, leaf0 and leaf1 filled for %0d cycles, both banks ready", STARVE_CYCLES);
+    starve_phase = 1'b1;
+    repeat (STARVE_CYCLES) @(posedge clk);
+    starve_phase = 1'b0;
+    $display("sched_issue: longest run of lost ready cycles box0 %0d, box1 %0d, leaf0 %0d, leaf1 %0d",
+             worst_lost[0], worst_lost[1], worst_lost[2], worst_lost[3]);
+
+    // Random occupancy and readiness
+    $display("sched_issue: random queues and readiness for %0d cycles", RANDOM_CYCLES);
+    random_phase = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      push_percent = 20 + 25 * round;
+      repeat (RANDOM_CYCLES / 4) @(posedge clk);
+      $display("sched_issue: cycle %0d, pushes at %0d%%, %0d steps issued, %0d errors", cycle,
+               push_percent, issued, errors);
+    end
+    $display("sched_issue: longest run of lost ready cycles box0 %0d, box1 %0d, leaf0 %0d, leaf1 %0d (bound %0d)",
+             worst_lost[0], worst_lost[1], worst_lost[2], worst_lost[3], ISSUE_PASS_MAX + 1);
+    if (issued == 0) error("no step issued");
+    if (errors != 0) $error("sched_issue: %0d errors", errors);
+    else $display("sched_issue: PASS");
+    $finish;
+  end
+
+endmodule
