@@ -235,15 +235,15 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 21, 0
    * - Traversal scheduler
      - ``make synth-sched``
-     - 268,686
-     - 53,298
-     - 48
-     - 50,817
-     - -130
-     - 228
-     - -666
-     - 72
-     - 4, 0
+     - 264,403
+     - 53,569
+     - 64
+     - 55,084
+     - -112
+     - 104
+     - -634
+     - 73
+     - 12, 0
    * - Node cache
      - ``make synth-ncache``
      - 111,690
@@ -431,9 +431,10 @@ inside the unit.
      - -635
      - 85 ps
    * - sched
-     - ``head_count`` to ``take`` (feed-through)
-     - -666
-     - 116 ps
+     - ``head_count`` to ``take`` (feed-through), and ``pkt_valid`` to the admission's shared room and
+       order count (input to register, -106 ps, inside its budget by the 500 ps above)
+     - -634
+     - 84 ps
    * - tri
      - ``hold`` to ``tri_credit`` and ``perf_tri_test`` (feed-through, the pop gate)
      - -587
