@@ -1061,9 +1061,9 @@ popped.
 The stack holds eight entries per slot and spills the four oldest to the spill area when a push finds it
 full, and refills the four most recent when a pop finds it empty and spilled groups remain.
 
-No ray in traversal is starved by other rays, whatever their contexts, trees or memory traffic. With every
-slot busy and a memory that answers each burst within *L* cycles of its address, the scheduler holds a ray
-for at most:
+The traversal scheduler serves every waiting ray within a bound, whatever the contexts, trees and memory
+traffic of the other rays. With every slot busy and a memory that answers each burst within *L* cycles of
+its address, the scheduler holds a ray for at most:
 
 - 1,025 cycles per lookup, not counting cycles in which the node cache holds that bank's lookups back;
 - 4 cycles per box result, and 280 per triangle, instance or procedural result;
