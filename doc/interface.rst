@@ -1070,7 +1070,7 @@ its address, the scheduler holds a ray for at most:
 - 16 (*L* + 14) + 4 cycles per spill;
 - 17 (*L* + 42) + 280 cycles per refill.
 
-A ray's time from intake to result is the sum of these, its time in its bin (at most AGE_LIMIT + 40 cycles),
+A ray's time from intake to result is at most the sum of these, its time in its bin (at most AGE_LIMIT + 40 cycles),
 its wait for quota and free slots, and the time the node cache, the testers and the hit unit take for its
 lookups, for which no bound is specified. The Traversal scheduler document derives the figures (Progress
 bounds).
