@@ -1062,8 +1062,8 @@ The stack holds eight entries per slot and spills the four oldest to the spill a
 full, and refills the four most recent when a pop finds it empty and spilled groups remain.
 
 The traversal scheduler serves every waiting ray within a bound, whatever the contexts, trees and memory
-traffic of the other rays. With every slot busy and a memory that answers each burst within *L* cycles of
-its address, the scheduler holds a ray for at most:
+traffic of the other rays. With every slot busy, and with *L* the longest time from a stack burst's address
+reaching the memory port to its last read beat or write response, the scheduler holds a ray for at most:
 
 - 1,025 cycles per lookup, not counting cycles in which the node cache holds that bank's lookups back;
 - 4 cycles per box result, and 280 per triangle, instance or procedural result;

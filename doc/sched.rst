@@ -263,8 +263,9 @@ Progress bounds
 
 Every wait of a slot in the scheduler has a bound that holds with every other slot busy. A slot is in at
 most one queue, and every queue keeps arrival order, so at most 255 slots are ahead of it. In the table, *L*
-is the longest time the memory takes from the port's offer of a burst's address (``m_axi_arvalid`` or
-``m_axi_awvalid``) to the burst's last read beat or its write response, ready gaps included.
+is the longest time from a burst's address reaching the memory port to the burst's last read beat or its
+write response on the bus, including the memory's latency and ready gaps and the bursts ahead of it in the
+port.
 
 .. list-table::
    :header-rows: 1
