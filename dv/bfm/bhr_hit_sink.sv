@@ -31,6 +31,7 @@ module bhr_hit_sink
   int unsigned verdict_delay_min = 1;
   int unsigned verdict_delay_max = 40;
   logic [NUM_CTX-1:0] hold_verdicts;
+  int unsigned hold_release[NUM_CTX];
   logic ready_in_reset = 1'b0;
   logic verdict_in_reset = 1'b0;
 
@@ -43,6 +44,7 @@ module bhr_hit_sink
   longint cand_count;
   longint verdict_count;
   int unsigned violations;
+  logic [CTX_W-1:0] verdict_ctx;
 
   // Previous cycle of the outputs held by the block
   logic hit_held;
@@ -53,6 +55,7 @@ module bhr_hit_sink
   initial begin
     cycle = 0;
     hold_verdicts = '0;
+    foreach (hold_release[c]) hold_release[c] = 0;
   end
 
   function automatic logic chance(int unsigned percent);
@@ -70,10 +73,14 @@ module bhr_hit_sink
     verdicts.push_back(entry);
   endfunction
 
+  // A held context's verdicts may still go, one per count of hold_release
   function automatic int pick_verdict();
     int candidates[$];
     foreach (verdicts[i]) begin
-      if ((verdicts[i].due <= cycle) && !hold_verdicts[verdicts[i].ctx]) candidates.push_back(i);
+      if ((verdicts[i].due <= cycle) &&
+          (!hold_verdicts[verdicts[i].ctx] || (hold_release[verdicts[i].ctx] != 0))) begin
+        candidates.push_back(i);
+      end
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1, 0)];
@@ -138,6 +145,8 @@ module bhr_hit_sink
         if (index >= 0) begin
           verdict_valid <= 1'b1;
           verdict_data  <= verdicts[index].verdict;
+          verdict_ctx <= verdicts[index].ctx;
+          if (hold_verdicts[verdicts[index].ctx]) hold_release[verdicts[index].ctx]--;
           verdicts.delete(index);
         end
       end

@@ -476,6 +476,15 @@
     u_mem.stray_in_reset = on;
   endfunction
 
+  // Memory channels without ready or valid gaps
+  function automatic void fast_readies();
+    u_mem.ar_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.r_valid_percent = 100;
+    u_mem.b_valid_percent = 100;
+  endfunction
+
   // Memory that answers at once, so that the first AXI responses come right after initialization
   function automatic void fast_memory();
     u_mem.latency_min = 1;
@@ -1239,6 +1248,257 @@
     full_finish("full_abort_verdict");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Verdict waits and runs of results at the ports
+  // ---------------------------------------------------------------------------
+
+  // The specification's bound on the cycles with verdict_ready low while a verdict waits
+  localparam int VERDICT_WAIT_BOUND = 41;
+  localparam int RESULT_RUN_MIN = 8;
+  localparam int LOAD_BURSTS = 4;
+  localparam int LOAD_BURST_RAYS = 240;
+  localparam int OWED_PER_BURST = 4;
+  localparam int LOAD_PORT_HOLD = 600;
+  localparam int LOAD_RUN_START = 2;
+
+  longint verdict_wait;
+  longint verdict_wait_max;
+  longint verdict_wait_owed_max;
+  longint verdicts_timed;
+  longint result_run;
+  longint result_run_max;
+  int owed_ctx = -1;
+  int owed_in_run;
+  int owed_taken;
+  logic traffic_stop = 1'b0;
+  int traffic_running = 0;
+
+  // Count the cycles a presented verdict waits, and the cycles in a row with a result taken
+  always @(posedge clk) begin
+    hit_t taken;
+    taken = hit_t'(hit_data);
+    if (!rst_n) begin
+      verdict_wait = 0;
+      result_run = 0;
+    end else begin
+      if (verdict_valid && verdict_ready) begin
+        if (verdict_wait > verdict_wait_max) verdict_wait_max = verdict_wait;
+        verdicts_timed++;
+        if ((owed_ctx >= 0) && (int'(u_sink.verdict_ctx) == owed_ctx)) begin
+          owed_taken++;
+          if (verdict_wait > verdict_wait_owed_max) verdict_wait_owed_max = verdict_wait;
+          if (result_run >= RESULT_RUN_MIN) owed_in_run++;
+        end
+        verdict_wait = 0;
+      end else if (verdict_valid) begin
+        verdict_wait++;
+      end else begin
+        verdict_wait = 0;
+      end
+      if (hit_valid && hit_ready && (taken.status != ST_INVALID)) result_run++;
+      else result_run = 0;
+      if (result_run > result_run_max) result_run_max = result_run;
+    end
+  end
+
+  function automatic void clear_port_timing();
+    verdict_wait_max = 0;
+    verdict_wait_owed_max = 0;
+    verdicts_timed = 0;
+    result_run_max = 0;
+    owed_in_run = 0;
+    owed_taken = 0;
+  endfunction
+
+  // A ray that starts outside the scene box and points away from it, so that it misses every
+  // child of the root and ends after one box step
+  function automatic ray_t outside_ray(int ctx);
+    ray_t ray;
+    real low[3];
+    real extent[3];
+    low = '{sf_to_real(scene.scene_min.x), sf_to_real(scene.scene_min.y),
+            sf_to_real(scene.scene_min.z)};
+    extent = '{1.0 / sf_to_real(scene.rcp_extent.x), 1.0 / sf_to_real(scene.rcp_extent.y),
+               1.0 / sf_to_real(scene.rcp_extent.z)};
+    ray = '0;
+    ray.org = vec_make(fp_bits(low[0] - extent[0] * (0.5 + u_ray.uniform())),
+                       fp_bits(low[1] - extent[1] * (0.5 + u_ray.uniform())),
+                       fp_bits(low[2] - extent[2] * (0.5 + u_ray.uniform())));
+    ray.dir = vec_make(fp_bits(-1.0), fp_bits(-0.5 - 0.5 * u_ray.uniform()),
+                       fp_bits(-0.25 - 0.5 * u_ray.uniform()));
+    ray.tmin = FP_POS_ZERO;
+    ray.tmax = fp_bits(1000.0);
+    ray.mask = 8'hff;
+    ray.ctx = CTX_W'(ctx);
+    return ray;
+  endfunction
+
+  // Scene rays on the contexts of mask, in warps of 32, until traffic_stop is set
+  task automatic scene_traffic(logic [NUM_CTX-1:0] mask, int backlog = 64);
+    int first;
+    int queued_now;
+    traffic_running++;
+    while (!traffic_stop) begin
+      queued_now = 0;
+      foreach (mask[c]) if (mask[c]) queued_now += u_ray.queued(c);
+      if (queued_now < backlog) begin
+        first = $urandom_range(scene.rays.size() - 32, 0);
+        queue_scene(first, first + 31, 0, mask);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    traffic_running--;
+  endtask
+
+  task automatic wait_result_run(int length, int limit, output logic seen);
+    longint start;
+    start = cycle;
+    while ((result_run < length) && (cycle - start < limit)) @(posedge clk);
+    seen = (result_run >= length);
+  endtask
+
+  // Abort of a context whose rays wait for verdicts while the other contexts keep a result taken
+  // in every cycle. Contexts 0 and 2 keep the triangle tester and the verdict port busy, and
+  // context 3 sends bursts of rays that miss the scene after one box step. Before each burst the
+  // hit port takes nothing for a while, so that ended rays gather; then it is always ready and
+  // takes a result in every cycle while they leave. The abort, and later the owed verdicts of the
+  // aborted rays, come inside such runs of results.
+  task automatic full_abort_load();
+    longint done;
+    logic [31:0] status;
+    logic seen;
+    int waiting;
+    int verdict_bound;
+    int abort_bound;
+    int runs_missed;
+    int late;
+    if (!$value$plusargs("verdict_bound=%d", verdict_bound)) verdict_bound = VERDICT_WAIT_BOUND;
+    if (!$value$plusargs("abort_bound=%d", abort_bound)) abort_bound = ABORT_VERDICT_BOUND;
+    full_start("scene");
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 200;
+    fast_readies();
+    u_sink.hit_ready_percent = 100;
+    u_sink.cand_ready_percent = 100;
+    u_sink.verdict_delay_min = 1;
+    u_sink.verdict_delay_max = 4;
+    u_sink.hold_verdicts = 4'b0010;
+    abort_latency_max = 0;
+    abort_watched = 0;
+    runs_missed = 0;
+
+    // context 3 in bypass with threshold packets and room for whole bursts
+    set_shadow(3, CREG_RELEASE, 32'h3);
+    commit_now(3, done);
+    u_apb.write(creg(3, CREG_QUOTA), 32'd256);
+
+    // scene traffic on contexts 0 and 2, and rays of context 1 that stop at their first candidate
+    traffic_stop = 1'b0;
+    fork
+      scene_traffic(4'b0101);
+    join_none
+    queue_scene(0, scene.rays.size() / 4 - 1, 0, 4'b0010);
+    waiting = 0;
+    for (int wait_cycles = 0; (wait_cycles < 30000) && (waiting < 24); wait_cycles += 50) begin
+      repeat (50) @(posedge clk);
+      waiting = 0;
+      foreach (cand_cycle[tag]) if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) waiting++;
+    end
+    note($sformatf("%0d rays of context 1 wait for verdicts", waiting));
+    if (waiting == 0) fail("no ray of context 1 waits for a verdict");
+    clear_port_timing();
+    owed_ctx = 1;
+
+    for (int burst = 0; burst < LOAD_BURSTS; burst++) begin
+      for (int i = 0; i < LOAD_BURST_RAYS; i++) u_ray.queue_ordered(outside_ray(3));
+      u_sink.hit_ready_percent = 0;
+      repeat (LOAD_PORT_HOLD) @(posedge clk);
+      u_sink.hit_ready_percent = 100;
+      wait_result_run(LOAD_RUN_START, 3000, seen);
+      if (!seen) runs_missed++;
+
+      // abort in the first run of results, then let owed verdicts go in the later ones
+      if (burst == 0) begin
+        u_apb.write_timed(creg(1, CREG_CMD), 32'h1 << CMD_ABORT, done);
+        abort_from[1].push_back(done);
+        abort_to[1].push_back(NEVER);
+        foreach (cand_cycle[tag]) begin
+          if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) abort_watch[tag] = done;
+        end
+        note($sformatf(
+             "burst %0d: abort of context 1 at cycle %0d with %0d rays waiting for verdicts, %0d results in a row before it",
+             burst,
+             done,
+             abort_watch.size(),
+             result_run
+             ));
+      end else begin
+        u_sink.hold_release[1] += OWED_PER_BURST;
+        note($sformatf(
+             "burst %0d: %0d owed verdicts of context 1 let go at cycle %0d, %0d results in a row before it",
+             burst,
+             OWED_PER_BURST,
+             cycle,
+             result_run
+             ));
+      end
+      while (result_run != 0) @(posedge clk);
+      note($sformatf("burst %0d: run of results ended at cycle %0d", burst, cycle));
+      while (u_ray.ordered.size() != 0) @(posedge clk);
+      repeat (400) @(posedge clk);
+    end
+
+    do read_reg(creg(1, CREG_STATUS), status); while (status[STATUS_ABORT_BUSY]);
+    abort_to[1][abort_to[1].size()-1] = u_apb.done_cycle;
+    traffic_stop = 1'b1;
+    while (traffic_running != 0) @(posedge clk);
+    wait_sent();
+    drain("full_abort_load traffic");
+
+    // the rest of the owed verdicts, then new rays of every context
+    late = 0;
+    foreach (u_sink.verdicts[i]) if (u_sink.verdicts[i].ctx == 2'd1) late++;
+    u_sink.hold_verdicts = '0;
+    while (u_sink.verdicts.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    note($sformatf("%0d owed verdicts of context 1 sent with the block idle", late));
+    queue_scene(0, 127);
+    wait_sent();
+    full_finish("full_abort_load");
+
+    note($sformatf(
+         "longest run of results taken in consecutive cycles %0d, %0d of %0d owed verdicts taken inside a run of %0d or more",
+         result_run_max,
+         owed_in_run,
+         owed_taken,
+         RESULT_RUN_MIN
+         ));
+    note($sformatf(
+         "worst verdict wait %0d cycles over %0d verdicts, %0d for an owed verdict (bound %0d)",
+         verdict_wait_max,
+         verdicts_timed,
+         verdict_wait_owed_max,
+         verdict_bound
+         ));
+    note($sformatf(
+         "%0d rays waiting for verdicts returned ABORTED at most %0d cycles after the abort (bound %0d)",
+         abort_watched,
+         abort_latency_max,
+         abort_bound
+         ));
+    if (runs_missed != 0) fail($sformatf("%0d bursts without a run of results", runs_missed));
+    if (owed_in_run == 0) fail("no owed verdict was taken inside a run of results");
+    if (verdict_wait_max > verdict_bound) begin
+      fail($sformatf("a verdict waited %0d cycles at the port", verdict_wait_max));
+    end
+    if (abort_watch.size() != 0) fail($sformatf("%0d waiting rays without a result", abort_watch.size()));
+    if (abort_latency_max > abort_bound) begin
+      fail($sformatf("a ray waiting for a verdict returned %0d cycles after the abort",
+                     abort_latency_max));
+    end
+  endtask
+
   task automatic run_full_test(string name);
     case (name)
       "full_scene": full_scene();
@@ -1255,6 +1515,8 @@
       "full_commit": full_commit();
       "full_cache_ctx": full_cache_ctx();
       "full_abort_verdict": full_abort_verdict();
+      "full_abort_load": full_abort_load();
+      "full_flush_intake": full_flush_intake();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();
       default: $fatal(1, "no full-build test %s", name);

@@ -734,6 +734,7 @@
       "sort_commit": sort_commit();
       "sort_abort": sort_abort();
       "sort_flush": sort_flush();
+      "sort_flush_intake": sort_flush_intake();
       "sort_ring_error": sort_ring_error();
       "sort_ring_full": sort_ring_full();
       "sort_reset": sort_reset();

@@ -559,6 +559,8 @@ module tb_top;
   longint abort_watch[logic [TAG_W-1:0]];
   longint abort_latency_max;
   int abort_watched;
+  longint leave_watch[logic [TAG_W-1:0]];
+  longint leave_accept[logic [TAG_W-1:0]];
 
   // Model of the full build
   bhr_scene scene;
@@ -597,6 +599,7 @@ module tb_top;
       end
     end
     live[ray.tag] = entry;
+    if (leave_watch.exists(ray.tag)) leave_accept[ray.tag] = cycle;
     if (!first_of_seq.exists(int'(ray.ctx) * 65536 + entry.seq)) begin
       first_of_seq[int'(ray.ctx)*65536+entry.seq] = cycle;
     end
@@ -751,6 +754,8 @@ module tb_top;
       fail($sformatf(
            "tag %h of a bank whose root always fails returned status %0d", hit.tag, hit.status));
     end
+
+    if (leave_watch.exists(hit.tag)) leave_watch[hit.tag] = when;
 
     // a ray that waited for a verdict when its context was aborted returns ABORTED in bounded time
     if (abort_watch.exists(hit.tag)) begin
@@ -913,6 +918,7 @@ module tb_top;
         void'(list_wait[list].pop_front());
       end
       if (entry.accept_cycle < first_accept) first_accept = entry.accept_cycle;
+      if (leave_watch.exists(ray.tag)) leave_watch[ray.tag] = burst.aw_cycle;
       entry.written = 1'b1;
       entry.must_fault = (burst.resp != AXI_OKAY);
       live[ray.tag] = entry;
@@ -1147,6 +1153,8 @@ module tb_top;
     live.delete();
     cand_cycle.delete();
     abort_watch.delete();
+    leave_watch.delete();
+    leave_accept.delete();
     bank_faults.delete();
     traced.delete();
     aborted_tags.delete();
@@ -1294,6 +1302,7 @@ module tb_top;
   `include "tb_sort_tests.svh"
   `include "tb_full_tests.svh"
   `include "tb_full_perf.svh"
+  `include "tb_flush_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
