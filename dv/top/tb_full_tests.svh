@@ -1254,12 +1254,11 @@
 
   // The specification's bound on the cycles with verdict_ready low while a verdict waits
   localparam int VERDICT_WAIT_BOUND = 41;
-  localparam int RESULT_RUN_MIN = 8;
+  localparam int LOAD_RUN_START = 2;
   localparam int LOAD_BURSTS = 4;
   localparam int LOAD_BURST_RAYS = 240;
   localparam int OWED_PER_BURST = 4;
   localparam int LOAD_PORT_HOLD = 600;
-  localparam int LOAD_RUN_START = 2;
 
   longint verdict_wait;
   longint verdict_wait_max;
@@ -1287,7 +1286,7 @@
         if ((owed_ctx >= 0) && (int'(u_sink.verdict_ctx) == owed_ctx)) begin
           owed_taken++;
           if (verdict_wait > verdict_wait_owed_max) verdict_wait_owed_max = verdict_wait;
-          if (result_run >= RESULT_RUN_MIN) owed_in_run++;
+          if (result_run >= LOAD_RUN_START) owed_in_run++;
         end
         verdict_wait = 0;
       end else if (verdict_valid) begin
@@ -1468,11 +1467,11 @@
     full_finish("full_abort_load");
 
     note($sformatf(
-         "longest run of results taken in consecutive cycles %0d, %0d of %0d owed verdicts taken inside a run of %0d or more",
+         "longest run of results taken in consecutive cycles %0d, %0d of %0d owed verdicts taken with results taken in the %0d cycles before",
          result_run_max,
          owed_in_run,
          owed_taken,
-         RESULT_RUN_MIN
+         LOAD_RUN_START
          ));
     note($sformatf(
          "worst verdict wait %0d cycles over %0d verdicts, %0d for an owed verdict (bound %0d)",
@@ -1499,6 +1498,167 @@
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Deep tree beside scene traffic
+  // ---------------------------------------------------------------------------
+
+  localparam addr_t SPINE_ROOT = 40'h54_0000_0000;
+  localparam int SPINE_LEVELS = 16;
+  localparam int SPINE_RAYS = 64;
+  localparam int SPINE_STRIDE = 32'h400;
+  localparam int SPINE_REFILL_ERRORS = 6;
+  // The scheduler's progress bound on the return of a ray, from intake to result
+  localparam int DEEP_RETURN_BOUND = 0;
+
+  // A spine of box nodes: child 0 of every node is the next node, the other three are triangle
+  // leaves, and every box is the same. A ray takes child 0 first and pushes three entries at every
+  // level, so its stack spills and refills many times.
+  function automatic int spine_tree(addr_t root = SPINE_ROOT, int levels = SPINE_LEVELS);
+    box_node_t node;
+    tri_rec_t record;
+    line_ptr_t first;
+    line_ptr_t tri_first;
+    int tris;
+    first = line_ptr_t'(root >> LINE_OFFSET_W);
+    tri_first = first + line_ptr_t'(levels);
+    tris = 0;
+    for (int level = 0; level < levels; level++) begin
+      node = '0;
+      for (int c = 0; c < CHILDREN; c++) begin
+        node.planes[c].lo_x = 8'd0;
+        node.planes[c].hi_x = 8'd8;
+        node.planes[c].lo_y = 8'd0;
+        node.planes[c].hi_y = 8'd8;
+        node.planes[c].lo_z = 8'd0;
+        node.planes[c].hi_z = 8'd8;
+        node.child[c].count_m1 = '0;
+        if ((c == 0) && (level < levels - 1)) begin
+          node.child[c].ptr  = first + line_ptr_t'(level + 1);
+          node.child[c].kind = CHILD_BOX;
+        end else begin
+          node.child[c].ptr  = tri_first + line_ptr_t'(tris);
+          node.child[c].kind = CHILD_TRI;
+          tris++;
+        end
+      end
+      scene.mem.write_line({first + line_ptr_t'(level), 6'b0}, line_t'(node));
+    end
+
+    // one opaque triangle a leaf, each in its own tilted plane across the boxes
+    for (int i = 0; i < tris; i++) begin
+      record = '0;
+      record.v0 = vec_make(fp_bits(-1.0), fp_bits(-1.0), fp_bits(1.0 + 0.025 * i));
+      record.v1 = vec_make(fp_bits(17.0), fp_bits(-1.0), fp_bits(1.0 + 0.025 * i));
+      record.v2 = vec_make(fp_bits(-1.0), fp_bits(17.0), fp_bits(1.5 + 0.025 * i));
+      record.prim_id = 32'(tris - 1 - i);
+      record.flags = 8'h01;
+      scene.mem.write_line({tri_first + line_ptr_t'(i), 6'b0}, line_t'(record));
+    end
+    return tris;
+  endfunction
+
+  // Context 3 traverses the spine while contexts 0 to 2 send the team scene; on some seeds refills
+  // answer SLVERR. Every spine ray must return within the scheduler's progress bound.
+  task automatic full_deep_load();
+    logic [31:0] spills[2];
+    logic [31:0] refills[2];
+    logic [TAG_W-1:0] tags[$];
+    logic refill_errors;
+    longint when;
+    longint done;
+    longint worst;
+    longint started;
+    int bound;
+    int faults;
+    int refill_faults;
+    int tris;
+    full_start("scene");
+    tris = spine_tree();
+    note($sformatf("spine of %0d levels over %0d triangles at %h", SPINE_LEVELS, tris, SPINE_ROOT));
+    u_apb.write(REG_SPILL_STRIDE, SPINE_STRIDE);
+    set_root(3, SPINE_ROOT);
+    commit_now(3, done);
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+    if (!$value$plusargs("deep_bound=%d", bound)) bound = DEEP_RETURN_BOUND;
+
+    // refills fail on some seeds; only refills read the spill area
+    refill_errors = ($urandom_range(1, 0) == 1);
+    if (refill_errors) begin
+      fault_allowed = 1'b1;
+      u_mem.add_error_rule(SPILL_AREA, SPILL_AREA + addr_t'(NUM_SLOTS * SPINE_STRIDE) - 1, 1'b0,
+                           AXI_SLVERR, SPINE_REFILL_ERRORS);
+    end
+    note($sformatf("refills %s", refill_errors ?
+                   $sformatf("answer SLVERR %0d times", SPINE_REFILL_ERRORS) : "never fail"));
+
+    read_perf(PERF_SPILLS, spills[0], when);
+    read_perf(PERF_REFILLS, refills[0], when);
+    started = cycle;
+    for (int i = 0; i < SPINE_RAYS; i++) begin
+      ray_t ray;
+      ray = '0;
+      ray.org = vec_make(fp_bits(0.5 + 7.0 * u_ray.uniform()), fp_bits(0.5 + 7.0 * u_ray.uniform()),
+                         fp_bits(-1.0));
+      ray.dir = vec_make(fp_bits(0.02 * (u_ray.uniform() - 0.5)),
+                         fp_bits(0.02 * (u_ray.uniform() - 0.5)), fp_bits(1.0));
+      ray.tmin = FP_POS_ZERO;
+      ray.tmax = fp_bits(100.0);
+      ray.mask = 8'hff;
+      ray.ctx = 2'd3;
+      u_ray.queue_ray(ray, 0, (i % 32 == 31) || (i == SPINE_RAYS - 1));
+      leave_watch[u_ray.queues[3][$].ray.tag] = -1;
+      tags.push_back(u_ray.queues[3][$].ray.tag);
+    end
+    queue_scene(0, -1, 1, 4'b0111);
+    wait_sent();
+    drain("full_deep_load");
+    read_perf(PERF_SPILLS, spills[1], when);
+    read_perf(PERF_REFILLS, refills[1], when);
+
+    // return times of the spine rays, and a FAULT for every refill that failed
+    worst = 0;
+    faults = 0;
+    foreach (tags[i]) begin
+      if (!ray_left(tags[i]) || !leave_accept.exists(tags[i])) begin
+        fail($sformatf("spine ray tag %h has no result", tags[i]));
+      end else if (leave_watch[tags[i]] - leave_accept[tags[i]] > worst) begin
+        worst = leave_watch[tags[i]] - leave_accept[tags[i]];
+      end
+    end
+    refill_faults = 0;
+    foreach (u_mem.injected[i]) begin
+      if (!u_mem.injected[i].on_write && (u_mem.injected[i].addr >= SPILL_AREA) &&
+          (u_mem.injected[i].addr < SPILL_AREA + addr_t'(NUM_SLOTS * SPINE_STRIDE))) begin
+        refill_faults++;
+      end
+    end
+    u_mem.clear_error_rules();
+    note($sformatf(
+         "%0d spine rays: %0d stack spills and %0d refills, %0d refills answered SLVERR, %0d FAULT results",
+         SPINE_RAYS,
+         spills[1] - spills[0],
+         refills[1] - refills[0],
+         refill_faults,
+         status_count[ST_FAULT]
+         ));
+    note($sformatf(
+         "spine rays returned at most %0d cycles after their intake (bound %0d), the last %0d cycles after the first was queued",
+         worst,
+         bound,
+         cycle - started
+         ));
+    if (refills[1] - refills[0] < 2 * SPINE_RAYS) fail("the spine rays refilled fewer than twice each");
+    if (status_count[ST_FAULT] != refill_faults) begin
+      fail($sformatf("%0d refills failed, %0d rays returned FAULT", refill_faults,
+                     status_count[ST_FAULT]));
+    end
+    if (refill_errors && (refill_faults == 0)) fail("no refill answered SLVERR");
+    if (bound <= 0) fail("no bound on the return time of the spine rays");
+    else if (worst > bound) fail($sformatf("a spine ray returned %0d cycles after its intake", worst));
+    full_finish("full_deep_load");
+  endtask
+
   task automatic run_full_test(string name);
     case (name)
       "full_scene": full_scene();
@@ -1517,6 +1677,7 @@
       "full_abort_verdict": full_abort_verdict();
       "full_abort_load": full_abort_load();
       "full_flush_intake": full_flush_intake();
+      "full_deep_load": full_deep_load();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();
       default: $fatal(1, "no full-build test %s", name);

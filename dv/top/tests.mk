@@ -76,6 +76,7 @@ $(eval $(call full_test,full_cache_ctx,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_abort_verdict,1 2,nonopaque,--sphere-subdiv 2 --cube-cells 4))
 $(eval $(call full_test,full_abort_load,1 2,nonopaque,--sphere-subdiv 2 --cube-cells 4))
 $(eval $(call full_test,full_flush_intake,1 2,team,$(SCENE_SMALL)))
+$(eval $(call full_test,full_deep_load,1 2 3,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_perf_sort,1,team,$(SCENE_SMALL) --bounces 2))
 $(eval $(call full_test,full_perf_box,1,team,))
 full_perf_sort_TIMEOUT := 1800
