@@ -772,6 +772,35 @@ Tests
        value of ``+abort_bound``, because the interface specification (Abort) gives no figure yet. The held
        verdicts are then sent with no ray in the block, and new rays of every context must match the model
      - An abort while rays await verdicts; late verdicts are discarded
+   * - ``full_abort_load``
+     - The non-opaque scene: contexts 0 and 2 send scene rays with verdicts after 1 to 4 cycles, about 30
+       rays of context 1 wait for held verdicts, and context 3 sends four bursts of 240 rays that miss the
+       scene after one box step. Before each burst the hit port takes nothing for 600 cycles, so that ended
+       rays gather, and from then on it is always ready, so that a result is taken in every cycle while they
+       leave. Context 1 is aborted inside the first such run, and four owed verdicts of its aborted rays are
+       let go inside each later run, with verdicts of the other contexts behind them. Every verdict must be
+       taken within 41 cycles and every waiting ray must return ABORTED within 776 + 280 + 256 cycles of the
+       ABORT write (the interface specification, Candidate and verdict formats and Abort); the test prints
+       the worst of both and the longest run of results
+     - An abort while rays await verdicts under full traversal load; the verdict bound
+   * - ``full_deep_load``
+     - Context 3 traverses a spine of 16 box nodes built by the testbench (child 0 of every node is the
+       next node, the other three are triangle leaves, all boxes equal), so that every ray pushes 48 entries
+       and spills and refills about ten times, beside the small team scene on contexts 0 to 2. On seeds whose
+       first draw is odd, the first six refills answer SLVERR. Every spine ray must return within the
+       scheduler's progress bound (``+deep_bound`` overrides it), every refill that failed must end exactly
+       one ray with FAULT, and the spine rays must refill at least twice each
+     - Progress of deep-tree rays beside scene traffic; a stack spill whose refill returns SLVERR
+   * - ``full_flush_intake``, ``sort_flush_intake``
+     - Age limit 0xFFFF. First, ten times, 24 rays of context 1 back to back with the FLUSH write of context
+       1 completing while they pass the intake, from the last ray 5 cycles after the write to the first ray
+       34 cycles before it. Every ray accepted at or before the edge that completes the write must leave
+       (ring entry written, or result taken) within 2,000 cycles. Then context 0 fills the store (sort-only:
+       bypass with a one-entry ring left unread; full build: bypass with the hit port not ready), one packet
+       of it is let out so that 10 rays of context 1 are taken into the intake behind it, and context 1 is
+       flushed. FLUSH_BUSY must read set every 10 cycles for 1,000 cycles while the store stays full, and the
+       rays must leave within 2,000 cycles of the store opening
+     - Flush coverage of rays in every intake stage
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below

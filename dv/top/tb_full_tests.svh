@@ -1572,6 +1572,8 @@
     int faults;
     int refill_faults;
     int tris;
+    int scene_open;
+    longint scene_done;
     full_start("scene");
     tris = spine_tree();
     note($sformatf("spine of %0d levels over %0d triangles at %h", SPINE_LEVELS, tris, SPINE_ROOT));
@@ -1612,6 +1614,12 @@
     end
     queue_scene(0, -1, 1, 4'b0111);
     wait_sent();
+    do begin
+      scene_open = 0;
+      foreach (live[tag]) if (live[tag].ray.ctx != 2'd3) scene_open++;
+      if (scene_open != 0) @(posedge clk);
+    end while (scene_open != 0);
+    scene_done = cycle;
     drain("full_deep_load");
     read_perf(PERF_SPILLS, spills[1], when);
     read_perf(PERF_REFILLS, refills[1], when);
@@ -1643,9 +1651,10 @@
          status_count[ST_FAULT]
          ));
     note($sformatf(
-         "spine rays returned at most %0d cycles after their intake (bound %0d), the last %0d cycles after the first was queued",
+         "spine rays returned at most %0d cycles after their intake (bound %0d); the last scene ray returned %0d cycles and the last spine ray %0d cycles after the first was queued",
          worst,
          bound,
+         scene_done - started,
          cycle - started
          ));
     if (refills[1] - refills[0] < 2 * SPINE_RAYS) fail("the spine rays refilled fewer than twice each");
