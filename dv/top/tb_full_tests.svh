@@ -1507,8 +1507,79 @@
   localparam int SPINE_RAYS = 64;
   localparam int SPINE_STRIDE = 32'h400;
   localparam int SPINE_REFILL_ERRORS = 6;
-  // The scheduler's progress bound on the return of a ray, from intake to result
-  localparam int DEEP_RETURN_BOUND = 0;
+  localparam int STACK_ENTRIES = 8;
+  localparam int STACK_GROUP = 4;
+
+  // Memory time L of the scheduler's bounds: from the first cycle a burst's address is offered to its
+  // last read beat or its write response, ready gaps included
+  longint mem_offer_ar = -1;
+  longint mem_offer_aw = -1;
+  longint mem_ar_start[logic [AXI_ID_W-1:0]][$];
+  longint mem_aw_start[logic [AXI_ID_W-1:0]][$];
+  longint mem_time_max;
+
+  always @(posedge clk) begin
+    longint start;
+    if (!rst_n) begin
+      mem_offer_ar = -1;
+      mem_offer_aw = -1;
+      mem_ar_start.delete();
+      mem_aw_start.delete();
+    end else begin
+      if (m_axi_arvalid && (mem_offer_ar < 0)) mem_offer_ar = cycle;
+      if (m_axi_arvalid && m_axi_arready) begin
+        mem_ar_start[m_axi_arid].push_back(mem_offer_ar);
+        mem_offer_ar = -1;
+      end
+      if (m_axi_awvalid && (mem_offer_aw < 0)) mem_offer_aw = cycle;
+      if (m_axi_awvalid && m_axi_awready) begin
+        mem_aw_start[m_axi_awid].push_back(mem_offer_aw);
+        mem_offer_aw = -1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && mem_ar_start.exists(m_axi_rid) &&
+          (mem_ar_start[m_axi_rid].size() != 0)) begin
+        start = mem_ar_start[m_axi_rid].pop_front();
+        if (cycle - start > mem_time_max) mem_time_max = cycle - start;
+      end
+      if (m_axi_bvalid && m_axi_bready && mem_aw_start.exists(m_axi_bid) &&
+          (mem_aw_start[m_axi_bid].size() != 0)) begin
+        start = mem_aw_start[m_axi_bid].pop_front();
+        if (cycle - start > mem_time_max) mem_time_max = cycle - start;
+      end
+    end
+  end
+
+  // Spills of a ray that pushes the given entries one by one on the 8-entry stack
+  function automatic int stack_spills(int pushes);
+    int depth;
+    int spills;
+    depth  = 0;
+    spills = 0;
+    for (int i = 0; i < pushes; i++) begin
+      if (depth == STACK_ENTRIES) begin
+        depth -= STACK_GROUP;
+        spills++;
+      end
+      depth++;
+    end
+    return spills;
+  endfunction
+
+  // Return bound of a ray at the ports from the traversal section of the interface specification,
+  // for S lookups, B box results, E leaf results, F spills and R refills. The cache's time per lookup
+  // is no specified bound: the allowance 3 x 256 + 2 L + 100 rests on the node cache's issue order,
+  // with every line resident after its first read. The wait for quota and slots is allowed 16 cycles
+  // for every packet of the context ahead of the ray.
+  function automatic longint ray_return_bound(int age_limit, int packets, int lookups, int boxes,
+                                              int leaves, int spills, int refills,
+                                              longint memory_time);
+    longint cache_time;
+    cache_time = 3 * NUM_SLOTS + 2 * memory_time + 100;
+    return longint'(age_limit) + AGE_SLACK + 16 * longint'(packets) +
+        longint'(lookups) * (1025 + cache_time) + 4 * longint'(boxes) + 280 * longint'(leaves) +
+        longint'(spills) * (16 * (memory_time + 14) + 4) +
+        longint'(refills) * (17 * (memory_time + 42) + 280);
+  endfunction
 
   // A spine of box nodes: child 0 of every node is the next node, the other three are triangle
   // leaves, and every box is the same. A ray takes child 0 first and pushes three entries at every
@@ -1568,7 +1639,8 @@
     longint done;
     longint worst;
     longint started;
-    int bound;
+    longint bound;
+    int spine_spills;
     int faults;
     int refill_faults;
     int tris;
@@ -1582,7 +1654,6 @@
     commit_now(3, done);
     random_backpressure();
     u_sink.hit_ready_percent = 100;
-    if (!$value$plusargs("deep_bound=%d", bound)) bound = DEEP_RETURN_BOUND;
 
     // refills fail on some seeds; only refills read the spill area
     refill_errors = ($urandom_range(1, 0) == 1);
@@ -1624,6 +1695,22 @@
     read_perf(PERF_SPILLS, spills[1], when);
     read_perf(PERF_REFILLS, refills[1], when);
 
+    // the bound of a spine ray: 16 box lookups and 49 triangle lookups, three pushes a level
+    spine_spills = stack_spills(3 * SPINE_LEVELS);
+    bound = ray_return_bound(32'h400, SPINE_RAYS, SPINE_LEVELS + tris, SPINE_LEVELS, tris,
+                             spine_spills, spine_spills, mem_time_max);
+    if ($value$plusargs("deep_bound=%d", bound)) note("bound from +deep_bound");
+    note($sformatf(
+         "bound of a spine ray %0d cycles: %0d lookups, %0d box and %0d triangle results, %0d spills and %0d refills, memory time L %0d cycles",
+         bound,
+         SPINE_LEVELS + tris,
+         SPINE_LEVELS,
+         tris,
+         spine_spills,
+         spine_spills,
+         mem_time_max
+         ));
+
     // return times of the spine rays, and a FAULT for every refill that failed
     worst = 0;
     faults = 0;
@@ -1657,14 +1744,17 @@
          scene_done - started,
          cycle - started
          ));
-    if (refills[1] - refills[0] < 2 * SPINE_RAYS) fail("the spine rays refilled fewer than twice each");
     if (status_count[ST_FAULT] != refill_faults) begin
       fail($sformatf("%0d refills failed, %0d rays returned FAULT", refill_faults,
                      status_count[ST_FAULT]));
     end
     if (refill_errors && (refill_faults == 0)) fail("no refill answered SLVERR");
-    if (bound <= 0) fail("no bound on the return time of the spine rays");
-    else if (worst > bound) fail($sformatf("a spine ray returned %0d cycles after its intake", worst));
+    if (worst > bound) fail($sformatf("a spine ray returned %0d cycles after its intake", worst));
+    // a ray spills on the way down and refills on the way up, and a failed refill ends it
+    if ((spills[1] - spills[0] < SPINE_RAYS * spine_spills) ||
+        (refills[1] - refills[0] < SPINE_RAYS * spine_spills - refill_faults * (spine_spills - 1))) begin
+      fail("fewer spills or refills than the spine rays make");
+    end
     full_finish("full_deep_load");
   endtask
 
