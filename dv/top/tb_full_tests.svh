@@ -476,6 +476,15 @@
     u_mem.stray_in_reset = on;
   endfunction
 
+  // Memory channels without ready or valid gaps
+  function automatic void fast_readies();
+    u_mem.ar_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.r_valid_percent = 100;
+    u_mem.b_valid_percent = 100;
+  endfunction
+
   // Memory that answers at once, so that the first AXI responses come right after initialization
   function automatic void fast_memory();
     u_mem.latency_min = 1;
@@ -1239,6 +1248,516 @@
     full_finish("full_abort_verdict");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Verdict waits and runs of results at the ports
+  // ---------------------------------------------------------------------------
+
+  // The specification's bound on the cycles with verdict_ready low while a verdict waits
+  localparam int VERDICT_WAIT_BOUND = 41;
+  localparam int LOAD_RUN_START = 2;
+  localparam int LOAD_BURSTS = 4;
+  localparam int LOAD_BURST_RAYS = 240;
+  localparam int OWED_PER_BURST = 4;
+  localparam int LOAD_PORT_HOLD = 600;
+
+  longint verdict_wait;
+  longint verdict_wait_max;
+  longint verdict_wait_owed_max;
+  longint verdicts_timed;
+  longint result_run;
+  longint result_run_max;
+  int owed_ctx = -1;
+  int owed_in_run;
+  int owed_taken;
+  logic traffic_stop = 1'b0;
+  int traffic_running = 0;
+
+  // Count the cycles a presented verdict waits, and the cycles in a row with a result taken
+  always @(posedge clk) begin
+    hit_t taken;
+    taken = hit_t'(hit_data);
+    if (!rst_n) begin
+      verdict_wait = 0;
+      result_run = 0;
+    end else begin
+      if (verdict_valid && verdict_ready) begin
+        if (verdict_wait > verdict_wait_max) verdict_wait_max = verdict_wait;
+        verdicts_timed++;
+        if ((owed_ctx >= 0) && (int'(u_sink.verdict_ctx) == owed_ctx)) begin
+          owed_taken++;
+          if (verdict_wait > verdict_wait_owed_max) verdict_wait_owed_max = verdict_wait;
+          if (result_run >= LOAD_RUN_START) owed_in_run++;
+        end
+        verdict_wait = 0;
+      end else if (verdict_valid) begin
+        verdict_wait++;
+      end else begin
+        verdict_wait = 0;
+      end
+      if (hit_valid && hit_ready && (taken.status != ST_INVALID)) result_run++;
+      else result_run = 0;
+      if (result_run > result_run_max) result_run_max = result_run;
+    end
+  end
+
+  function automatic void clear_port_timing();
+    verdict_wait_max = 0;
+    verdict_wait_owed_max = 0;
+    verdicts_timed = 0;
+    result_run_max = 0;
+    owed_in_run = 0;
+    owed_taken = 0;
+  endfunction
+
+  // A ray that starts outside the scene box and points away from it, so that it misses every
+  // child of the root and ends after one box step
+  function automatic ray_t outside_ray(int ctx);
+    ray_t ray;
+    real low[3];
+    real extent[3];
+    low = '{sf_to_real(scene.scene_min.x), sf_to_real(scene.scene_min.y),
+            sf_to_real(scene.scene_min.z)};
+    extent = '{1.0 / sf_to_real(scene.rcp_extent.x), 1.0 / sf_to_real(scene.rcp_extent.y),
+               1.0 / sf_to_real(scene.rcp_extent.z)};
+    ray = '0;
+    ray.org = vec_make(fp_bits(low[0] - extent[0] * (0.5 + u_ray.uniform())),
+                       fp_bits(low[1] - extent[1] * (0.5 + u_ray.uniform())),
+                       fp_bits(low[2] - extent[2] * (0.5 + u_ray.uniform())));
+    ray.dir = vec_make(fp_bits(-1.0), fp_bits(-0.5 - 0.5 * u_ray.uniform()),
+                       fp_bits(-0.25 - 0.5 * u_ray.uniform()));
+    ray.tmin = FP_POS_ZERO;
+    ray.tmax = fp_bits(1000.0);
+    ray.mask = 8'hff;
+    ray.ctx = CTX_W'(ctx);
+    return ray;
+  endfunction
+
+  // Scene rays on the contexts of mask, in warps of 32, until traffic_stop is set
+  task automatic scene_traffic(logic [NUM_CTX-1:0] mask, int backlog = 64);
+    int first;
+    int queued_now;
+    traffic_running++;
+    while (!traffic_stop) begin
+      queued_now = 0;
+      foreach (mask[c]) if (mask[c]) queued_now += u_ray.queued(c);
+      if (queued_now < backlog) begin
+        first = $urandom_range(scene.rays.size() - 32, 0);
+        queue_scene(first, first + 31, 0, mask);
+      end else begin
+        @(posedge clk);
+      end
+    end
+    traffic_running--;
+  endtask
+
+  task automatic wait_result_run(int length, int limit, output logic seen);
+    longint start;
+    start = cycle;
+    while ((result_run < length) && (cycle - start < limit)) @(posedge clk);
+    seen = (result_run >= length);
+  endtask
+
+  // Abort of a context whose rays wait for verdicts while the other contexts keep a result taken
+  // in every cycle. Contexts 0 and 2 keep the triangle tester and the verdict port busy, and
+  // context 3 sends bursts of rays that miss the scene after one box step. Before each burst the
+  // hit port takes nothing for a while, so that ended rays gather; then it is always ready and
+  // takes a result in every cycle while they leave. The abort, and later the owed verdicts of the
+  // aborted rays, come inside such runs of results.
+  task automatic full_abort_load();
+    longint done;
+    logic [31:0] status;
+    logic seen;
+    int waiting;
+    int verdict_bound;
+    int abort_bound;
+    int runs_missed;
+    int late;
+    if (!$value$plusargs("verdict_bound=%d", verdict_bound)) verdict_bound = VERDICT_WAIT_BOUND;
+    if (!$value$plusargs("abort_bound=%d", abort_bound)) abort_bound = ABORT_VERDICT_BOUND;
+    full_start("scene");
+    u_mem.latency_min = 150;
+    u_mem.latency_max = 200;
+    fast_readies();
+    u_sink.hit_ready_percent = 100;
+    u_sink.cand_ready_percent = 100;
+    u_sink.verdict_delay_min = 1;
+    u_sink.verdict_delay_max = 4;
+    u_sink.hold_verdicts = 4'b0010;
+    abort_latency_max = 0;
+    abort_watched = 0;
+    runs_missed = 0;
+
+    // context 3 in bypass with threshold packets and room for whole bursts
+    set_shadow(3, CREG_RELEASE, 32'h3);
+    commit_now(3, done);
+    u_apb.write(creg(3, CREG_QUOTA), 32'd256);
+
+    // scene traffic on contexts 0 and 2, and rays of context 1 that stop at their first candidate
+    traffic_stop = 1'b0;
+    fork
+      scene_traffic(4'b0101);
+    join_none
+    queue_scene(0, scene.rays.size() / 4 - 1, 0, 4'b0010);
+    waiting = 0;
+    for (int wait_cycles = 0; (wait_cycles < 30000) && (waiting < 24); wait_cycles += 50) begin
+      repeat (50) @(posedge clk);
+      waiting = 0;
+      foreach (cand_cycle[tag]) if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) waiting++;
+    end
+    note($sformatf("%0d rays of context 1 wait for verdicts", waiting));
+    if (waiting == 0) fail("no ray of context 1 waits for a verdict");
+    clear_port_timing();
+    owed_ctx = 1;
+
+    for (int burst = 0; burst < LOAD_BURSTS; burst++) begin
+      for (int i = 0; i < LOAD_BURST_RAYS; i++) u_ray.queue_ordered(outside_ray(3));
+      u_sink.hit_ready_percent = 0;
+      repeat (LOAD_PORT_HOLD) @(posedge clk);
+      u_sink.hit_ready_percent = 100;
+      wait_result_run(LOAD_RUN_START, 3000, seen);
+      if (!seen) runs_missed++;
+
+      // abort in the first run of results, then let owed verdicts go in the later ones
+      if (burst == 0) begin
+        u_apb.write_timed(creg(1, CREG_CMD), 32'h1 << CMD_ABORT, done);
+        abort_from[1].push_back(done);
+        abort_to[1].push_back(NEVER);
+        foreach (cand_cycle[tag]) begin
+          if (live.exists(tag) && (live[tag].ray.ctx == 2'd1)) abort_watch[tag] = done;
+        end
+        note($sformatf(
+             "burst %0d: abort of context 1 at cycle %0d with %0d rays waiting for verdicts, %0d results in a row before it",
+             burst,
+             done,
+             abort_watch.size(),
+             result_run
+             ));
+      end else begin
+        u_sink.hold_release[1] += OWED_PER_BURST;
+        note($sformatf(
+             "burst %0d: %0d owed verdicts of context 1 let go at cycle %0d, %0d results in a row before it",
+             burst,
+             OWED_PER_BURST,
+             cycle,
+             result_run
+             ));
+      end
+      while (result_run != 0) @(posedge clk);
+      note($sformatf("burst %0d: run of results ended at cycle %0d", burst, cycle));
+      while (u_ray.ordered.size() != 0) @(posedge clk);
+      repeat (400) @(posedge clk);
+    end
+
+    do read_reg(creg(1, CREG_STATUS), status); while (status[STATUS_ABORT_BUSY]);
+    abort_to[1][abort_to[1].size()-1] = u_apb.done_cycle;
+    traffic_stop = 1'b1;
+    while (traffic_running != 0) @(posedge clk);
+    wait_sent();
+    drain("full_abort_load traffic");
+
+    // the rest of the owed verdicts, then new rays of every context
+    late = 0;
+    foreach (u_sink.verdicts[i]) if (u_sink.verdicts[i].ctx == 2'd1) late++;
+    u_sink.hold_verdicts = '0;
+    while (u_sink.verdicts.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    note($sformatf("%0d owed verdicts of context 1 sent with the block idle", late));
+    queue_scene(0, 127);
+    wait_sent();
+    full_finish("full_abort_load");
+
+    note($sformatf(
+         "longest run of results taken in consecutive cycles %0d, %0d of %0d owed verdicts taken with results taken in the %0d cycles before",
+         result_run_max,
+         owed_in_run,
+         owed_taken,
+         LOAD_RUN_START
+         ));
+    note($sformatf(
+         "worst verdict wait %0d cycles over %0d verdicts, %0d for an owed verdict (bound %0d)",
+         verdict_wait_max,
+         verdicts_timed,
+         verdict_wait_owed_max,
+         verdict_bound
+         ));
+    note($sformatf(
+         "%0d rays waiting for verdicts returned ABORTED at most %0d cycles after the abort (bound %0d)",
+         abort_watched,
+         abort_latency_max,
+         abort_bound
+         ));
+    if (runs_missed != 0) fail($sformatf("%0d bursts without a run of results", runs_missed));
+    if (owed_in_run == 0) fail("no owed verdict was taken inside a run of results");
+    if (verdict_wait_max > verdict_bound) begin
+      fail($sformatf("a verdict waited %0d cycles at the port", verdict_wait_max));
+    end
+    if (abort_watch.size() != 0) fail($sformatf("%0d waiting rays without a result", abort_watch.size()));
+    if (abort_latency_max > abort_bound) begin
+      fail($sformatf("a ray waiting for a verdict returned %0d cycles after the abort",
+                     abort_latency_max));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Deep tree beside scene traffic
+  // ---------------------------------------------------------------------------
+
+  localparam addr_t SPINE_ROOT = 40'h54_0000_0000;
+  localparam int SPINE_LEVELS = 16;
+  localparam int SPINE_RAYS = 64;
+  localparam int SPINE_STRIDE = 32'h400;
+  localparam int SPINE_REFILL_ERRORS = 6;
+  localparam int STACK_ENTRIES = 8;
+  localparam int STACK_GROUP = 4;
+
+  // Memory time L of the scheduler's bounds: from the first cycle a burst's address is offered to its
+  // last read beat or its write response, ready gaps included
+  longint mem_offer_ar = -1;
+  longint mem_offer_aw = -1;
+  longint mem_ar_start[logic [AXI_ID_W-1:0]][$];
+  longint mem_aw_start[logic [AXI_ID_W-1:0]][$];
+  longint mem_time_max;
+
+  always @(posedge clk) begin
+    longint start;
+    if (!rst_n) begin
+      mem_offer_ar = -1;
+      mem_offer_aw = -1;
+      mem_ar_start.delete();
+      mem_aw_start.delete();
+    end else begin
+      if (m_axi_arvalid && (mem_offer_ar < 0)) mem_offer_ar = cycle;
+      if (m_axi_arvalid && m_axi_arready) begin
+        mem_ar_start[m_axi_arid].push_back(mem_offer_ar);
+        mem_offer_ar = -1;
+      end
+      if (m_axi_awvalid && (mem_offer_aw < 0)) mem_offer_aw = cycle;
+      if (m_axi_awvalid && m_axi_awready) begin
+        mem_aw_start[m_axi_awid].push_back(mem_offer_aw);
+        mem_offer_aw = -1;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && mem_ar_start.exists(m_axi_rid) &&
+          (mem_ar_start[m_axi_rid].size() != 0)) begin
+        start = mem_ar_start[m_axi_rid].pop_front();
+        if (cycle - start > mem_time_max) mem_time_max = cycle - start;
+      end
+      if (m_axi_bvalid && m_axi_bready && mem_aw_start.exists(m_axi_bid) &&
+          (mem_aw_start[m_axi_bid].size() != 0)) begin
+        start = mem_aw_start[m_axi_bid].pop_front();
+        if (cycle - start > mem_time_max) mem_time_max = cycle - start;
+      end
+    end
+  end
+
+  // Spills of a ray that pushes the given entries one by one on the 8-entry stack
+  function automatic int stack_spills(int pushes);
+    int depth;
+    int spills;
+    depth  = 0;
+    spills = 0;
+    for (int i = 0; i < pushes; i++) begin
+      if (depth == STACK_ENTRIES) begin
+        depth -= STACK_GROUP;
+        spills++;
+      end
+      depth++;
+    end
+    return spills;
+  endfunction
+
+  // Return bound of a ray at the ports from the traversal section of the interface specification,
+  // for S lookups, B box results, E leaf results, F spills and R refills. The cache's time per lookup
+  // is no specified bound: the allowance 3 x 256 + 2 L + 100 rests on the node cache's issue order,
+  // with every line resident after its first read. The wait for quota and slots is allowed 16 cycles
+  // for every packet of the context ahead of the ray.
+  function automatic longint ray_return_bound(int age_limit, int packets, int lookups, int boxes,
+                                              int leaves, int spills, int refills,
+                                              longint memory_time);
+    longint cache_time;
+    cache_time = 3 * NUM_SLOTS + 2 * memory_time + 100;
+    return longint'(age_limit) + AGE_SLACK + 16 * longint'(packets) +
+        longint'(lookups) * (1025 + cache_time) + 4 * longint'(boxes) + 280 * longint'(leaves) +
+        longint'(spills) * (16 * (memory_time + 14) + 4) +
+        longint'(refills) * (17 * (memory_time + 42) + 280);
+  endfunction
+
+  // A spine of box nodes: child 0 of every node is the next node, the other three are triangle
+  // leaves, and every box is the same. A ray takes child 0 first and pushes three entries at every
+  // level, so its stack spills and refills many times.
+  function automatic int spine_tree(addr_t root = SPINE_ROOT, int levels = SPINE_LEVELS);
+    box_node_t node;
+    tri_rec_t record;
+    line_ptr_t first;
+    line_ptr_t tri_first;
+    int tris;
+    first = line_ptr_t'(root >> LINE_OFFSET_W);
+    tri_first = first + line_ptr_t'(levels);
+    tris = 0;
+    for (int level = 0; level < levels; level++) begin
+      node = '0;
+      for (int c = 0; c < CHILDREN; c++) begin
+        node.planes[c].lo_x = 8'd0;
+        node.planes[c].hi_x = 8'd8;
+        node.planes[c].lo_y = 8'd0;
+        node.planes[c].hi_y = 8'd8;
+        node.planes[c].lo_z = 8'd0;
+        node.planes[c].hi_z = 8'd8;
+        node.child[c].count_m1 = '0;
+        if ((c == 0) && (level < levels - 1)) begin
+          node.child[c].ptr  = first + line_ptr_t'(level + 1);
+          node.child[c].kind = CHILD_BOX;
+        end else begin
+          node.child[c].ptr  = tri_first + line_ptr_t'(tris);
+          node.child[c].kind = CHILD_TRI;
+          tris++;
+        end
+      end
+      scene.mem.write_line({first + line_ptr_t'(level), 6'b0}, line_t'(node));
+    end
+
+    // one opaque triangle a leaf, each in its own tilted plane across the boxes
+    for (int i = 0; i < tris; i++) begin
+      record = '0;
+      record.v0 = vec_make(fp_bits(-1.0), fp_bits(-1.0), fp_bits(1.0 + 0.025 * i));
+      record.v1 = vec_make(fp_bits(17.0), fp_bits(-1.0), fp_bits(1.0 + 0.025 * i));
+      record.v2 = vec_make(fp_bits(-1.0), fp_bits(17.0), fp_bits(1.5 + 0.025 * i));
+      record.prim_id = 32'(tris - 1 - i);
+      record.flags = 8'h01;
+      scene.mem.write_line({tri_first + line_ptr_t'(i), 6'b0}, line_t'(record));
+    end
+    return tris;
+  endfunction
+
+  // Context 3 traverses the spine while contexts 0 to 2 send the team scene; on some seeds refills
+  // answer SLVERR. Every spine ray must return within the scheduler's progress bound.
+  task automatic full_deep_load();
+    logic [31:0] spills[2];
+    logic [31:0] refills[2];
+    logic [TAG_W-1:0] tags[$];
+    logic refill_errors;
+    longint when;
+    longint done;
+    longint worst;
+    longint started;
+    longint bound;
+    int spine_spills;
+    int faults;
+    int refill_faults;
+    int tris;
+    int scene_open;
+    longint scene_done;
+    full_start("scene");
+    tris = spine_tree();
+    note($sformatf("spine of %0d levels over %0d triangles at %h", SPINE_LEVELS, tris, SPINE_ROOT));
+    u_apb.write(REG_SPILL_STRIDE, SPINE_STRIDE);
+    set_root(3, SPINE_ROOT);
+    commit_now(3, done);
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+
+    // refills fail on some seeds; only refills read the spill area
+    refill_errors = ($urandom_range(1, 0) == 1);
+    if (refill_errors) begin
+      fault_allowed = 1'b1;
+      u_mem.add_error_rule(SPILL_AREA, SPILL_AREA + addr_t'(NUM_SLOTS * SPINE_STRIDE) - 1, 1'b0,
+                           AXI_SLVERR, SPINE_REFILL_ERRORS);
+    end
+    note($sformatf("refills %s", refill_errors ?
+                   $sformatf("answer SLVERR %0d times", SPINE_REFILL_ERRORS) : "never fail"));
+
+    read_perf(PERF_SPILLS, spills[0], when);
+    read_perf(PERF_REFILLS, refills[0], when);
+    started = cycle;
+    for (int i = 0; i < SPINE_RAYS; i++) begin
+      ray_t ray;
+      ray = '0;
+      ray.org = vec_make(fp_bits(0.5 + 7.0 * u_ray.uniform()), fp_bits(0.5 + 7.0 * u_ray.uniform()),
+                         fp_bits(-1.0));
+      ray.dir = vec_make(fp_bits(0.02 * (u_ray.uniform() - 0.5)),
+                         fp_bits(0.02 * (u_ray.uniform() - 0.5)), fp_bits(1.0));
+      ray.tmin = FP_POS_ZERO;
+      ray.tmax = fp_bits(100.0);
+      ray.mask = 8'hff;
+      ray.ctx = 2'd3;
+      u_ray.queue_ray(ray, 0, (i % 32 == 31) || (i == SPINE_RAYS - 1));
+      leave_watch[u_ray.queues[3][$].ray.tag] = -1;
+      tags.push_back(u_ray.queues[3][$].ray.tag);
+    end
+    queue_scene(0, -1, 1, 4'b0111);
+    wait_sent();
+    do begin
+      scene_open = 0;
+      foreach (live[tag]) if (live[tag].ray.ctx != 2'd3) scene_open++;
+      if (scene_open != 0) @(posedge clk);
+    end while (scene_open != 0);
+    scene_done = cycle;
+    drain("full_deep_load");
+    read_perf(PERF_SPILLS, spills[1], when);
+    read_perf(PERF_REFILLS, refills[1], when);
+
+    // the bound of a spine ray: 16 box lookups and 49 triangle lookups, three pushes a level
+    spine_spills = stack_spills(3 * SPINE_LEVELS);
+    bound = ray_return_bound(32'h400, SPINE_RAYS, SPINE_LEVELS + tris, SPINE_LEVELS, tris,
+                             spine_spills, spine_spills, mem_time_max);
+    if ($value$plusargs("deep_bound=%d", bound)) note("bound from +deep_bound");
+    note($sformatf(
+         "bound of a spine ray %0d cycles: %0d lookups, %0d box and %0d triangle results, %0d spills and %0d refills, memory time L %0d cycles",
+         bound,
+         SPINE_LEVELS + tris,
+         SPINE_LEVELS,
+         tris,
+         spine_spills,
+         spine_spills,
+         mem_time_max
+         ));
+
+    // return times of the spine rays, and a FAULT for every refill that failed
+    worst = 0;
+    faults = 0;
+    foreach (tags[i]) begin
+      if (!ray_left(tags[i]) || !leave_accept.exists(tags[i])) begin
+        fail($sformatf("spine ray tag %h has no result", tags[i]));
+      end else if (leave_watch[tags[i]] - leave_accept[tags[i]] > worst) begin
+        worst = leave_watch[tags[i]] - leave_accept[tags[i]];
+      end
+    end
+    refill_faults = 0;
+    foreach (u_mem.injected[i]) begin
+      if (!u_mem.injected[i].on_write && (u_mem.injected[i].addr >= SPILL_AREA) &&
+          (u_mem.injected[i].addr < SPILL_AREA + addr_t'(NUM_SLOTS * SPINE_STRIDE))) begin
+        refill_faults++;
+      end
+    end
+    u_mem.clear_error_rules();
+    note($sformatf(
+         "%0d spine rays: %0d stack spills and %0d refills, %0d refills answered SLVERR, %0d FAULT results",
+         SPINE_RAYS,
+         spills[1] - spills[0],
+         refills[1] - refills[0],
+         refill_faults,
+         status_count[ST_FAULT]
+         ));
+    note($sformatf(
+         "spine rays returned at most %0d cycles after their intake (bound %0d); the last scene ray returned %0d cycles and the last spine ray %0d cycles after the first was queued",
+         worst,
+         bound,
+         scene_done - started,
+         cycle - started
+         ));
+    if (status_count[ST_FAULT] != refill_faults) begin
+      fail($sformatf("%0d refills failed, %0d rays returned FAULT", refill_faults,
+                     status_count[ST_FAULT]));
+    end
+    if (refill_errors && (refill_faults == 0)) fail("no refill answered SLVERR");
+    if (worst > bound) fail($sformatf("a spine ray returned %0d cycles after its intake", worst));
+    // a ray spills on the way down and refills on the way up, and a failed refill ends it
+    if ((spills[1] - spills[0] < SPINE_RAYS * spine_spills) ||
+        (refills[1] - refills[0] < SPINE_RAYS * spine_spills - refill_faults * (spine_spills - 1))) begin
+      fail("fewer spills or refills than the spine rays make");
+    end
+    full_finish("full_deep_load");
+  endtask
+
   task automatic run_full_test(string name);
     case (name)
       "full_scene": full_scene();
@@ -1255,6 +1774,9 @@
       "full_commit": full_commit();
       "full_cache_ctx": full_cache_ctx();
       "full_abort_verdict": full_abort_verdict();
+      "full_abort_load": full_abort_load();
+      "full_flush_intake": full_flush_intake();
+      "full_deep_load": full_deep_load();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();
       default: $fatal(1, "no full-build test %s", name);
