@@ -264,7 +264,7 @@ module bhr_sched_refill
   logic                        fetch_valid;
 
   assign hold_go      = hold_valid;
-  assign done_pop     = done_valid && !fetch_valid && (!hold_valid || hold_go);
+  assign done_pop     = done_valid && !fetch_valid;
   assign buffer_re    = done_pop && rst_n;
   assign buffer_raddr = done_id;
 
