@@ -857,8 +857,8 @@ of the 89 tests passed.
        verdict discarded
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
-   * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
-     - 85.2% (target 75%)
+   * - Box tester busy over 20,000 cycles, at least 824 rays open (``full_perf_box``)
+     - 85.1% (target 75%)
    * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
      - 0.1 beside 10.4 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
@@ -1114,8 +1114,8 @@ Box tester results
 
 These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,003 cycles with at least 823 rays
 open, in a run made before the bin manager counted only the rays of open lists against its watermark. The
-same test on the current design gives 85.2% busy, lookup ready low on 26.2% and 23.3% of the cycles, hit
-rates of 74.3% and 73.0% and 9.15 and 9.28 busy MSHRs in banks 0 and 1.
+same test on the current design gives 85.1% busy, lookup ready low on 25.8% and 23.2% of the cycles, hit
+rates of 74.2% and 73.0% and 9.14 and 9.32 busy MSHRs in banks 0 and 1.
 
 .. list-table::
    :header-rows: 1

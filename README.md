@@ -68,7 +68,7 @@ software is `include/bhr_regs.h`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.2% | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.1% | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -4.7% (sorting reads more) | `make perf` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
