@@ -1066,7 +1066,8 @@ traffic of the other rays. With every slot busy, and with *L* the longest time f
 reaching the memory port to its last read beat or write response, the scheduler holds a ray for at most:
 
 - 1,025 cycles per lookup, not counting cycles in which the node cache holds that bank's lookups back;
-- 4 cycles per box result, and 280 per triangle, instance or procedural result;
+- 4 cycles per box result, 280 more if it ends the ray or names a procedural leaf, and 280 per triangle,
+  instance or procedural result;
 - 16 (*L* + 14) + 4 cycles per spill;
 - 17 (*L* + 42) + 280 cycles per refill.
 

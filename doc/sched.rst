@@ -302,8 +302,9 @@ queue only after its spills have their responses, so the terms of one step do no
 scheduler's share of its time in traversal is at most:
 
 - ``ISSUE_WAIT_MAX`` cycles with room, plus 1 cycle of skid buffer, per lookup;
-- 4 cycles of box lane per box result, and ``EVENT_WAIT_MAX`` + 4 cycles per leaf done, instance result or
-  procedural verdict;
+- 4 cycles of box lane per box result, and ``EVENT_WAIT_MAX`` + 4 cycles more for a box result that ends
+  the ray or names a procedural leaf;
+- ``EVENT_WAIT_MAX`` + 4 cycles per leaf done, instance result or fill fault;
 - 16 (*L* + 14) + 4 cycles per spill;
 - 17 (*L* + 42) + ``EVENT_WAIT_MAX`` + 4 cycles per refill.
 
