@@ -297,9 +297,7 @@ port.
      - The completion queue holds at most 16 reads and takes one every two cycles, then the group is
        written in the next cycle.
 
-A step that waits in the spill queue does not wait in a box or leaf queue, and a slot leaves the refill
-queue only after its spills have their responses, so the terms of one step do not add up. For a ray, the
-scheduler's share of its time in traversal is at most:
+For a ray, the scheduler's share of its time in traversal is at most the sum of:
 
 - ``ISSUE_WAIT_MAX`` cycles with room, plus 1 cycle of skid buffer, per lookup;
 - 4 cycles of box lane per box result, and ``EVENT_WAIT_MAX`` + 4 cycles more for a box result that ends
