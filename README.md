@@ -70,7 +70,7 @@ software is `include/bhr_regs.h`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.2% | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.1% | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -10.6% (sorting reads more); the key alone, presorted outside the design: -8.6% | `make perf` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
@@ -109,8 +109,8 @@ and 6 ps. The netlists pass one short top-level test each and leave reset with e
 - The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
   there lets the units take one step from random state in the first cycle of a reset, and their bound
   checkers report that step, while the ports are held off by `rst_n`.
-- Rays on a deep tree that spills and refills are slow beside scene traffic: in a diagnostic run the rays of
-  one context on the deep tree returned 10,000 cycles after every other ray, and no test bounds that time.
+- A ray's time in traversal has a bound only beside the node cache's answer time, for which no bound is
+  specified. The scheduler bounds every wait of its own (`doc/sched.rst`, Progress bounds).
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
 - Only one small unit has been placed and routed; neither build has a layout.
