@@ -785,16 +785,21 @@ Tests
      - An abort while rays await verdicts under full traversal load; the verdict bound
    * - ``full_deep_load``
      - Context 3 traverses a spine of 16 box nodes built by the testbench (child 0 of every node is the
-       next node, the other three are triangle leaves, all boxes equal), so that every ray pushes 48 entries
-       and spills and refills about ten times, beside the small team scene on contexts 0 to 2. On seeds whose
-       first draw is odd, the first six refills answer SLVERR. Every spine ray must return within the
-       scheduler's progress bound (``+deep_bound`` overrides it), every refill that failed must end exactly
-       one ray with FAULT, and the spine rays must refill at least twice each
+       next node, the other three are triangle leaves, all boxes equal), so that every ray makes 65 lookups
+       and pushes 48 entries, which spill and refill ten times, beside the small team scene on contexts 0 to
+       2. On seeds whose first draw is 1 the first six refills answer SLVERR. Every failed refill must end
+       exactly one ray with FAULT, the spills and refills must reach the spine rays' count, and every spine
+       ray must return within the ray bound of the interface specification (Traversal) with its time in
+       the bin, 16 cycles of quota wait for each spine packet, and 3 x 256 + 2 *L* + 100 cycles of node
+       cache time per lookup. The last two are allowances of the testbench, because no specification bounds
+       them. *L* is the longest memory time measured at the port in the run (``+deep_bound`` overrides the
+       bound). The test prints the bound, the worst return time and when the last scene and spine rays
+       returned
      - Progress of deep-tree rays beside scene traffic; a stack spill whose refill returns SLVERR
    * - ``full_flush_intake``, ``sort_flush_intake``
      - Age limit 0xFFFF. First, ten times, 24 rays of context 1 back to back with the FLUSH write of context
        1 completing while they pass the intake, from the last ray 5 cycles after the write to the first ray
-       34 cycles before it. Every ray accepted at or before the edge that completes the write must leave
+       34 cycles before it. Every ray accepted in or before the cycle in which the write completes must leave
        (ring entry written, or result taken) within 2,000 cycles. Then context 0 fills the store (sort-only:
        bypass with a one-entry ring left unread; full build: bypass with the hit port not ready), one packet
        of it is let out so that 10 rays of context 1 are taken into the intake behind it, and context 1 is

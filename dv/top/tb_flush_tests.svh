@@ -10,6 +10,8 @@
   // A covered ray must leave this soon after the flush, or after the store has room again, far
   // inside the age limit that a ray missed by the flush waits for
   localparam int FLUSH_LEAVE_LIMIT = 2000;
+  // A flush of the context whose own rays fill the store must end while its packets keep leaving
+  localparam int FLUSH_OWN_LIMIT = 10000;
 
   int flush_flushed;
   int flush_missed;
@@ -95,6 +97,39 @@
     logic [31:0] status;
     do read_reg(creg(ctx, CREG_STATUS), status); while (status[STATUS_FLUSH_BUSY]);
     fell = u_apb.done_cycle;
+  endtask
+
+  task automatic wait_flush_limited(int ctx, longint limit, output longint fell, output logic ended);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    do read_reg(creg(ctx, CREG_STATUS), status);
+    while (status[STATUS_FLUSH_BUSY] && (cycle - start < limit));
+    fell = u_apb.done_cycle;
+    ended = !status[STATUS_FLUSH_BUSY];
+  endtask
+
+  // Context 0 fills the store with its own released packets and waits in the intake; its flush
+  // must end once the rays ahead of the store have left, with the store draining at its own pace
+  task automatic flush_own_full();
+    longint done;
+    longint fell;
+    longint left_before;
+    logic ended;
+    left_before = SORT ? written_rays : results_total;
+    flush_write(0, done);
+    if (!SORT) u_sink.hit_ready_percent = 100;
+    wait_flush_limited(0, FLUSH_OWN_LIMIT, fell, ended);
+    note($sformatf(
+         "flush of context 0 with its own rays filling the store: FLUSH_BUSY %s %0d cycles after the write, %0d rays %s meanwhile",
+         ended ? "read low" : "still set",
+         fell - done,
+         (SORT ? written_rays : results_total) - left_before,
+         SORT ? "written" : "returned"
+         ));
+    if (!ended) begin
+      fail($sformatf("FLUSH_BUSY of context 0 still set %0d cycles after its flush", fell - done));
+    end
   endtask
 
   // A burst of rays of ctx, back to back, with the FLUSH write completing while they pass through
@@ -300,6 +335,7 @@
     consume_on[0] = 1'b1;
     u_ray.hold[0] = 1'b0;
     flush_stuck_release(1, tags, done);
+    flush_own_full();
     flush_report();
     sort_finish("sort_flush_intake");
   endtask
@@ -330,6 +366,16 @@
     u_sink.hit_ready_percent = 100;
     u_ray.hold[0] = 1'b0;
     flush_stuck_release(1, tags, done);
+
+    // context 0 fills the store and the intake again while the hit port takes nothing
+    drain("full_flush_intake store full");
+    u_sink.hit_ready_percent = 0;
+    for (int i = 0; i < STORE_RAYS + 2 * NUM_SLOTS; i++) begin
+      u_ray.queue_ray(scene_ray(i, 0, 1'b1), 0, (i % 32 == 31));
+    end
+    wait_intake_stall(200, 8 * STORE_RAYS, stalled);
+    if (!stalled) fail("the store did not fill again");
+    flush_own_full();
     flush_report();
     wait_sent();
     full_finish("full_flush_intake");
