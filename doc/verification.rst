@@ -804,8 +804,12 @@ Tests
        bypass with a one-entry ring left unread; full build: bypass with the hit port not ready), one packet
        of it is let out so that 10 rays of context 1 are taken into the intake behind it, and context 1 is
        flushed. FLUSH_BUSY must read set every 10 cycles for 1,000 cycles while the store stays full, and the
-       rays must leave within 2,000 cycles of the store opening
-     - Flush coverage of rays in every intake stage
+       rays must leave within 2,000 cycles of the store opening. Last, context 0 fills the store and the
+       intake with its own rays and is flushed while its store drains (ring read every 20 to 60 cycles, or
+       the hit port always ready), and FLUSH_BUSY must read low within 10,000 cycles. The ports do not show
+       when a ray in the sweep has left its list, so FLUSH_BUSY is checked against the rays only in front
+       of the full store, and the limit on later rays that go with a flush is not checked
+     - Flush coverage of rays in every intake stage; a flush that waits for rays in front of a full store
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below
