@@ -863,6 +863,12 @@ of the 89 tests passed.
        verdict discarded
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
+   * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
+     - 85.2% (target 75%)
+   * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
+     - 0.1 beside 10.4 rays; the measurement includes rays in open lists
+   * - Intake queue, Markov mean (``sort_age`` seed 1)
+     - 0.00 rays with no stall cycle, 0.000 rays held at the port
    * - Worst verdict wait at the port, and owed verdicts let go inside a run of results taken in every
        cycle (``full_abort_load``, seeds 1 and 2)
      - 108 and 101 cycles (bound 41), in runs of up to 132 and 150 results; the test fails and is listed as
@@ -879,12 +885,6 @@ of the 89 tests passed.
      - at most 17,947 cycles (bound of the interface specification with the testbench's allowances
        260,617 to 278,557 cycles, *L* 238 to 277 cycles); six refills answered SLVERR on seeds 1 and 2 and
        ended six rays with FAULT
-   * - Box tester busy over 20,000 cycles, at least 823 rays open (``full_perf_box``)
-     - 85.2% (target 75%)
-   * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
-     - 0.1 beside 10.4 rays; the measurement includes rays in open lists
-   * - Intake queue, Markov mean (``sort_age`` seed 1)
-     - 0.00 rays with no stall cycle, 0.000 rays held at the port
 
 The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake`` and ``full_deep_load`` come from
 runs of those tests alone (``make test TESTS=...``) on the same design, not from the run above.
