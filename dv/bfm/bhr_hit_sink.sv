@@ -145,7 +145,7 @@ module bhr_hit_sink
         if (index >= 0) begin
           verdict_valid <= 1'b1;
           verdict_data  <= verdicts[index].verdict;
-          verdict_ctx <= verdicts[index].ctx;
+          verdict_ctx   <= verdicts[index].ctx;
           if (hold_verdicts[verdicts[index].ctx]) hold_release[verdicts[index].ctx]--;
           verdicts.delete(index);
         end
