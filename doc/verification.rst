@@ -876,19 +876,19 @@ of the 89 tests passed.
      - 0.00 rays with no stall cycle, 0.000 rays held at the port
    * - Worst verdict wait at the port, and owed verdicts let go inside a run of results taken in every
        cycle (``full_abort_load``, seeds 1 and 2)
-     - 108 and 101 cycles (bound 41), in runs of up to 132 and 150 results; the test fails and is listed as
+     - 91 and 134 cycles (bound 41), in runs of up to 147 and 143 results; the test fails and is listed as
        a known issue
    * - Aborted rays that waited for verdicts, from the ABORT write to the result, under the same load
        (``full_abort_load``)
-     - at most 124 and 135 cycles (bound 776 + 280 + 256)
+     - at most 135 cycles on both seeds (bound 776 + 280 + 256)
    * - Covered rays that a flush missed (``sort_flush_intake``, ``full_flush_intake``)
-     - sort-only: rays accepted up to 12 cycles before the write completes, in every sweep position; full
-       build: up to 5 cycles before. Both builds: FLUSH_BUSY read low 4 cycles after the write with 10
+     - rays accepted up to 12 cycles before the write completes, in every sweep position of both builds.
+       Both builds: FLUSH_BUSY read low 4 cycles after the write with 10
        rays in front of the full store, which left only at their age limit. Both tests fail and are listed
        as known issues
    * - Spine rays beside the team scene, intake to result (``full_deep_load``, seeds 1 to 3)
-     - at most 17,947 cycles (bound of the interface specification with the testbench's allowances
-       260,617 to 278,557 cycles, *L* 238 to 277 cycles); six refills answered SLVERR on seeds 1 and 2 and
+     - at most 18,233 cycles (bound of the interface specification with the testbench's allowances
+       263,837 to 277,177 cycles, *L* 245 to 274 cycles); six refills answered SLVERR on seeds 1 and 2 and
        ended six rays with FAULT
 
 The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake`` and ``full_deep_load`` come from
@@ -905,7 +905,7 @@ Deep-tree rays are slow. In a diagnostic run of ``full_reset`` with no reset, th
 deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned, and
 ``full_reset`` keeps these rays out of its last round. ``full_deep_load`` bounds the return of such rays, but
 its bound holds with 255 slots ahead at every queue and allows for the node cache's time, so it catches a ray
-that starves, not a slow one. In its runs the last spine ray returned 7,000 to 8,200 cycles after the last
+that starves, not a slow one. In its runs the last spine ray returned 6,100 to 8,300 cycles after the last
 scene ray.
 
 The bin checker prints the worst age overshoot since the last reset at the end of every run.
