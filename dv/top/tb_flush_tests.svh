@@ -208,7 +208,7 @@
 
   // Rays of ctx wait in the intake in front of a full store when the flush is written: FLUSH_BUSY
   // stays set while the store stays full, and the rays leave in the flush once it has room. The
-  // caller has filled the store with rays of context 0 and opens it by one packet with let_one.
+  // caller has filled the store with rays of context 0, and let_one_packet opens it by one packet.
   task automatic flush_stuck(int ctx, output logic [TAG_W-1:0] tags[$], output longint done);
     logic [31:0] status;
     logic all_in;
