@@ -7,6 +7,7 @@
   localparam int FLUSH_SWEEP_ROUNDS = 10;
   localparam int FLUSH_STUCK_RAYS = 10;
   localparam int FLUSH_HOLD_CYCLES = 1000;
+  localparam int FLUSH_POLL_GAP = 2;
   // A covered ray must leave this soon after the flush, or after the store has room again, far
   // inside the age limit that a ray missed by the flush waits for
   localparam int FLUSH_LEAVE_LIMIT = 2000;
@@ -93,18 +94,21 @@
     u_apb.write_timed(creg(ctx, CREG_CMD), 32'h1 << CMD_FLUSH, done);
   endtask
 
+  // Poll FLUSH_BUSY with the APB port left free for a few cycles after each read, so that the ring
+  // consumers get it, because a flush behind a full store waits for them
   task automatic wait_flush_done(int ctx, output longint fell);
-    logic [31:0] status;
-    do read_reg(creg(ctx, CREG_STATUS), status); while (status[STATUS_FLUSH_BUSY]);
-    fell = u_apb.done_cycle;
+    logic ended;
+    wait_flush_limited(ctx, NEVER, fell, ended);
   endtask
 
   task automatic wait_flush_limited(int ctx, longint limit, output longint fell, output logic ended);
     logic [31:0] status;
     longint start;
     start = cycle;
-    do read_reg(creg(ctx, CREG_STATUS), status);
-    while (status[STATUS_FLUSH_BUSY] && (cycle - start < limit));
+    do begin
+      read_reg(creg(ctx, CREG_STATUS), status);
+      if (status[STATUS_FLUSH_BUSY]) repeat (FLUSH_POLL_GAP) @(posedge clk);
+    end while (status[STATUS_FLUSH_BUSY] && (cycle - start < limit));
     fell = u_apb.done_cycle;
     ended = !status[STATUS_FLUSH_BUSY];
   endtask

@@ -1228,12 +1228,17 @@ module tb_top;
     end
   endtask
 
-  // Flush every context and wait for the flush to finish
+  // Flush every context and wait for the flush to finish. The polls leave the APB port free for a
+  // few cycles each, so that the ring consumers can go on, because a flush behind a full store waits
+  // for them.
   task automatic flush_all();
     logic [31:0] status;
     for (int c = 0; c < NUM_CTX; c++) u_apb.write(creg(c, CREG_CMD), 32'h1 << CMD_FLUSH);
     for (int c = 0; c < NUM_CTX; c++) begin
-      do read_reg(creg(c, CREG_STATUS), status); while (status[STATUS_FLUSH_BUSY]);
+      do begin
+        read_reg(creg(c, CREG_STATUS), status);
+        if (status[STATUS_FLUSH_BUSY]) repeat (10) @(posedge clk);
+      end while (status[STATUS_FLUSH_BUSY]);
     end
   endtask
 
