@@ -793,22 +793,31 @@ Tests
      - An abort while rays await verdicts under full traversal load; the verdict bound
    * - ``full_deep_load``
      - Context 3 traverses a spine of 16 box nodes built by the testbench (child 0 of every node is the
-       next node, the other three are triangle leaves, all boxes equal), so that every ray pushes 48 entries
-       and spills and refills about ten times, beside the small team scene on contexts 0 to 2. On seeds whose
-       first draw is odd, the first six refills answer SLVERR. Every spine ray must return within the
-       scheduler's progress bound (``+deep_bound`` overrides it), every refill that failed must end exactly
-       one ray with FAULT, and the spine rays must refill at least twice each
+       next node, the other three are triangle leaves, all boxes equal), so that every ray makes 65 lookups
+       and pushes 48 entries, which spill and refill ten times, beside the small team scene on contexts 0 to
+       2. On seeds whose first draw is 1 the first six refills answer SLVERR. Every failed refill must end
+       exactly one ray with FAULT, the spills and refills must reach the spine rays' count, and every spine
+       ray must return within the ray bound of the interface specification (Traversal) with its time in
+       the bin, 16 cycles of quota wait for each spine packet, and 3 x 256 + 2 *L* + 100 cycles of node
+       cache time per lookup. The last two are allowances of the testbench, because no specification bounds
+       them. *L* is the longest memory time measured at the port in the run (``+deep_bound`` overrides the
+       bound). The test prints the bound, the worst return time and when the last scene and spine rays
+       returned
      - Progress of deep-tree rays beside scene traffic; a stack spill whose refill returns SLVERR
    * - ``full_flush_intake``, ``sort_flush_intake``
      - Age limit 0xFFFF. First, ten times, 24 rays of context 1 back to back with the FLUSH write of context
        1 completing while they pass the intake, from the last ray 5 cycles after the write to the first ray
-       34 cycles before it. Every ray accepted at or before the edge that completes the write must leave
+       34 cycles before it. Every ray accepted in or before the cycle in which the write completes must leave
        (ring entry written, or result taken) within 2,000 cycles. Then context 0 fills the store (sort-only:
        bypass with a one-entry ring left unread; full build: bypass with the hit port not ready), one packet
        of it is let out so that 10 rays of context 1 are taken into the intake behind it, and context 1 is
        flushed. FLUSH_BUSY must read set every 10 cycles for 1,000 cycles while the store stays full, and the
-       rays must leave within 2,000 cycles of the store opening
-     - Flush coverage of rays in every intake stage
+       rays must leave within 2,000 cycles of the store opening. Last, context 0 fills the store and the
+       intake with its own rays and is flushed while its store drains (ring read every 20 to 60 cycles, or
+       the hit port always ready), and FLUSH_BUSY must read low within 10,000 cycles. The ports do not show
+       when a ray in the sweep has left its list, so FLUSH_BUSY is checked against the rays only in front
+       of the full store, and the limit on later rays that go with a flush is not checked
+     - Flush coverage of rays in every intake stage; a flush that waits for rays in front of a full store
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below
@@ -868,6 +877,25 @@ of the 89 tests passed.
      - 0.1 beside 10.4 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
      - 0.00 rays with no stall cycle, 0.000 rays held at the port
+   * - Worst verdict wait at the port, and owed verdicts let go inside a run of results taken in every
+       cycle (``full_abort_load``, seeds 1 and 2)
+     - 91 and 134 cycles (bound 41), in runs of up to 147 and 143 results; the test fails and is listed as
+       a known issue
+   * - Aborted rays that waited for verdicts, from the ABORT write to the result, under the same load
+       (``full_abort_load``)
+     - at most 135 cycles on both seeds (bound 776 + 280 + 256)
+   * - Covered rays that a flush missed (``sort_flush_intake``, ``full_flush_intake``)
+     - rays accepted up to 12 cycles before the write completes, in every sweep position of both builds.
+       Both builds: FLUSH_BUSY read low 4 cycles after the write with 10
+       rays in front of the full store, which left only at their age limit. Both tests fail and are listed
+       as known issues
+   * - Spine rays beside the team scene, intake to result (``full_deep_load``, seeds 1 to 3)
+     - at most 18,233 cycles (bound of the interface specification with the testbench's allowances
+       263,837 to 277,177 cycles, *L* 245 to 274 cycles); six refills answered SLVERR on seeds 1 and 2 and
+       ended six rays with FAULT
+
+The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake`` and ``full_deep_load`` come from
+runs of those tests alone (``make test TESTS=...``) on the same design, not from the run above.
 
 Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
 queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
@@ -877,8 +905,11 @@ counted a ray accepted in the cycle its commit fired, which keeps the old root b
 that should fault.
 
 Deep-tree rays are slow. In a diagnostic run of ``full_reset`` with no reset, the 48 rays of context 3 on the
-deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned. No test bounds
-this time, and ``full_reset`` keeps these rays out of its last round.
+deep tree of ``full_spill`` were still open 10,000 cycles after every other ray had returned, and
+``full_reset`` keeps these rays out of its last round. ``full_deep_load`` bounds the return of such rays, but
+its bound holds with 255 slots ahead at every queue and allows for the node cache's time, so it catches a ray
+that starves, not a slow one. In its runs the last spine ray returned 6,100 to 8,300 cycles after the last
+scene ray.
 
 The bin checker prints the worst age overshoot since the last reset at the end of every run.
 
