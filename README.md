@@ -57,8 +57,10 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 
 ## Using it
 
-The test command is `make lint test elab mutants`. `.ci/run` installs the packages the tests import and runs
-`make lint test elab` as a first stage, then `make perf coverage formal mutants` as a second stage, and
+The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
+(NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is
+missing, and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is. It
+runs `make lint test elab` as a first stage, then `make perf coverage formal mutants` as a second stage, and
 fails if any of them fails. `make help` lists every target, among them `make model` (protocol models of the
 node cache), `make synth` and `make pnr`, which run outside CI. Everything that names a particular
 simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
