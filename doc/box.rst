@@ -107,6 +107,25 @@ Stages are counted in cycles after the node leaves the queue.
    * - 20
      - Result, with the places behind the hit children cleared
 
+``bhr_box`` holds the input queue, the ray RAMs and stage 0, and passes the node through three modules of
+the pipeline. Their types are in ``bhr_box_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Work
+   * - ``bhr_box_slab``
+     - 1 to 11
+     - Dequantization and the slab products
+   * - ``bhr_box_bracket``
+     - 12 to 14
+     - Bracket, merge and widening, and the read of ``closest_t``
+   * - ``bhr_box_sort``
+     - 15 to 20
+     - Folds into the entry and the exit, hit decision, sorting network and result
+
 The scaled plane of stage 1 is computed by bit manipulation rather than by a multiplier. An 8-bit
 integer times a normal power of two is exact, so only an overflow remains, which gives the largest finite
 value for a lower plane and infinity for an upper plane, as the directed multiplies of the specification

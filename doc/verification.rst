@@ -276,7 +276,7 @@ bounded. A proof that fails, errs or runs out of time fails the row. A non-equiv
 field of ``bhr_ray_setup`` was checked to fail it.
 
 On some designs eqy stops on an internal assertion of Yosys (``count_id(cell->name) == 0``) while it builds
-the model of one partition, the one that holds the input queue of ``bhr_box`` and of ``bhr_inst``. Where eqy
+the model of one partition, the one that holds the input queue of ``bhr_inst``. Where eqy
 stops on an error of the tool itself, and on no partition that it could not prove, the runner proves the row
 again with the equivalence passes of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
 ``equiv_status -assert``, 30 minutes at most). That proof keeps the hierarchy and turns every module other
@@ -463,14 +463,14 @@ The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHI
 ``bhr_fp_mul``, where both arms of the select give a right shift of ``SHIFT_MAX`` at the boundary. ``m045``
 changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
 ``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
-``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box``) and ``m049`` (the default of ``result.data`` in
-``bhr_inst``, whose every field is assigned below it) are equivalent register for register, and eqy stops on
-the internal assertion described above in both, so the Yosys equivalence passes prove them. ``m058`` resets
+``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box_slab``) and ``m049`` (the default of ``result.data``
+in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy stops on
+the internal assertion described above in ``bhr_inst``, so the Yosys equivalence passes prove ``m049``. ``m058`` resets
 ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read only for an open
 list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
 store entries, 2 bins and one release slot.
 
-The waived row is ``m040`` in ``bhr_box``, equivalent at the ports but not register for register. It lets a
+The waived row is ``m040`` in ``bhr_box_bracket``, equivalent at the ports but not register for register. It lets a
 widened distance run past the infinities into NaN patterns, which the following minimum and maximum folds rank
 beyond the infinities, so entry and exit keep their values. Its status gives the argument.
 
