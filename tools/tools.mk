@@ -3,9 +3,12 @@
 # Commands that the checks need on PATH
 TOOL_COMMANDS := poppy gatesyn
 
+# Compiled designs, kept so that the seeds and tests of one bench compile it once
+SIM_CACHE ?= $(BUILD)/sim-cache
+
 # Simulation of one seed, with assertions on:
 # $(call sim_cmd,FILE_LIST,TOP,SEED,RANDOM_INIT_MODULES,PLUSARGS)
-sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) \
+sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) --cache $(SIM_CACHE) \
   $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
 
 # Build of a bench without a run: $(call sim_elab_cmd,FILE_LIST,TOP,PARAMETERS)
