@@ -307,13 +307,15 @@ Drawing rows
 
 ``dv/mutants/draw.py`` draws the rows and only ever appends to the table. It accepts a unit only when its RTL
 is committed without local changes and its own tests pass. The candidates are the logic lines of the unit's
-design files: assignments, conditions, case-item statements and port connections that carry an expression.
-Checkers, interfaces, the shared package, declarations, constants, functions that only constants call,
-structure such as ``begin`` and ``end``, and tie-offs of a bare constant are left out. The rows are shared out
-over the units in proportion to their logic lines, or equally with ``--each``, and half of each share is
-control logic. A line is control when it is a condition, a reset branch, a counter stepped by one, or an
-assignment to a handshake, strobe, pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
-from the seed text, picks the lines, so a draw from the same commit always gives the same rows.
+design files, each a whole statement on one line: an assignment, the assignment of a case item, a port
+connection that carries an expression, and the condition of an ``if``. Checkers, interfaces, packages,
+declarations, instance parameters, reset conditions, functions that only constants call and text under
+```ifdef`` are left out. The rows are shared out over the units in proportion to their candidate lines, and
+half of the rows are control logic. A line is control when it is a condition, in a reset branch, a counter
+stepped by one, or an assignment to a signal whose name marks a handshake, strobe, pointer, count or state,
+and datapath otherwise. One ``shuf`` over all candidates, with a random source made from the seed text,
+picks the lines, so a draw from the same commit always gives the same rows. The rows already in the table
+keep the lines and faults with which they were drawn.
 
 Each line gets the first operator of this list that applies to it.
 
@@ -323,7 +325,7 @@ Each line gets the first operator of this list that applies to it.
    * - Operator
      - Change
    * - ``reset_value``
-     - In a reset branch, flips the lowest bit of a literal reset value, or inverts any other value
+     - In a reset branch, flips the lowest bit of a literal reset value
    * - ``relational``
      - Swaps ``<`` with ``<=`` and ``>`` with ``>=``
    * - ``equality``
@@ -331,21 +333,21 @@ Each line gets the first operator of this list that applies to it.
    * - ``logical``
      - Swaps ``&&`` and ``||``
    * - ``add_sub``
-     - Swaps a binary ``+`` and ``-``
+     - Swaps a binary ``+`` and ``-`` outside a select
    * - ``constant``
-     - Flips the lowest bit of a literal
+     - Flips the lowest bit of a literal outside a select
    * - ``bit_index``
-     - Moves a number in a select by one toward the inside of the vector
+     - Moves the first number in a select by one toward the inside of the vector
    * - ``negation``
      - Drops a ``!`` or ``~``
    * - ``mux_arms``
-     - Swaps the two arms of ``?:``
+     - Swaps the two arms of a ``?:`` that is the whole expression
 
 When a unit's tests first pass, you draw its rows with, for example, ``python3 dv/mutants/draw.py --units box
 tri --count 4`` and commit the table before the first run. A row names every test of its unit's
-``tests.mk``. ``--tests`` names other tests for a unit, for example ``--tests setup=box,tri`` for the ray
-setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2 by default).
-A row leaves the table only when its line is gone or the mutant does not build.
+``tests.mk`` with its seeds. ``--tests`` names other tests for a unit, for example ``--tests setup=box,tri``
+for the ray setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2
+by default). A row leaves the table only when its line is gone or the mutant does not build.
 
 Results
 ~~~~~~~
@@ -1607,7 +1609,13 @@ three kinds of test that can add no design coverage:
   own output folder, which differs only in its seed (``sort_random_init`` and ``full_random_init``, whose
   random initial state is a feature of the simulator's runs and not of these).
 
-Tests that share a file list, top and parameters share one Verilator build.
+Tests that share a file list, top and parameters share one Verilator build. ``dv/coverage/coverage.py plan``
+writes a makefile with a rule for every build and every run (``build/coverage/runs.mk``), and make runs it
+with ``JOBS`` slots, which the C++ compiles share. A test runs as soon as its model is built, through the
+test runner (``dv/run_tests.py``) with its pre-step, so it passes and fails as in ``make test``. A model is
+built again only when one of its sources, file lists or cover checkers is newer than it, so a second ``make
+coverage`` on unchanged sources only runs the tests. ``coverage.py report`` then merges and measures the data
+of the passing runs with ``verilator_coverage``.
 
 The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
 sort-only build counts toward that build, one that selects the full build counts toward the full build,
@@ -1646,8 +1654,12 @@ a change of the exclusions. The outputs are in ``build/coverage``:
      - Every line and branch not reached, as ``file:line``
    * - ``annotated/``
      - The design sources with the count of every point
-   * - ``logs/``
-     - The Verilator, compile and run log of every build and test
+   * - ``runs.mk``, ``plan.tsv``
+     - The rules of the builds and runs, and what became of every declared test
+   * - ``obj/``, ``logs/``
+     - The Verilator models, and the Verilator and compile log of every build
+   * - ``runs/``
+     - The pre-step and run log of every test, and its result
 
 Cover points
 ~~~~~~~~~~~~

@@ -180,7 +180,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as pool:
         list(pool.map(run_test, tests))
 
-    # Summary
+    # Summary, also written for the coverage report
+    with open(out / "results.tsv", "w") as handle:
+        for name, outcomes in results.items():
+            for seed, failure in outcomes:
+                verdict = "PASS" if failure is None else "KNOWN" if name in known else "FAIL"
+                handle.write(f"{name}\t{seed}\t{verdict}\t{failure or ''}\n")
     passed = failed = known_failures = 0
     for name, outcomes in results.items():
         test_failures = [(seed, failure) for seed, failure in outcomes if failure]

@@ -14,20 +14,25 @@ coverage_manifest = $(foreach test,$(TESTS),test$(TAB)$(test)$(TAB)$($(test)_F)$
 
 .PHONY: coverage coverage-report coverage-manifest
 
-# Declare the tests again with BUILD moved, so that every pre-step writes below the coverage folder
+# Plan the builds and runs, with the tests declared again under a moved BUILD so that every pre-step
+# writes below the coverage folder. Make builds each Verilator model once, and again only when one of
+# its sources changed, and runs each test when its model is built. The report fails for a failed build
+# or run.
 coverage:
 	@mkdir -p $(COVERAGE_OUT)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(COVERAGE_OUT)/work \
 	  coverage-manifest
-	@$(PYTHON) dv/coverage/coverage.py --manifest $(COVERAGE_OUT)/work/manifest.tsv \
-	  --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_OUT) \
-	  --jobs $(JOBS) --skip '$(COVERAGE_SKIP)' $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
+	@$(PYTHON) dv/coverage/coverage.py plan --manifest $(COVERAGE_OUT)/work/manifest.tsv \
+	  --out $(COVERAGE_OUT) --skip '$(COVERAGE_SKIP)'
+	@rm -rf $(COVERAGE_OUT)/data $(COVERAGE_OUT)/runs/*/ && mkdir -p $(COVERAGE_OUT)/data
+	-@$(MAKE) --no-print-directory -k -j $(JOBS) -f $(COVERAGE_OUT)/runs.mk PYTHON='$(PYTHON)' \
+	  KNOWN=$(KNOWN_ISSUES)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
 # Report the data of the last run again, for instance after a change of the exclusions
 coverage-report:
-	@$(PYTHON) dv/coverage/coverage.py --manifest $(COVERAGE_OUT)/work/manifest.tsv \
-	  --known $(KNOWN_ISSUES) --exclusions $(COVERAGE_EXCLUSIONS) --out $(COVERAGE_OUT) \
-	  --skip '$(COVERAGE_SKIP)' --report-only $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
+	@$(PYTHON) dv/coverage/coverage.py report --out $(COVERAGE_OUT) --known $(KNOWN_ISSUES) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
 
 coverage-manifest:
 	$(shell mkdir -p $(BUILD))
