@@ -253,7 +253,9 @@ Running the mutants
 
 You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
 simulation, 300 by default). The runner first runs the named tests on an unmutated copy, and stops if any of
-them fails, because a failing test proves nothing about a mutant. For each row it then copies the sources,
+them fails, because a failing test proves nothing about a mutant. ``MUTANT_PASSED`` names the results of an
+earlier ``make test`` of the same sources (``build/test/results.tsv``, as ``.ci/run`` sets it), and the
+baseline then repeats only the runs that are not listed there as passed. For each row it then copies the sources,
 checks that the line still reads as the old text, writes the new text and builds every named bench with the
 simulator's elaboration command from the tool include (``sim_elab_cmd``). It runs the tests through ``make
 test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test

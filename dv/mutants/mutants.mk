@@ -8,6 +8,8 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 300
 # Rows to run, every row when empty
 MUTANT_IDS ?=
+# Results of an earlier make test of the same sources, whose passing runs the baseline skips
+MUTANT_PASSED ?=
 
 # One line per test: name, file list, top, parameters (-G NAME=VALUE joined up) and seeds
 mutant_tests = $(foreach test,$(TESTS),$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$(strip \
@@ -29,6 +31,7 @@ mutants: mutants-tests
 	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
 	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) --known $(KNOWN_ISSUES) \
+	  $(if $(strip $(MUTANT_PASSED)),--passed $(MUTANT_PASSED)) \
 	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})'
 
 endif

@@ -196,6 +196,8 @@ def main():
                         help="build command with {file_list}, {top} and {params} in it")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
+    parser.add_argument("--passed", help="results of an earlier make test of the same sources, whose "
+                        "passing runs the baseline does not repeat")
     options = parser.parse_args()
 
     rows = read_table(options.table)
@@ -230,22 +232,35 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Unmutated baseline, since a kill means nothing where the test already fails
+    # Unmutated baseline, since a kill means nothing where the test already fails. Runs that an
+    # earlier make test of the same sources passed are not repeated.
     needed = {}
     for row in rows:
         for name, seeds in row["runs"]:
             needed.setdefault(name, set()).update(seeds)
-    print(f"mutants: baseline run of {len(needed)} tests on the unmutated copy in {out / 'baseline'}",
-          flush=True)
+    if options.passed:
+        passed = {tuple(line.split("\t")[:2]) for line in Path(options.passed).read_text().splitlines()
+                  if line.split("\t")[2:3] == ["PASS"]}
+        for name in list(needed):
+            needed[name] = {seed for seed in needed[name] if (name, seed) not in passed}
+            if not needed[name]:
+                del needed[name]
+        print(f"mutants: {len(passed)} runs passed in {options.passed}, so the baseline repeats "
+              f"only the other runs", flush=True)
     baseline = out / "baseline"
-    copy_tree(baseline, list(needed))
-    with open(baseline / "baseline.log", "w") as log:
-        failing = build_check(baseline, tests, sorted(needed), options.elab, log)
-        runs = [(name, sorted(seeds, key=lambda seed: (len(seed), seed)))
-                for name, seeds in sorted(needed.items())]
-        results = [] if failing else run_tests(baseline, runs, options.timeout, options.jobs, log)
+    if needed:
+        print(f"mutants: baseline run of {len(needed)} tests on the unmutated copy in {baseline}", flush=True)
+    failing = None
+    results = []
+    if needed:
+        copy_tree(baseline, list(needed))
+        with open(baseline / "baseline.log", "w") as log:
+            failing = build_check(baseline, tests, sorted(needed), options.elab, log)
+            runs = [(name, sorted(seeds, key=lambda seed: (len(seed), seed)))
+                    for name, seeds in sorted(needed.items())]
+            results = [] if failing else run_tests(baseline, runs, options.timeout, options.jobs, log)
     bad = [(name, seed, failure) for name, seed, failure in results if failure]
-    if failing or bad or not results:
+    if failing or bad or (needed and not results):
         if failing:
             print(f"mutants: the simulator does not build the unmutated bench of {failing}")
         for name, seed, failure in bad:

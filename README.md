@@ -58,13 +58,14 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 ## Using it
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
-(NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is
-missing, and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is. It
-runs `make lint test elab` as a first stage, then `make perf coverage formal mutants` as a second stage, and
-fails if any of them fails. `make help` lists every target, among them `make model` (protocol models of the
-node cache), `make synth` and `make pnr`, which run outside CI. Everything that names a particular
-simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
-software is `include/bhr_regs.h`.
+(NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is missing,
+and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is. It runs
+`make lint elab` and `make test` as a first stage, then `make coverage` as a second stage with `make mutants`,
+`make perf` and `make formal` beside it at a lower priority (their logs are in `build/ci/`), and fails if any
+of them fails. The mutant baseline repeats only the runs that `make test` did not pass. `make help` lists
+every target, among them `make model` (protocol models of the node cache), `make synth` and `make pnr`, which
+run outside CI. Everything that names a particular simulator, synthesis or layout tool is in `tools/` (see
+`tools/README.rst`). The register header for software is `include/bhr_regs.h`.
 
 ## Measured results
 
@@ -115,6 +116,8 @@ no violations (`make pnr`).
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
 - Only one small unit has been placed and routed; neither build has a layout.
-- `.ci/run` took 42 minutes on a loaded eight-core machine, past its half-hour aim: about 12 minutes for
-  the first stage, then 4 for `make perf`, 14 for `make coverage`, 2 for `make formal` and 13 for
-  `make mutants`.
+- `.ci/run` took 42 minutes on a loaded eight-core machine when its second stage ran one target after the
+  other, past its half-hour aim: about 12 minutes for the first stage, then 4 for `make perf`, 14 for
+  `make coverage`, 2 for `make formal` and 13 for `make mutants`. With the second stage run side by side
+  and the mutant baseline no longer repeating `make test`, those stage times give an estimate of 28 to 33
+  minutes, which a whole run has yet to confirm.
