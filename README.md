@@ -119,5 +119,5 @@ no violations (`make pnr`).
 - `.ci/run` took 42 minutes on a loaded eight-core machine when its second stage ran one target after the
   other, past its half-hour aim: about 12 minutes for the first stage, then 4 for `make perf`, 14 for
   `make coverage`, 2 for `make formal` and 13 for `make mutants`. With the second stage run side by side
-  and the mutant baseline no longer repeating `make test`, those stage times give an estimate of 28 to 33
+  and the mutant baseline no longer repeating `make test`, those stage times give an estimate of 30 to 33
   minutes, which a whole run has yet to confirm.
