@@ -274,13 +274,15 @@ are black boxes, the same in both designs, and a proof in which a black box chan
 not count. A module with interface ports is proved inside its own harness in ``dv/mutants/harness/`` where
 there is one, and inside the unit's lint harness otherwise. The registers of the two designs are matched by
 name, and eqy proves the logic between them by SMT induction of depth 1 (600 s at most), so the proof is not
-bounded. A proof that fails, errs or runs out of time fails the row. A non-equivalent change of an output
+bounded. A proof that fails, errs or runs out of time fails the row, unless the equivalence passes below
+prove it. A non-equivalent change of an output
 field of ``bhr_ray_setup`` was checked to fail it.
 
 On some designs eqy stops on an internal assertion of Yosys (``count_id(cell->name) == 0``) while it builds
 the model of one partition, the one that holds the input queue of ``bhr_inst``. Where eqy
-stops on an error of the tool itself, and on no partition that it could not prove, the runner proves the row
-again with the equivalence passes of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
+stops on an error of the tool itself, and on no partition that it could not prove, or runs out of time on a
+partition without finding any partition unequal, the runner proves the row again with the equivalence passes
+of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
 ``equiv_status -assert``, 30 minutes at most). That proof keeps the hierarchy and turns every module other
 than the mutated one and its harness into a black box at its elaborated widths. The two copies of each black
 box are merged, so that their inputs are proved equal and their outputs are shared, and only the mutated
@@ -468,8 +470,9 @@ The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHI
 changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
 ``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
 ``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box_slab``) and ``m049`` (the default of ``result.data``
-in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy stops on
-the internal assertion described above in ``bhr_inst``, so the Yosys equivalence passes prove ``m049``. ``m058`` resets
+in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy runs out of
+time on the partition of ``diff_fwd`` in ``bhr_box_slab`` and stops on the internal assertion described above
+in ``bhr_inst``, so the Yosys equivalence passes prove both. ``m058`` resets
 ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read only for an open
 list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
 store entries, 2 bins and one release slot.

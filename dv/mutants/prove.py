@@ -194,7 +194,8 @@ def run_logged(command, folder, log_name, timeout=None):
 
 
 def prove_registers(row, folder, sources, top, number, blackboxes):
-    """Register-matched proof with eqy, or with the Yosys equivalence passes when eqy errs."""
+    """Register-matched proof with eqy, or with the Yosys equivalence passes when eqy errs or runs
+    out of time."""
     gold = " ".join(f"gold/{source.name}" for source in sources)
     gate = " ".join(f"gate/{source.name}" for source in sources)
     config = CONFIG.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes)
@@ -207,11 +208,15 @@ def prove_registers(row, folder, sources, top, number, blackboxes):
     if result is not None and result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
         return True, "eqy.log"
 
-    # Prove again with the equivalence passes only where eqy itself failed, not where a partition did
-    if result is None or "encountered an error" not in result.stdout or "Could not prove" in result.stdout:
+    # Prove again with the equivalence passes where eqy itself failed or ran out of time on a
+    # partition, but never where it found a partition unequal
+    unproved = re.findall(r"Could not prove equivalence of partition .*: (\w+)", result.stdout) if result else []
+    errored = result is not None and "encountered an error" in result.stdout and not unproved
+    undecided = bool(unproved) and all(reason == "timeout" for reason in unproved)
+    if not (errored or undecided):
         return False, "eqy.log"
-    print(f"prove {row['id']}: eqy stopped on an error of the tool, proving with the Yosys equivalence "
-          f"passes", flush=True)
+    print(f"prove {row['id']}: eqy {'stopped on an error of the tool' if errored else 'ran out of time'}, "
+          f"proving with the Yosys equivalence passes", flush=True)
     (folder / "equiv.ys").write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes,
                                                          module=Path(row["file"]).stem))
     result = run_logged(["yosys", "-l", "equiv.log", "-q", "equiv.ys"], folder, "equiv.out", timeout=1800)
