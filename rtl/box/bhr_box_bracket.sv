@@ -68,7 +68,7 @@ module bhr_box_bracket
 
     // Cross zero from below the step
     across = step[STEP_W-1:0] - mag[STEP_W-1:0];
-    if (!fp_is_finite(a)) begin
+    if (fp_is_inf(a) || fp_is_nan(a)) begin
       return a;
     end else if (away) begin
       return (mag >= limit) ? {a[FP_W-1], FP_POS_INF[FP_W-2:0]} : {a[FP_W-1], step_up(mag, shift)};

@@ -48,8 +48,4 @@ package bhr_box_pkg;
     logic [2:0]   factor_finite;
   } to_span_full_t;
 
-  function automatic logic fp_is_finite(fp32_t a);
-    return !fp_is_inf(a) && !fp_is_nan(a);
-  endfunction
-
 endpackage

@@ -64,6 +64,10 @@ module bhr_box_slab
     endcase
   endfunction
 
+  function automatic logic fp_is_finite(fp32_t a);
+    return !fp_is_inf(a) && !fp_is_nan(a);
+  endfunction
+
   // Stage 1: scale the quantized planes
 
   logic       plane_valid;
