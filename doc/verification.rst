@@ -470,9 +470,10 @@ The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHI
 changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
 ``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
 ``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box_slab``) and ``m049`` (the default of ``result.data``
-in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy runs out of
-time on the partition of ``diff_fwd`` in ``bhr_box_slab`` and stops on the internal assertion described above
-in ``bhr_inst``, so the Yosys equivalence passes prove both. ``m058`` resets
+in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy proves
+``m046``, and on a heavily loaded machine it ran out of time on the partition of ``diff_fwd`` in
+``bhr_box_slab``, where the Yosys equivalence passes proved it. eqy stops on the internal assertion described
+above in ``bhr_inst``, so the Yosys equivalence passes prove ``m049``. ``m058`` resets
 ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read only for an open
 list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
 store entries, 2 bins and one release slot.
