@@ -257,7 +257,9 @@ Running the mutants
 
 You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
 simulation, 300 by default). The runner first runs the named tests on an unmutated copy, and stops if any of
-them fails, because a failing test proves nothing about a mutant. For each row it then copies the sources,
+them fails, because a failing test proves nothing about a mutant. ``MUTANT_PASSED`` names the results of an
+earlier ``make test`` of the same sources (``build/test/results.tsv``, as ``.ci/run`` sets it), and the
+baseline then repeats only the runs that are not listed there as passed. For each row it then copies the sources,
 checks that the line still reads as the old text, writes the new text and builds every named bench with the
 simulator's elaboration command from the tool include (``sim_elab_cmd``). It runs the tests through ``make
 test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test
@@ -276,13 +278,15 @@ are black boxes, the same in both designs, and a proof in which a black box chan
 not count. A module with interface ports is proved inside its own harness in ``dv/mutants/harness/`` where
 there is one, and inside the unit's lint harness otherwise. The registers of the two designs are matched by
 name, and eqy proves the logic between them by SMT induction of depth 1 (600 s at most), so the proof is not
-bounded. A proof that fails, errs or runs out of time fails the row. A non-equivalent change of an output
+bounded. A proof that fails, errs or runs out of time fails the row, unless the equivalence passes below
+prove it. A non-equivalent change of an output
 field of ``bhr_ray_setup`` was checked to fail it.
 
 On some designs eqy stops on an internal assertion of Yosys (``count_id(cell->name) == 0``) while it builds
-the model of one partition, the one that holds the input queue of ``bhr_box`` and of ``bhr_inst``. Where eqy
-stops on an error of the tool itself, and on no partition that it could not prove, the runner proves the row
-again with the equivalence passes of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
+the model of one partition, the one that holds the input queue of ``bhr_inst``. Where eqy
+stops on an error of the tool itself, and on no partition that it could not prove, or runs out of time on a
+partition without finding any partition unequal, the runner proves the row again with the equivalence passes
+of Yosys (``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
 ``equiv_status -assert``, 30 minutes at most). That proof keeps the hierarchy and turns every module other
 than the mutated one and its harness into a black box at its elaborated widths. The two copies of each black
 box are merged, so that their inputs are proved equal and their outputs are shared, and only the mutated
@@ -311,13 +315,15 @@ Drawing rows
 
 ``dv/mutants/draw.py`` draws the rows and only ever appends to the table. It accepts a unit only when its RTL
 is committed without local changes and its own tests pass. The candidates are the logic lines of the unit's
-design files: assignments, conditions, case-item statements and port connections that carry an expression.
-Checkers, interfaces, the shared package, declarations, constants, functions that only constants call,
-structure such as ``begin`` and ``end``, and tie-offs of a bare constant are left out. The rows are shared out
-over the units in proportion to their logic lines, or equally with ``--each``, and half of each share is
-control logic. A line is control when it is a condition, a reset branch, a counter stepped by one, or an
-assignment to a handshake, strobe, pointer or state signal, and datapath otherwise. One ``shuf`` over all candidates, with a random source made
-from the seed text, picks the lines, so a draw from the same commit always gives the same rows.
+design files, each a whole statement on one line: an assignment, the assignment of a case item, a port
+connection that carries an expression, and the condition of an ``if``. Checkers, interfaces, packages,
+declarations, instance parameters, reset conditions, functions that only constants call and text under
+```ifdef`` are left out. The rows are shared out over the units in proportion to their candidate lines, and
+half of the rows are control logic. A line is control when it is a condition, in a reset branch, a counter
+stepped by one, or an assignment to a signal whose name marks a handshake, strobe, pointer, count or state,
+and datapath otherwise. One ``shuf`` over all candidates, with a random source made from the seed text,
+picks the lines, so a draw from the same commit always gives the same rows. The rows already in the table
+keep the lines and faults with which they were drawn.
 
 Each line gets the first operator of this list that applies to it.
 
@@ -327,7 +333,7 @@ Each line gets the first operator of this list that applies to it.
    * - Operator
      - Change
    * - ``reset_value``
-     - In a reset branch, flips the lowest bit of a literal reset value, or inverts any other value
+     - In a reset branch, flips the lowest bit of a literal reset value
    * - ``relational``
      - Swaps ``<`` with ``<=`` and ``>`` with ``>=``
    * - ``equality``
@@ -335,21 +341,21 @@ Each line gets the first operator of this list that applies to it.
    * - ``logical``
      - Swaps ``&&`` and ``||``
    * - ``add_sub``
-     - Swaps a binary ``+`` and ``-``
+     - Swaps a binary ``+`` and ``-`` outside a select
    * - ``constant``
-     - Flips the lowest bit of a literal
+     - Flips the lowest bit of a literal outside a select
    * - ``bit_index``
-     - Moves a number in a select by one toward the inside of the vector
+     - Moves the first number in a select by one toward the inside of the vector
    * - ``negation``
      - Drops a ``!`` or ``~``
    * - ``mux_arms``
-     - Swaps the two arms of ``?:``
+     - Swaps the two arms of a ``?:`` that is the whole expression
 
 When a unit's tests first pass, you draw its rows with, for example, ``python3 dv/mutants/draw.py --units box
 tri --count 4`` and commit the table before the first run. A row names every test of its unit's
-``tests.mk``. ``--tests`` names other tests for a unit, for example ``--tests setup=box,tri`` for the ray
-setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2 by default).
-A row leaves the table only when its line is gone or the mutant does not build.
+``tests.mk`` with its seeds. ``--tests`` names other tests for a unit, for example ``--tests setup=box,tri``
+for the ray setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2
+by default). A row leaves the table only when its line is gone or the mutant does not build.
 
 Results
 ~~~~~~~
@@ -470,14 +476,16 @@ The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHI
 ``bhr_fp_mul``, where both arms of the select give a right shift of ``SHIFT_MAX`` at the boundary. ``m045``
 changes ``>`` to ``>=`` in a compare of ``bhr_sched_issue`` that is only used while its operands differ.
 ``m054`` changes the default of ``out_data`` in ``bhr_ray_setup``, whose every field is assigned below it.
-``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box``) and ``m049`` (the default of ``result.data`` in
-``bhr_inst``, whose every field is assigned below it) are equivalent register for register, and eqy stops on
-the internal assertion described above in both, so the Yosys equivalence passes prove them. ``m058`` resets
+``m046`` (``exp <= -126`` in ``scale_plane`` of ``bhr_box_slab``) and ``m049`` (the default of ``result.data``
+in ``bhr_inst``, whose every field is assigned below it) are equivalent register for register. eqy proves
+``m046``, and on a heavily loaded machine it ran out of time on the partition of ``diff_fwd`` in
+``bhr_box_slab``, where the Yosys equivalence passes proved it. eqy stops on the internal assertion described
+above in ``bhr_inst``, so the Yosys equivalence passes prove ``m049``. ``m058`` resets
 ``list_due`` of a bin list to 1. A list clears that bit when it opens, and the bit is read only for an open
 list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
 store entries, 2 bins and one release slot.
 
-The waived row is ``m040`` in ``bhr_box``, equivalent at the ports but not register for register. It lets a
+The waived row is ``m040`` in ``bhr_box_bracket``, equivalent at the ports but not register for register. It lets a
 widened distance run past the infinities into NaN patterns, which the following minimum and maximum folds rank
 beyond the infinities, so entry and exit keep their values. Its status gives the argument.
 
@@ -1764,7 +1772,13 @@ three kinds of test that can add no design coverage:
   own output folder, which differs only in its seed (``sort_random_init`` and ``full_random_init``, whose
   random initial state is a feature of the simulator's runs and not of these).
 
-Tests that share a file list, top and parameters share one Verilator build.
+Tests that share a file list, top and parameters share one Verilator build. ``dv/coverage/coverage.py plan``
+writes a makefile with a rule for every build and every run (``build/coverage/runs.mk``), and make runs it
+with ``JOBS`` slots, which the C++ compiles share. A test runs as soon as its model is built, through the
+test runner (``dv/run_tests.py``) with its pre-step, so it passes and fails as in ``make test``. A model is
+built again only when one of its sources, file lists or cover checkers is newer than it, so a second ``make
+coverage`` on unchanged sources only runs the tests. ``coverage.py report`` then merges and measures the data
+of the passing runs with ``verilator_coverage``.
 
 The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
 sort-only build counts toward that build, one that selects the full build counts toward the full build,
@@ -1803,8 +1817,12 @@ a change of the exclusions. The outputs are in ``build/coverage``:
      - Every line and branch not reached, as ``file:line``
    * - ``annotated/``
      - The design sources with the count of every point
-   * - ``logs/``
-     - The Verilator, compile and run log of every build and test
+   * - ``runs.mk``, ``plan.tsv``
+     - The rules of the builds and runs, and what became of every declared test
+   * - ``obj/``, ``logs/``
+     - The Verilator models, and the Verilator and compile log of every build
+   * - ``runs/``
+     - The pre-step and run log of every test, and its result
 
 Cover points
 ~~~~~~~~~~~~
