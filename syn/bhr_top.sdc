@@ -1,14 +1,22 @@
 # Bharal-RTU timing constraints (ASAP7 units: picoseconds)
 
 set clock_period 2500
+set uncertainty 50
 set io_max [expr {$clock_period * 0.6}]
 set io_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $uncertainty [get_clocks clk]
 
-# Port budgets: logic outside the block takes 60% of the cycle, so a port path keeps 40%.
-# The top and every unit read this file, and a unit may have no reset port (the FP32 library).
+# Take the unit settings from the environment, which the layout flow's configuration sets
+set unit_budgets [expr {[info exists ::env(SDC_UNIT)] && $::env(SDC_UNIT) eq "1"}]
+set top_input_names {}
+if {[info exists ::env(SDC_TOP_INPUTS)]} {
+  set top_input_names $::env(SDC_TOP_INPUTS)
+}
+
+# Port budgets of the top: logic outside the block takes 60% of the cycle, so a port path keeps 40%.
+# A unit may have no reset port (the FP32 library).
 set reset_port [get_ports -quiet rst_n]
 set data_inputs [delete_from_list [all_inputs -no_clocks] $reset_port]
 set_input_delay -max $io_max -clock clk $data_inputs
@@ -21,4 +29,34 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 if {[llength $reset_port] > 0} {
   set_input_delay -max [expr {$clock_period * 0.2}] -clock clk $reset_port
   set_input_delay -min $io_min -clock clk $reset_port
+}
+
+# Unit budgets: an output leaves its register within 950 ps, an input from another unit arrives at
+# 1,000 ps, and an input that is a port of the top keeps the top's budget
+if {$unit_budgets} {
+  set unit_output_max [expr {$clock_period - 950}]
+  set unit_input_max 1000
+  set feed_through 250
+  set top_ports {}
+  if {[llength $top_input_names] > 0} {
+    set top_ports [get_ports -quiet $top_input_names]
+  }
+  set unit_inputs [delete_from_list $data_inputs $top_ports]
+  set top_inputs [delete_from_list $data_inputs $unit_inputs]
+  set_output_delay -max $unit_output_max -clock clk [all_outputs]
+  if {[llength $unit_inputs] > 0} {
+    set_input_delay -max $unit_input_max -clock clk $unit_inputs
+  }
+
+  # A feed-through from an input to an output gets 250 ps inside the unit, because the units on
+  # either side of it keep the rest of the cycle. The limit counts the input and output delays and
+  # the uncertainty, which the timer adds to the path.
+  if {[llength $unit_inputs] > 0} {
+    set_max_delay -from $unit_inputs -to [all_outputs] \
+      [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]
+  }
+  if {[llength $top_inputs] > 0} {
+    set_max_delay -from $top_inputs -to [all_outputs] \
+      [expr {$io_max + $feed_through + $unit_output_max + $uncertainty}]
+  }
 }

@@ -5,10 +5,21 @@ export DESIGN_NAME ?= bhr_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))bhr_top.sdc
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
+# Unit budgets for every design but the top, and the unit inputs that are ports of the top
+export SDC_UNIT = $(if $(filter bhr_top,$(DESIGN_NAME)),0,1)
+bhr_key_lint_TOP_INPUTS = ray_valid ray_data
+bhr_ctx_lint_TOP_INPUTS = psel penable pwrite paddr pwdata pstrb pprot
+bhr_hit_lint_TOP_INPUTS = hit_ready cand_ready verdict_valid verdict_data
+bhr_mem_lint_TOP_INPUTS = m_axi_*
+export SDC_TOP_INPUTS = $($(DESIGN_NAME)_TOP_INPUTS)
+
+# Floorplan, with a unit's own figures where it has them (the flow variant is the unit)
+export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
+export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
 export MACRO_PLACE_HALO = 2 2
+
+# Place a pin on every track, because units have more ports than their area gives room for
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Macros of the RAM wrappers, which have no GDS in the platform
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
@@ -22,3 +33,6 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Layout figures of each unit, from the reports of the OpenROAD flow."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_json(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"cannot parse {path}: {error}") from error
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"no {key} in {path}")
+    try:
+        return float(metrics[key])
+    except (TypeError, ValueError) as error:
+        raise ReportError(f"cannot parse {key} in {path}") from error
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        match = re.fullmatch(r"(setup wns WC|setup tns WC|hold wns BC|hold tns BC|hold wns WC"
+                             r"|signal nets|unrouted nets) (-?[0-9.]+)", line.strip())
+        if not match:
+            raise ReportError(f"cannot parse '{line}' in {path}")
+        figures[match.group(1)] = float(match.group(2))
+    for key in ("setup wns WC", "setup tns WC", "hold wns BC", "unrouted nets"):
+        if key not in figures:
+            raise ReportError(f"no '{key}' in {path}")
+    return figures
+
+
+def unit_figures(build, unit, design):
+    home = build / unit
+    logs = home / "logs" / PLATFORM / design / unit
+    reports = home / "reports" / PLATFORM / design / unit
+    finish_path = logs / "6_report.json"
+    route_path = logs / "5_2_route.json"
+    finish = read_json(finish_path)
+    route = read_json(route_path)
+    corners = read_corners(reports / "6_corners.rpt")
+    if not (reports / "5_route_drc.rpt").is_file():
+        raise ReportError(f"missing {reports / '5_route_drc.rpt'}")
+    return {
+        "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path)
+        + metric(finish, "finish__design__instance__count__macros", finish_path),
+        "macros": metric(finish, "finish__design__instance__count__macros", finish_path),
+        "area": metric(finish, "finish__design__instance__area", finish_path),
+        "utilization": metric(finish, "finish__design__instance__utilization", finish_path),
+        "setup_wns": corners["setup wns WC"],
+        "setup_tns": corners["setup tns WC"],
+        "hold_wns": corners["hold wns BC"],
+        "drc": metric(route, "detailedroute__route__drc_errors", route_path),
+        "unrouted": corners["unrouted nets"],
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", required=True, type=Path, help="folder of the unit layouts")
+    parser.add_argument("units", nargs="+", help="unit:design pairs")
+    arguments = parser.parse_args()
+
+    print(f"{'unit':<10} {'cells':>8} {'macros':>6} {'area_um2':>9} {'util':>5} {'wns_WC':>8} "
+          f"{'tns_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8} result")
+    failed = False
+    for pair in arguments.units:
+        unit, _, design = pair.partition(":")
+        try:
+            figures = unit_figures(arguments.build, unit, design)
+        except ReportError as error:
+            print(f"{unit:<10} failed: {error}")
+            failed = True
+            continue
+        passed = (figures["setup_wns"] >= 0 and figures["hold_wns"] >= 0
+                  and figures["drc"] == 0 and figures["unrouted"] == 0)
+        failed = failed or not passed
+        print(f"{unit:<10} {figures['cells']:>8.0f} {figures['macros']:>6.0f} {figures['area']:>9.0f} "
+              f"{figures['utilization'] * 100:>4.0f}% {figures['setup_wns']:>8.1f} "
+              f"{figures['setup_tns']:>9.1f} {figures['hold_wns']:>8.1f} {figures['drc']:>5.0f} "
+              f"{figures['unrouted']:>8.0f} {'passed' if passed else 'failed'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
