@@ -16,11 +16,14 @@ SYNTH_UNITS = $(LINT_BUILDS) $(filter-out $(SYNTH_SKIP),$(LINT_UNITS))
 # Units that only layout uses, with their file list and top
 fp_add_SYNTH_F := dv/fp/fp_lint.f
 fp_add_SYNTH_TOP := bhr_fp_add
-PNR_UNIT ?= fp_add
 
 synth_f = $(or $($(1)_SYNTH_F),$($(1)_LINT_F))
 synth_top = $(or $($(1)_SYNTH_TOP),$($(1)_LINT_TOP))
 synth_params = $(if $($(1)_SYNTH_F),,$($(1)_LINT_PARAMS))
+
+# Layout parameters: the lint parameters, of which a reduced size in <unit>_PNR_PARAMS takes the place
+param_name = $(firstword $(subst =, ,$(1)))
+pnr_params = $(foreach param,$(call synth_params,$(1)),$(if $(filter $(call param_name,$(param))=%,$($(1)_PNR_PARAMS)),,$(param))) $($(1)_PNR_PARAMS)
 
 # Settings that synthesis takes from the flow's platform, so that both read the same slow corner
 SYNTH_FLOW_VARIABLES := WC_LIB_FILES TECH_LEF SC_LEF SET_RC_TCL DONT_USE_CELLS
@@ -28,7 +31,7 @@ SYNTH_FLOW_VARIABLES := WC_LIB_FILES TECH_LEF SC_LEF SET_RC_TCL DONT_USE_CELLS
 # A message of the synthesis log that fails a run: an SDC line that was not applied
 SYNTH_ERROR_PATTERN := ^(Warning|ERROR): \[SDC-
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-eq
 
 synth:
 	@rm -f $(SYNTH_OUT)/*/summary.txt
@@ -80,21 +83,105 @@ synth-%: $(SYNTH_OUT)/flow.env
 	  sed -i "s/$$/ $$slack/" $(SYNTH_OUT)/$*/summary.txt
 	@echo "synth $*: passed, reports in $(SYNTH_OUT)/$*"
 
-# Layout of one unit by the flow, with the router and the synthesized netlist
-pnr: synth-$(PNR_UNIT)
-	@rm -rf $(PNR_OUT)/$(PNR_UNIT) && mkdir -p $(PNR_OUT)/$(PNR_UNIT)
-	@echo "pnr $(PNR_UNIT): layout of $(call synth_top,$(PNR_UNIT)), log in $(PNR_OUT)/$(PNR_UNIT)/flow.log"
-	@$(FLOW_MAKE) WORK_HOME=$(abspath $(PNR_OUT)/$(PNR_UNIT)) OPENROAD_EXE=$$(command -v laypnr) \
-	  NUM_CORES=$(JOBS) DESIGN_NAME=$(call synth_top,$(PNR_UNIT)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_OUT)/$(PNR_UNIT))/$(call synth_top,$(PNR_UNIT)).v \
-	  > $(PNR_OUT)/$(PNR_UNIT)/flow.log 2>&1 \
-	  || { tail -30 $(PNR_OUT)/$(PNR_UNIT)/flow.log; echo "pnr $(PNR_UNIT): failed"; exit 1; }
-	@reports=$(PNR_OUT)/$(PNR_UNIT)/reports/asap7/$(call synth_top,$(PNR_UNIT))/base; \
-	  grep -E '^(worst slack|setup violation count|hold violation count)' $$reports/6_finish.rpt \
-	    || { echo "pnr $(PNR_UNIT): failed, no timing in $$reports/6_finish.rpt"; exit 1; }; \
-	  drc=$$(grep -c -i violation $$reports/5_route_drc.rpt) || true; \
-	  echo "router DRC violations $$drc"; \
-	  grep -q '^setup violation count 0$$' $$reports/6_finish.rpt \
-	    && grep -q '^hold violation count 0$$' $$reports/6_finish.rpt && [ "$$drc" = 0 ] \
-	    || { echo "pnr $(PNR_UNIT): failed, negative slack or DRC violations"; exit 1; }
-	@echo "pnr $(PNR_UNIT): passed, reports in $(PNR_OUT)/$(PNR_UNIT)/reports"
+# Layout of every lint unit but the shared primitives and the FP32 library, two at a time on four
+# cores each, then the equivalence of each routed netlist with its RTL
+PNR_UNITS ?= ctx key bin_full bin_sort sched setup ncache box tri inst hit_full hit_sort mem_full mem_sort
+PNR_JOBS ?= 2
+PNR_CORES ?= 4
+PNR_THREADS ?= 4
+EQ_THREADS ?= 4
+EQ_WALL_S ?= 3600
+PNR_SUMMARY := $(PYTHON) syn/pnr_summary.py
+
+pnr_home = $(abspath $(PNR_OUT)/$(1))
+pnr_flow = $(FLOW_MAKE) WORK_HOME=$(call pnr_home,$(1)) FLOW_VARIANT=$(1) \
+  DESIGN_NAME=$(call synth_top,$(1)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(call pnr_home,$(1))/synth/$(call synth_top,$(1)).v
+
+.PHONY: pnr-% pnr-synth-% pnr-layout-% pnr-eq-%
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	  echo; $(PNR_SUMMARY) --build $(PNR_OUT) $(foreach unit,$(PNR_UNITS),$(unit):$(call synth_top,$(unit))) \
+	    || status=1; \
+	  for unit in $(PNR_UNITS); do printf '%-10s equivalence: %s\n' $$unit \
+	    "$$(cat $(PNR_OUT)/$$unit/eq/result.txt 2>/dev/null || echo not run)"; done; \
+	  exit $$status
+
+pnr-eq:
+	@$(MAKE) --no-print-directory -k $(addprefix pnr-eq-,$(PNR_UNITS))
+
+# Synthesis, layout, figures and equivalence of one unit; the equivalence runs on a routed netlist
+# even where the figures fail
+pnr-%:
+	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$*
+	@status=0; $(PNR_SUMMARY) --build $(PNR_OUT) $*:$(call synth_top,$*) || status=1; \
+	  $(MAKE) --no-print-directory pnr-eq-$* || status=1; \
+	  if [ $$status = 0 ]; then echo "pnr $*: passed"; else echo "pnr $*: failed"; fi; exit $$status
+
+# Synthesis with the unit budgets, keeping the inner stages for the equivalence checker
+pnr-synth-%: $(SYNTH_OUT)/flow.env
+	@if [ -z "$(call synth_f,$*)" ]; then echo "pnr $*: no file list"; exit 1; fi
+	@rm -rf $(PNR_OUT)/$* && mkdir -p $(PNR_OUT)/$*/synth $(PNR_OUT)/$*/eq/in
+	@echo "pnr $*: synthesis of $(call synth_top,$*) $(call pnr_params,$*) with the unit budgets"
+	@set -f; . $(abspath $(SYNTH_OUT))/flow.env; \
+	  eval "$$($(FLOW_MAKE) -s DESIGN_NAME=$(call synth_top,$*) print-SDC_UNIT print-SDC_TOP_INPUTS \
+	    | sed -E "s/^([A-Z_]+): (.*)$$/export \1='\2'/")"; \
+	  gatesyn tools/synth.tcl -top $(call synth_top,$*) -f $(call synth_f,$*) \
+	    -sdc syn/bhr_top.sdc -out $(PNR_OUT)/$*/synth -threads $(PNR_THREADS) -define BHR_USE_MACROS \
+	    -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) -stages $(abspath $(PNR_OUT)/$*/eq/in/stages) \
+	    $(addprefix -param ,$(call pnr_params,$*)) \
+	    $$(for lib in $$WC_LIB_FILES; do printf -- '-lib %s ' $$lib; done) \
+	    -tech_lef $$TECH_LEF -lef $$SC_LEF -rc $$SET_RC_TCL \
+	    $$(for cell in $$DONT_USE_CELLS; do printf -- "-dont_use %s " "$$cell"; done) \
+	    > $(PNR_OUT)/$*/synth/synth.log 2>&1 \
+	  || { tail -20 $(PNR_OUT)/$*/synth/synth.log; echo "pnr $*: synthesis failed"; exit 1; }
+	@if grep -E '$(SYNTH_ERROR_PATTERN)' $(PNR_OUT)/$*/synth/synth.log; then \
+	  echo "pnr $*: synthesis failed, a constraint was not applied"; exit 1; fi
+	@grep -E '^Note: \[FLOW-04[0-2]\]' $(PNR_OUT)/$*/synth/synth.log | cut -c1-160 | sed 's/^/pnr $*: /'
+
+# The flow from the synthesized netlist to a routed GDS, in one call so that no stage is redone
+pnr-layout-%:
+	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(PNR_OUT)/$*/flow.log"
+	@start=$$(date +%s); $(call pnr_flow,$*) $(PNR_FLOW_TARGET) > $(PNR_OUT)/$*/flow.log 2>&1 \
+	  || { tail -30 $(PNR_OUT)/$*/flow.log; echo "pnr $*: layout failed"; exit 1; }; \
+	  echo "pnr $*: layout done in $$(( $$(date +%s) - start )) s"
+
+PNR_FLOW_TARGET ?= finish
+
+# Equivalence of the routed netlist with the RTL. The checker refuses inputs in its working folder, so
+# they go one folder below it, and only its exit code 0 passes.
+pnr-eq-%: $(SYNTH_OUT)/flow.env
+	@top=$(call synth_top,$*); eq=$(PNR_OUT)/$*/eq; \
+	  netlist=$(PNR_OUT)/$*/results/asap7/$$top/$*/6_final.v; \
+	  test -f $$netlist || { echo "pnr $*: equivalence failed, no routed netlist $$netlist"; \
+	    echo "failed, no routed netlist" > $$eq/result.txt; exit 1; }; \
+	  test -d $$eq/in/stages || { echo "pnr $*: equivalence failed, no stages of synthesis"; \
+	    echo "failed, no stages" > $$eq/result.txt; exit 1; }; \
+	  echo "pnr $*: equivalence of the routed netlist with the RTL"; \
+	  rm -f $$eq/result.txt $$eq/in/ref.v* && cp $$netlist $$eq/in/net.v; \
+	  set -f; . $(abspath $(SYNTH_OUT))/flow.env; \
+	  gatesyn ref --top $$top $$(for lib in $$WC_LIB_FILES; do printf -- '--lib %s ' $$lib; done) \
+	    -o $$eq/in/ref.v --findings $$eq/in/findings.txt -D BHR_USE_MACROS \
+	    $(addprefix -G ,$(call pnr_params,$*)) -f $(call synth_f,$*) > $$eq/ref.log 2>&1 \
+	  || { tail -5 $$eq/ref.log; echo "pnr $*: equivalence failed, no reference"; \
+	    echo "failed, no reference" > $$eq/result.txt; exit 1; }; \
+	  { echo "input_paths:"; \
+	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	    echo "verilog_design1_top: '$$top'"; \
+	    echo "verilog_design2_top: '$$top'"; \
+	    echo "liberty_files: [$$(for lib in $$WC_LIB_FILES; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+	    echo "mode: replace"; \
+	    echo "golden_x: free"; \
+	    echo "coarse_cells: true"; \
+	    echo "clock: ['clk']"; \
+	    echo "hints: ['in/stages']"; \
+	    echo "budget_wall_s: $(EQ_WALL_S)"; \
+	    echo "threads: $(EQ_THREADS)"; } > $$eq/job.yaml; \
+	  start=$$(date +%s); status=0; \
+	  (cd $$eq && eqcheck --config job.yaml > eq.log 2>&1) || status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$status = 0 ]; then echo "equivalent ($$seconds s)" > $$eq/result.txt; \
+	  else echo "failed, exit $$status ($$seconds s)" > $$eq/result.txt; tail -5 $$eq/eq.log; fi; \
+	  echo "pnr $*: equivalence $$(cat $$eq/result.txt)"; exit $$status

@@ -2,7 +2,7 @@
 
 # Read the options, each a name and a value
 set options [dict create param {} define {} lib {} dont_use {} threads 1 tech_lef {} lef {} rc {} \
-  memory_max_bits 4096]
+  memory_max_bits 4096 stages {}]
 foreach {name value} $argv {
   set key [string trimleft $name -]
   if {$key in {param define lib dont_use}} {
@@ -111,7 +111,11 @@ read_sdc [dict get $options sdc]
 
 # Build the netlist
 puts "synth $top: synthesizing"
-synthesize
+if {[dict get $options stages] ne {}} {
+  synthesize -stages [dict get $options stages]
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 report_results
 
