@@ -100,7 +100,7 @@ pnr_flow = $(FLOW_MAKE) WORK_HOME=$(call pnr_home,$(1)) FLOW_VARIANT=$(1) \
 
 .PHONY: pnr-% pnr-synth-% pnr-layout-% pnr-eq-%
 
-pnr:
+pnr: $(SYNTH_OUT)/flow.env
 	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	  echo; $(PNR_SUMMARY) --build $(PNR_OUT) $(foreach unit,$(PNR_UNITS),$(unit):$(call synth_top,$(unit))) \
 	    || status=1; \
@@ -108,12 +108,12 @@ pnr:
 	    "$$(cat $(PNR_OUT)/$$unit/eq/result.txt 2>/dev/null || echo not run)"; done; \
 	  exit $$status
 
-pnr-eq:
+pnr-eq: $(SYNTH_OUT)/flow.env
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-eq-,$(PNR_UNITS))
 
 # Synthesis, layout, figures and equivalence of one unit; the equivalence runs on a routed netlist
 # even where the figures fail
-pnr-%:
+pnr-%: $(SYNTH_OUT)/flow.env
 	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$*
 	@status=0; $(PNR_SUMMARY) --build $(PNR_OUT) $*:$(call synth_top,$*) || status=1; \
 	  $(MAKE) --no-print-directory pnr-eq-$* || status=1; \
