@@ -18,6 +18,10 @@ export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
 export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
 export MACRO_PLACE_HALO = 2 2
 
+# The sort-only hit unit has 9,619 port bits on 833 square micrometres of cells, so its die is sized
+# for the pins
+hit_sort_CORE_UTILIZATION = 5
+
 # Place a pin on every track, because units have more ports than their area gives room for
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
