@@ -50,14 +50,17 @@ synth:
 	  $(foreach build,$(ABSENT_BUILDS),echo "synth: build $(build) skipped, $($(build)_LINT_F) does not exist yet";) \
 	  exit $$status
 
+# Write the settings through a file of this run's own, because layouts that start together may both
+# find them out of date
 $(SYNTH_OUT)/flow.env: $(FLOW_CONFIG)
 	@mkdir -p $(@D)
 	@echo "synth: reading the slow-corner settings of the flow's platform"
-	@$(FLOW_MAKE) -s $(addprefix print-,$(SYNTH_FLOW_VARIABLES)) \
-	  | sed -E "s/^([A-Z_]+): (.*)$$/\1='\2'/" > $@.new
-	@for name in $(SYNTH_FLOW_VARIABLES); do \
-	  grep -q "^$$name='.\+'" $@.new || { echo "synth: the flow gave no $$name"; exit 1; }; done
-	@mv $@.new $@
+	@new=$@.$$$$; $(FLOW_MAKE) -s $(addprefix print-,$(SYNTH_FLOW_VARIABLES)) \
+	  | sed -E "s/^([A-Z_]+): (.*)$$/\1='\2'/" > $$new; \
+	  for name in $(SYNTH_FLOW_VARIABLES); do \
+	    grep -q "^$$name='.\+'" $$new || { echo "synth: the flow gave no $$name"; rm -f $$new; exit 1; }; \
+	  done; \
+	  mv $$new $@
 
 synth-%: $(SYNTH_OUT)/flow.env
 	@if [ -z "$(call synth_f,$*)" ]; then echo "synth $*: no file list"; exit 1; fi
