@@ -14,6 +14,10 @@ set top_input_names {}
 if {[info exists ::env(SDC_TOP_INPUTS)]} {
   set top_input_names $::env(SDC_TOP_INPUTS)
 }
+set feed_through 250
+if {[info exists ::env(SDC_FEED_THROUGH)]} {
+  set feed_through $::env(SDC_FEED_THROUGH)
+}
 
 # Port budgets of the top: logic outside the block takes 60% of the cycle, so a port path keeps 40%.
 # A unit may have no reset port (the FP32 library).
@@ -36,7 +40,6 @@ if {[llength $reset_port] > 0} {
 if {$unit_budgets} {
   set unit_output_max [expr {$clock_period - 950}]
   set unit_input_max 1000
-  set feed_through 250
   set top_ports {}
   if {[llength $top_input_names] > 0} {
     set top_ports [get_ports -quiet $top_input_names]
@@ -48,9 +51,9 @@ if {$unit_budgets} {
     set_input_delay -max $unit_input_max -clock clk $unit_inputs
   }
 
-  # A feed-through from an input to an output gets 250 ps inside the unit, because the units on
-  # either side of it keep the rest of the cycle. The limit counts the input and output delays and
-  # the uncertainty, which the timer adds to the path.
+  # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
+  # because the units on either side of it keep the rest of the cycle. The limit counts the input and
+  # output delays and the uncertainty, which the timer adds to the path.
   if {[llength $unit_inputs] > 0} {
     set_max_delay -from $unit_inputs -to [all_outputs] \
       [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]

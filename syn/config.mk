@@ -13,6 +13,10 @@ bhr_hit_lint_TOP_INPUTS = hit_ready cand_ready verdict_valid verdict_data
 bhr_mem_lint_TOP_INPUTS = m_axi_*
 export SDC_TOP_INPUTS = $($(DESIGN_NAME)_TOP_INPUTS)
 
+# Feed-through limit, tighter in the traversal scheduler, whose one feed-through has its own budget
+bhr_sched_lint_FEED_THROUGH = 200
+export SDC_FEED_THROUGH = $(or $($(DESIGN_NAME)_FEED_THROUGH),250)
+
 # Floorplan, with a unit's own figures where it has them (the flow variant is the unit)
 export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
 export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
