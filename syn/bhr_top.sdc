@@ -51,6 +51,16 @@ if {$unit_budgets} {
     set_input_delay -max $unit_input_max -clock clk $unit_inputs
   }
 
+  # An input from another unit is launched by a register on the same clock tree, so its earliest
+  # arrival counts from the clock at a register of this unit and not from the clock port. Without
+  # this, every such input needs hold buffers for the whole insertion delay of the tree. Only layout
+  # sets SDC_HOLD_FROM_TREE, because synthesis times setup alone.
+  set clock_pins [all_registers -clock_pins]
+  if {[info exists ::env(SDC_HOLD_FROM_TREE)] && $::env(SDC_HOLD_FROM_TREE) eq "1"
+      && [llength $unit_inputs] > 0 && [llength $clock_pins] > 0} {
+    set_input_delay -min $io_min -clock clk -reference_pin [lindex $clock_pins 0] $unit_inputs
+  }
+
   # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
   # because the units on either side of it keep the rest of the cycle. The limit counts the input and
   # output delays and the uncertainty, which the timer adds to the path.
