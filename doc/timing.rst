@@ -80,6 +80,21 @@ of such a path inside the unit is its arrival at the endpoint less the 1,500 ps 
 around a feed-through keep their side of the budget is checked only by synthesis of a whole build, where
 these paths lie between registers.
 
+Layout applies these budgets to the unit ports. The flow's configuration sets ``SDC_UNIT`` for every design
+but ``bhr_top``, and the constraints then time each unit output as due 1,550 ps before the edge, each input
+from another unit as arriving at 1,000 ps, and each feed-through with a ``set_max_delay`` that leaves it
+250 ps inside the unit. The limit of ``set_max_delay`` is the sum of the input delay, the 250 ps, the output
+delay and the uncertainty, because the timer adds the port delays and the uncertainty to such a path. A unit
+input that is also a port of the top (the ray intake of the key generator, the APB port of the context
+manager, the readies and the verdict port of the hit unit and the AXI inputs of the memory port) keeps the
+top's arrival of 1,500 ps, and ``SDC_TOP_INPUTS`` lists these ports for each harness. ``rst_n`` keeps its
+arrival of 500 ps, so a path from the reset to a unit output has 400 ps. The minimum delays are 50 ps on
+every port. In layout, the minimum delay of an input from another unit counts from the clock's arrival at a
+register of the unit (``-reference_pin``), because the register that launches it sits on the same clock
+tree. Timed from the clock port, every such input would need hold buffers for the whole insertion delay
+of the tree. Inputs that are ports of the top and ``rst_n`` count from the clock port. Synthesis for layout reads the same settings, while ``make synth-<unit>`` times every unit with
+the top's budget.
+
 The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
 and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
 1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
@@ -87,7 +102,8 @@ one path from an input to an output is ``head_count`` to ``take``: a 5-bit compa
 registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
 163 ps with the port's buffer. The scheduler's budget for that path is 200 ps, so the bin
 manager must produce ``head_count`` from its registers and take ``take`` into its registers within the
-other 2,250 ps, less the uncertainty.
+other 2,250 ps, less the uncertainty. Layout gives the scheduler's feed-through this 200 ps limit
+(``SDC_FEED_THROUGH``).
 
 Slack figures
 -------------
