@@ -45,5 +45,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with 10 ps to spare, because no repair follows detailed routing
+export HOLD_SLACK_MARGIN = 10
+
 # Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
