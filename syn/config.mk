@@ -23,7 +23,10 @@ export SDC_FEED_THROUGH = $(or $($(DESIGN_NAME)_FEED_THROUGH),250)
 # Floorplan, with a unit's own figures where it has them (the flow variant is the unit)
 export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
 export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
-export MACRO_PLACE_HALO = 2 2
+
+# Keep 10 um beside each macro, because the macros' pins lie along their vertical edges, and two pin
+# edges that face each other across a channel of 2 um halos left the router with spacing violations
+export MACRO_PLACE_HALO = 10 4
 
 # The sort-only hit unit has 9,619 port bits on 833 square micrometres of cells, so its die is sized
 # for the pins
