@@ -24,8 +24,8 @@ export SDC_FEED_THROUGH = $(or $($(DESIGN_NAME)_FEED_THROUGH),250)
 export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
 export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
 
-# Keep 10 um beside each macro, because the macros' pins lie along their vertical edges, and two pin
-# edges that face each other across a channel of 2 um halos left the router with spacing violations
+# Keep 10 um beside the vertical edges of each macro, along which its pins lie, so that the wires to
+# them have room
 export MACRO_PLACE_HALO = 10 4
 
 # The sort-only hit unit has 9,619 port bits on 833 square micrometres of cells, so its die is sized
