@@ -101,8 +101,6 @@ pnr_flow = $(FLOW_MAKE) WORK_HOME=$(call pnr_home,$(1)) FLOW_VARIANT=$(1) \
   DESIGN_NAME=$(call synth_top,$(1)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
   SYNTH_NETLIST_FILES=$(call pnr_home,$(1))/synth/$(call synth_top,$(1)).v
 
-.PHONY: pnr-% pnr-synth-% pnr-layout-% pnr-eq-%
-
 pnr: $(SYNTH_OUT)/flow.env
 	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
 	  echo; $(PNR_SUMMARY) --build $(PNR_OUT) $(foreach unit,$(PNR_UNITS),$(unit):$(call synth_top,$(unit))) \
@@ -114,11 +112,12 @@ pnr: $(SYNTH_OUT)/flow.env
 pnr-eq: $(SYNTH_OUT)/flow.env
 	@$(MAKE) --no-print-directory -k $(addprefix pnr-eq-,$(PNR_UNITS))
 
-# Synthesis, layout, figures and equivalence of one unit; the equivalence runs on a routed netlist
-# even where the figures fail
+# Synthesis, layout, figures and equivalence of one unit. The proof runs on any routed netlist that the
+# flow wrote, also where the flow stopped later or the figures fail.
 pnr-%: $(SYNTH_OUT)/flow.env
-	@$(MAKE) --no-print-directory pnr-synth-$* pnr-layout-$*
-	@status=0; $(PNR_SUMMARY) --build $(PNR_OUT) $*:$(call synth_top,$*) || status=1; \
+	@$(MAKE) --no-print-directory pnr-synth-$*
+	@status=0; $(MAKE) --no-print-directory pnr-layout-$* || status=1; \
+	  $(PNR_SUMMARY) --build $(PNR_OUT) $*:$(call synth_top,$*) || status=1; \
 	  $(MAKE) --no-print-directory pnr-eq-$* || status=1; \
 	  if [ $$status = 0 ]; then echo "pnr $*: passed"; else echo "pnr $*: failed"; fi; exit $$status
 
