@@ -572,44 +572,199 @@ write ports). ``memories.rpt`` of each target lists every memory that synthesis 
 Layout
 ------
 
-``make pnr`` takes one unit, ``PNR_UNIT`` (``fp_add`` by default, the FP32 adder ``bhr_fp_add`` with its
-own ports), from its synthesized netlist through the OpenROAD flow with ``syn/config.mk`` and the same
-constraints, to a routed GDS. The flow times the slow (WC) and fast (BC) corners. Its results are placed in
-``build/syn/pnr/<unit>``. The run fails on negative setup or hold slack or on a router DRC violation.
+``make pnr`` lays out every unit of ``make help``'s lint list but the shared primitives and the FP32
+library, each through its lint harness, from one configuration (``syn/config.mk``) and the shared
+constraints with the unit budgets (see Unit budgets). Each unit is synthesized again with these budgets,
+taken through the stock OpenROAD flow to a routed GDS, and its routed netlist is proved equal to its RTL.
+``make pnr-<unit>`` does the same for one unit, such as ``make pnr-ctx``, and ``make pnr-fp_add`` still
+lays out the FP32 adder on its own. The flow's folders are placed in ``build/syn/pnr/<unit>``, and
+``tools/README.rst`` lists the steps.
 
-Only the adder has been laid out from the present RTL, by ``make pnr`` (1 min 16 s with ``JOBS=2``):
+A unit passes when every signal net is routed, the router reports no DRC violation, the worst setup slack
+at the slow corner (WC) and the worst hold slack at the fast corner (BC) after the clock tree are not
+negative at 2,500 ps with 50 ps of uncertainty, and the equivalence proof ends with a pass. The figures
+come from ``syn/pnr_summary.py``, which reads the flow's metrics and the corner report that
+``syn/corner_report.tcl`` writes after the flow's final report. A missing report or figure fails the unit.
+
+Settings
+~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - ``bhr_fp_add``
-   * - Cells after synthesis
-     - 1,038
-   * - Area of cells after layout, utilization
-     - 166 square micrometres, 50%
-   * - Setup slack by synthesis: own, netlist, netlist register to register
-     - 15 ps, -40 ps, 403 ps
-   * - Worst setup slack after layout, slow corner
-     - 92 ps (an input port to the alignment stage)
-   * - Register-to-register setup slack after layout, slow corner
-     - 646 ps
-   * - Worst hold slack after layout, fast corner
-     - 7 ps
-   * - Router DRC violations, antenna violations
-     - 0, 0
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORE_UTILIZATION``
+     - 40%, and 5% for ``hit_sort``
+     - The sort-only hit unit has 9,619 port bits on 833 square micrometres of cells, so its die is sized
+       for the pins.
+   * - ``PLACE_PINS_ARGS``
+     - a pin on every track
+     - The units have more port bits than a pin on every second track gives room for at 40%.
+   * - ``MACRO_PLACE_HALO``
+     - 10 um left and right, 4 um above and below
+     - The macros' pins lie along their vertical edges. The wider halo did not clear the router's
+       violations at those pins (see Results).
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - No hold repair follows detailed routing.
+   * - ``NUM_CORES``
+     - 4 (``PNR_CORES``)
+     - Two layouts run at a time (``PNR_JOBS``).
+
+Results
+~~~~~~~
+
+The layouts below were run on the RTL of commit ``618e4f2`` with the settings above, two at a time on four
+cores each, on a machine shared with other work. Cells are those of the routed netlist without fill cells,
+area is that of the cells and macros in square micrometres, and slacks are in ps. "Routed" is "all" when
+no signal net is left without wire. Each row was measured by the ``make`` target in its second column.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Target
+     - Size
+     - Cells after synthesis
+     - Cells after layout
+     - Area, utilization
+     - WC setup WNS
+     - BC hold WNS
+     - Router DRC violations
+     - Routed
+     - Equivalence
+   * - Context manager, both builds
+     - ``make pnr-ctx``
+     - full
+     - 41,833
+     - 63,588
+     - 7,727, 52%
+     - 81.0
+     - 6.3
+     - 0
+     - all
+     - passed (238 s)
+   * - Key generator, both builds
+     - ``make pnr-key``
+     - full
+     - 59,860
+     - 96,880
+     - 13,267, 51%
+     - 3.7
+     - 3.6
+     - 0
+     - all
+     - passed (241 s)
+   * - Ray setup
+     - ``make pnr-setup``
+     - full
+     - 39,042
+     - 54,256
+     - 6,762, 48%
+     - 594.1
+     - 8.9
+     - 0
+     - all
+     - passed (271 s)
+   * - Instance transformer
+     - ``make pnr-inst``
+     - full
+     - 78,748
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 1,126 (76 shorts)
+     - not reported
+     - passed (137 s)
+   * - Hit unit, full build
+     - ``make pnr-hit_full``
+     - full
+     - 75,492
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 2,725 (196 shorts)
+     - not reported
+     - passed (165 s)
+   * - Hit unit, sort-only build
+     - ``make pnr-hit_sort``
+     - full
+     - 9,814
+     - 13,435
+     - 767, 5%
+     - 120.9
+     - 10.0
+     - 0
+     - all
+     - passed (31 s)
+   * - Memory port, full build
+     - ``make pnr-mem_full``
+     - full
+     - 2,973
+     - 5,774
+     - 590, 60%
+     - 132.2
+     - 10.1
+     - 0
+     - all
+     - passed (28 s)
+   * - Memory port, sort-only build
+     - ``make pnr-mem_sort``
+     - full
+     - 11,684
+     - not reported
+     - not reported
+     - not reported
+     - not reported
+     - 381 (97 shorts)
+     - not reported
+     - passed (25 s)
+
+The five units that complete the flow meet setup at the slow corner and hold at the fast corner, and
+their routed netlists are proved equal to the RTL. The worst setup paths are feed-throughs in ``key``
+(``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to ``source_ready``) and
+``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to the context's gap
+register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multiplier stage to an output in ``setup``. The
+worst hold paths are between registers, most of them from a register to itself through its enable.
+
+Three units fail. In each, the router leaves spacing violations and shorts on M4, and every one of them
+lies at the edge of a ``fakeregfile_128x64`` macro (4 in ``mem_sort``, 20 in ``hit_full`` and 8 in
+``inst``). The flow's parasitic extraction then refuses the shorts, so the final report, the corner
+report and the figures after routing are missing, and the summary fails these units. Their routed netlists,
+which the flow writes before the extraction, are proved equal to the RTL. The macro's pins are
+0.024 um wide at its edge, and its M4 power stripes start 0.024 um from their inner ends (0.072 um in
+``fakeregfile_32x46``, whose 18 macros in ``key`` and 12 in ``inst`` routed with no violation). About
+three quarters of the violations pair a signal wire with ``VDD`` or ``VSS``, and the rest pair two signal
+wires at the same pins. The violations stay with either halo: an
+earlier run of ``mem_sort`` with ``MACRO_PLACE_HALO = 2 2`` ended with 321 violations, 48.0 ps of setup
+slack at WC, 2.6 ps of hold slack at BC and a passing proof, and the run above with the wider halo ended with
+381. A fix needs the RAM wrapper to tile with another macro, or a corrected abstract of this one.
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The six largest units were not laid out: the bin manager in both builds (``bin_full``, 171,051 cells,
+and ``bin_sort``, 434,849), the traversal scheduler (``sched``, 268,686), the node cache (``ncache``,
+111,690), the box tester (``box``, 178,600) and the triangle tester (``tri``, 120,948). The layouts ran on a
+machine shared with other work, where a unit of 40,000 to 100,000 cells took 8 to 20 minutes of layout, and
+the time available ended before these units. Layouts of ``ncache`` and ``tri`` were started and stopped before
+placement. Each of the six holds ``fakeregfile_128x64`` macros (see Arrays), so each is expected to fail
+routing as above until that is fixed. No unit was laid out at a reduced size. Only the bin manager's harness
+takes size parameters (``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives them to layout).
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
 therefore not fully covered.
 
-The ray setup was laid out once with an earlier FP32 library (``make pnr PNR_UNIT=setup``), and its
-figures no longer apply. No other unit and neither build has been laid out, so routing with no DRC
-violation and no negative slack at both corners is shown for the adder alone.
-
 What was not run
 ----------------
 
-- Layout of either build, and of any unit but the FP32 adder, at full or reduced size.
-- Equivalence of a netlist with its RTL, and simulation of a netlist.
+- Layout of either build, and of the units listed under Units not laid out. No unit was laid out at a
+  reduced size.
+- Simulation of a netlist, the synthesized top-level test and the check that a netlist started from X
+  leaves reset with every control output known.
 - Hold timing in synthesis, which times setup only.

@@ -80,13 +80,16 @@ software is `include/bhr_regs.h`.
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 5 of 14; 3 fail router DRC, 6 not laid out | `make pnr` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
 The full build has 1,047,151 cells, 195,597 registers and 205 macros in 219,424 um2, the sort-only build
 493,604 cells, 68,631 registers and 45 macros in 115,311 um2. On the written netlist the full build misses
 400 MHz by 6 ps and the sort-only build by 21 ps, and synthesis's own layout estimate meets it in the
-sort-only build and misses it by 8 ps in the full build. One unit, the FP32 adder, was placed and routed with
-no violations (`make pnr`).
+sort-only build and misses it by 8 ps in the full build. `make pnr` lays out each unit on its own, with the
+unit budgets on its ports, and proves each routed netlist equal to its RTL. Five of the fourteen units pass (the context manager, the key
+generator, the ray setup, the sort-only hit unit and the full build's memory port), three fail in the router
+at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, Layout).
 
 ## Known issues
 
@@ -112,7 +115,11 @@ no violations (`make pnr`).
   had not yet written to the store. Such rays join a list after the flush and leave at their age limit.
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
-- Only one small unit has been placed and routed; neither build has a layout.
+- Layout passes for five of the fourteen units (`make pnr`). In the sort-only memory port, the full build's
+  hit unit and the instance transformer the router leaves spacing violations and shorts at the edge pins of
+  every `fakeregfile_128x64` macro, whose power stripes start 0.024 um from the pins' inner ends. The bin manager,
+  scheduler, node cache, box tester and triangle tester were not laid out in the time available, and all of
+  them hold that macro. Neither build has a layout, and no netlist has been simulated.
 - `.ci/run` took 42 minutes on a loaded eight-core machine, past its half-hour aim: about 12 minutes for
   the first stage, then 4 for `make perf`, 14 for `make coverage`, 2 for `make formal` and 13 for
   `make mutants`.
