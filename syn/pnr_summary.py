@@ -73,6 +73,15 @@ def unit_figures(build, unit, design):
     }
 
 
+def route_note(build, unit, design):
+    route_path = build / unit / "logs" / PLATFORM / design / unit / "5_2_route.json"
+    try:
+        drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+    except ReportError:
+        return ""
+    return f" (the router left {drc:.0f} DRC violations)"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, type=Path, help="folder of the unit layouts")
@@ -87,7 +96,7 @@ def main():
         try:
             figures = unit_figures(arguments.build, unit, design)
         except ReportError as error:
-            print(f"{unit:<10} failed: {error}")
+            print(f"{unit:<10} failed: {error}{route_note(arguments.build, unit, design)}")
             failed = True
             continue
         passed = (figures["setup_wns"] >= 0 and figures["hold_wns"] >= 0
