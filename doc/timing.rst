@@ -576,8 +576,8 @@ Layout
 library, each through its lint harness, from one configuration (``syn/config.mk``) and the shared
 constraints with the unit budgets (see Unit budgets). Each unit is synthesized again with these budgets,
 taken through the stock OpenROAD flow to a routed GDS, and its routed netlist is proved equal to its RTL.
-``make pnr-<unit>`` does the same for one unit, such as ``make pnr-ctx``, and ``make pnr-fp_add`` still
-lays out the FP32 adder on its own. The flow's folders are placed in ``build/syn/pnr/<unit>``, and
+``make pnr-<unit>`` does the same for one unit, such as ``make pnr-ctx``. ``make pnr-fp_add`` takes the
+FP32 adder on its own through the same steps, but it was not run with the present settings. The flow's folders are placed in ``build/syn/pnr/<unit>``, and
 ``tools/README.rst`` lists the steps.
 
 A unit passes when every signal net is routed, the router reports no DRC violation, the worst setup slack
