@@ -5,10 +5,35 @@ export DESIGN_NAME ?= bhr_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))bhr_top.sdc
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+# Unit budgets for every design but the top, and the unit inputs that are ports of the top
+export SDC_UNIT = $(if $(filter bhr_top,$(DESIGN_NAME)),0,1)
+bhr_key_lint_TOP_INPUTS = ray_valid ray_data
+bhr_ctx_lint_TOP_INPUTS = psel penable pwrite paddr pwdata pstrb pprot
+bhr_hit_lint_TOP_INPUTS = hit_ready cand_ready verdict_valid verdict_data
+bhr_mem_lint_TOP_INPUTS = m_axi_*
+export SDC_TOP_INPUTS = $($(DESIGN_NAME)_TOP_INPUTS)
+
+# Hold of the inputs from other units, counted from the clock at a register of the unit
+export SDC_HOLD_FROM_TREE = 1
+
+# Feed-through limit, tighter in the traversal scheduler, whose one feed-through has its own budget
+bhr_sched_lint_FEED_THROUGH = 200
+export SDC_FEED_THROUGH = $(or $($(DESIGN_NAME)_FEED_THROUGH),250)
+
+# Floorplan, with a unit's own figures where it has them (the flow variant is the unit)
+export CORE_UTILIZATION ?= $(or $($(FLOW_VARIANT)_CORE_UTILIZATION),40)
+export PLACE_DENSITY ?= $(or $($(FLOW_VARIANT)_PLACE_DENSITY),0.60)
+
+# Keep 10 um beside the vertical edges of each macro, along which its pins lie, so that the wires to
+# them have room
+export MACRO_PLACE_HALO = 10 4
+
+# The sort-only hit unit has 9,619 port bits on 833 square micrometres of cells, so its die is sized
+# for the pins
+hit_sort_CORE_UTILIZATION = 5
+
+# Place a pin on every track, because units have more ports than their area gives room for
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Macros of the RAM wrappers, which have no GDS in the platform
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
@@ -22,3 +47,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Repair hold with 10 ps to spare, because no repair follows detailed routing
+export HOLD_SLACK_MARGIN = 10
+
+# Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
