@@ -4,11 +4,12 @@ Timing and area
 Bharal-RTU is synthesized for ASAP7 at 400 MHz, a period of 2,500 ps, and timed for setup at the slow
 corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every array over 4,096 bits on
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
-flow's 4,096-bit memory limit, with 205 macros in the full build and 45 in the sort-only build.
+flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
 
-Both builds meet 400 MHz by every figure of synthesis. The netlists as written have 145 ps to spare in the
-full build and 131 ps in the sort-only build, and synthesis's own figure 23 ps and 6 ps. Neither build has
-been laid out. The paths that missed the clock before are listed below.
+Both builds meet 400 MHz by every figure of synthesis, with little to spare. The netlists as written have
+6 ps to spare in the full build and 96 ps in the sort-only build, and synthesis's own figure 41 ps and 1 ps.
+Neither build has been laid out. The unit run of the traversal scheduler fails between registers on the
+netlist as written (see Units). The paths that missed the clock before are listed below.
 
 Running synthesis
 -----------------
@@ -98,7 +99,7 @@ and drives every output from a register through at most a few gates. Its inputs 
 1,000 ps before the edge, and its outputs are valid 1,000 ps after it, as the shared constraints assume. The
 one path from an input to an output is ``head_count`` to ``take``: a 5-bit comparison with the offer
 registered in the previous cycle and two ANDs, which the layout estimate of ``make synth-sched`` puts at
-163 ps with the port's buffer. The scheduler's budget for that path is 200 ps, so the bin
+172 ps with the port's buffer. The scheduler's budget for that path is 200 ps, so the bin
 manager must produce ``head_count`` from its registers and take ``take`` into its registers within the
 other 2,250 ps, less the uncertainty. Layout gives the scheduler's feed-through this 200 ps limit
 (``SDC_FEED_THROUGH``).
@@ -122,8 +123,9 @@ of the netlist failures below may close in layout, but that was seen on two smal
 Whole builds
 ------------
 
-Slacks are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are
-flops and do not count the macros.
+Both builds were synthesized on the RTL of commit ``2d37136`` with ``SYNTH_THREADS=4``, one after the other,
+on a machine shared with other work. Slacks are in ps at the slow corner. Area is in square micrometres and
+counts the macros. Registers are flops and do not count the macros.
 
 .. list-table::
    :header-rows: 1
@@ -135,29 +137,29 @@ flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,052,104
-     - 494,065
+     - 1,055,307
+     - 495,097
    * - Registers
-     - 196,124
-     - 68,764
+     - 196,838
+     - 69,209
    * - Macros
-     - 205
+     - 221
      - 45
    * - Area
-     - 219,988
-     - 115,279
+     - 224,755
+     - 115,757
    * - Worst slack, synthesis's own
-     - 23
-     - 6
+     - 41
+     - 1
    * - Estimate, register to register
-     - 37
-     - 25
+     - 41
+     - 3
    * - Netlist, worst slack
-     - 145
-     - 131
+     - 6
+     - 96
    * - Netlist, register to register
-     - 145
-     - 133
+     - 6
+     - 130
    * - Failing endpoints, in all and between registers
      - 0, 0
      - 0, 0
@@ -171,12 +173,52 @@ the bin manager and the node cache gave -131, +6, -90 and -6 ps on the netlist a
 different place, and two runs of the sort-only build gave +28 and -21 ps. The table gives the run of the
 present RTL.
 
+.. list-table:: Latest paths of the whole builds
+   :header-rows: 1
+
+   * - Build and figure
+     - Start point
+     - End point
+     - Slack
+   * - Full build, netlist as written
+     - ``g_traversal.u_box.u_slab.g_place_child[0].g_place_axis[1].u_lo.s1_sub``
+     - ``g_traversal.u_box.u_slab.g_place_child[0].g_place_axis[1].u_hi.s2_shift[3]``
+     - 6
+   * - Full build, estimate
+     - ``u_hit.g_traversal.u_cand.u_info_ram.g_macro.g_rows.read_row_q``
+     - ``u_hit.g_traversal.u_update.closest_t_q[92][17]``
+     - 41
+   * - Full build, estimate, reset
+     - the reset register ``rst_n_q``, and ``rst_n``
+     - ``ray_ready``, and ``m_axi_arvalid``
+     - 55, and 63
+   * - Sort-only build, estimate
+     - the reset register ``rst_n_q``
+     - ``ray_ready``
+     - 1
+   * - Sort-only build, estimate, register to register
+     - ``u_bin.u_lists.pick_list_q[3]``
+     - ``u_bin.u_lists.u_order.live[50]``
+     - 3
+   * - Sort-only build, netlist as written, register to register
+     - ``u_ctx.g_ctx[2].u_context.ring_q[36]``
+     - ``u_mem.g_writer.u_writer.next_addr_q[119]``
+     - 130
+
+The worst path of the sort-only netlist (96 ps) is a port path, which the reports of a run without a failing
+endpoint do not name.
+
 Units
 -----
 
 Each row was measured by the ``make`` target in its second column. ``make synth`` runs every one of them
 and both builds, in about 25 minutes with 3 threads and three targets at a time. Slacks are in ps, and area
 is in square micrometres. A unit's worst slack is mostly that of a port path (see below).
+
+The scheduler and box tester rows were measured on commit ``2d37136`` with ``SYNTH_THREADS=4``. The other
+rows were measured before the last changes to the key generator (face coordinates in the sort key), the hit
+unit and the bin manager (the verdict release bound and flush coverage), the node cache, the packet writer
+and the reset paths of the top, and were not run again on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -249,15 +291,15 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 21, 0
    * - Traversal scheduler
      - ``make synth-sched``
-     - 264,403
+     - 264,465
      - 53,569
      - 64
-     - 55,084
-     - -112
-     - 104
-     - -634
-     - 73
-     - 12, 0
+     - 55,086
+     - -120
+     - 148
+     - -650
+     - -174
+     - 1,061, 1,056
    * - Node cache
      - ``make synth-ncache``
      - 111,459
@@ -271,14 +313,14 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 0, 0
    * - Box tester
      - ``make synth-box``
-     - 178,600
+     - 178,085
      - 26,311
      - 28
-     - 29,522
-     - 28
-     - 146
-     - 267
-     - 267
+     - 29,490
+     - 14
+     - 145
+     - 259
+     - 259
      - 0, 0
    * - Triangle tester
      - ``make synth-tri``
@@ -369,13 +411,22 @@ is in square micrometres. A unit's worst slack is mostly that of a port path (se
      - 431
      - 140, 0
 
-No unit fails between registers. Every failing endpoint of a unit run is a port path, timed with the top's
-budget as Constraints explains.
+One unit run fails between registers. The netlist of ``make synth-sched`` misses the clock at 1,056
+endpoints, all of them bits 51 to 56 of the slot state ``u_sched.state[*]`` of the 256 slots, from one start
+point, the refill's slot register ``u_sched.u_refill.hold_slot[5]``. The worst slack is -174 ps (to
+``u_sched.state[11][56]``). The path runs through the refill's slot write (``slot_write`` of
+``bhr_sched_refill``) to the update of every slot. Nets of high fan-out take over a third of it: an ``INVx1``
+that drives 26 pins (489 ps), and an ``INVx1`` that drives 37 with a ``BUFx24`` after it that drives 220
+(434 ps). The layout estimate of the same run meets the clock between registers with 148 ps, and the full
+build's run has no failing endpoint, so the path may close in layout, but it counts as failing here. Every
+other failing endpoint of a unit run is a port path, timed with the top's budget as Constraints explains.
 
 Paths that missed the clock
 ---------------------------
 
-Three paths missed the clock in the runs before the present RTL. The table gives their slack then and now.
+Three paths missed the clock in earlier runs. The table gives their slack then and in the runs of
+``make synth-full`` and ``make synth-sort`` on commit ``2d37136``. The unit figures in the table were
+measured before the later retiming of the node cache and the packet writer, and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -388,20 +439,20 @@ Three paths missed the clock in the runs before the present RTL. The table gives
        ``compare_op`` through the tag compare, the choice of the way and the decode of the set to the valid
        bits ``valid[set][way][context]``
      - -6 ps at 512 endpoints
-     - no failing endpoint, worst path of the build elsewhere at 145 ps; ``make synth-ncache`` 93 ps between
+     - no failing endpoint, worst path of the build elsewhere at 6 ps; ``make synth-ncache`` 93 ps between
        registers (65 before)
      - The install registers its set, way and bits and writes them a cycle later. The compare stage forwards
        that write to a lookup of the same set, so every lookup sees the same bits as before.
    * - Full build, synthesis's estimate: ``rst_n`` to ``m_axi_rready``, ``ray_ready`` and ``m_axi_arvalid``,
        through the reset's buffer tree and the gate that holds each port low
      - -8 ps at 3 endpoints
-     - 23 ps (``rst_n`` to ``m_axi_rready``), the latest path of the build
+     - 63 ps (``rst_n`` to ``m_axi_arvalid``)
      - The units are reset from a registered copy of ``rst_n``, and ``rst_n`` itself drives only that flop
        and one AND gate in front of each port control.
    * - Sort-only build, netlist as written (``make synth-sort``): ``issue_ptr`` of the packet writer to its
        room register ``room1_q``, through a subtraction of ring pointers and the test against the entry mask
      - -21 ps at 1 endpoint
-     - no failing endpoint, worst path of the build elsewhere at 131 ps; ``make synth-mem_sort`` 534 ps
+     - no failing endpoint, worst path of the build elsewhere at 96 ps; ``make synth-mem_sort`` 534 ps
        between registers (131 before)
      - The differences of the issue and completion pointers from ``cfg.ring_rptr`` are registered a cycle
        earlier, and the room registers add the last start to the one a registered rewind selects.
@@ -412,10 +463,10 @@ which ``rst_n`` is low, and from the constraint that times ``rst_n`` as arriving
 into the reset logic of every flop, so ``rst_n`` again reached the ports through the reset tree and two
 gates, and the estimate gave -15 ps from ``rst_n`` to ``verdict_ready`` in the full build. With the units
 on the registered copy alone, ``rst_n`` passes the port's buffer, two inverters and the gate of the port
-(23 ps to spare in the full build, 169 ps in the sort-only build). The paths from the reset register
-through the units' reset tree and their own port gates take the place of the old ones. They have 42 ps to
-spare in the full build (``cand_valid``, ``verdict_ready``) and 6 ps in the sort-only build (``pready``,
-``irq``), where they are the latest paths of the build.
+(63 ps to spare in the full build, ``m_axi_arvalid``). The paths from the reset register through the units'
+reset tree and their own port gates take the place of the old ones. They have 55 ps to spare in the full
+build and 1 ps in the sort-only build, in both to ``ray_ready``, and in the sort-only build they are the
+latest path of the build.
 
 The port paths of the unit runs are within the unit budgets. The table gives the worst of each and the delay
 inside the unit.
@@ -463,10 +514,10 @@ inside the unit.
      - -715
      - 165 ps
    * - sched
-     - ``head_count`` to ``take`` (feed-through), and ``pkt_valid`` to the admission's shared room and
-       order count (input to register, -106 ps, inside its budget by the 500 ps above)
-     - -634
-     - 84 ps
+     - ``head_count`` to ``take`` (feed-through), and ``pkt_valid`` to the free-slot queue's
+       ``u_admit.u_free.stored`` (input to register, -36 ps, inside its budget by the 500 ps above)
+     - -650
+     - 100 ps
    * - tri
      - ``hold`` to ``tri_credit`` and ``perf_tri_test`` (feed-through, the pop gate)
      - -587
@@ -523,6 +574,10 @@ has the smallest footprint. Arrays of up to 4,096 bits stay in flops.
      - ``fakeregfile_128x64``
      - 48
      -
+   * - Scheduler refilled groups, one copy per lane (box and leaf)
+     - ``fakeregfile_128x64``
+     - 16
+     -
    * - Ray copies in the box tester, triangle tester and instance transformer
      - ``fakeregfile_128x64``
      - 44
@@ -541,7 +596,7 @@ has the smallest footprint. Arrays of up to 4,096 bits stay in flops.
      - 9
    * - Total
      -
-     - 205
+     - 221
      - 45
 
 Two arrays over the limit are flops by design, because they need more write ports than a macro has.
@@ -800,29 +855,30 @@ closest hit with the reference model. ``tools/README.rst`` gives the commands.
    * - ``make gls-reset-full``
      - full build
      - ``reset_known``
-     - pass, every control known from the first cycle after the reset, initialization 514 cycles
+     - pass, every control known in every cycle after the reset, initialization 514 cycles
      - 546
-     - 19 s
+     - 26 s
    * - ``make gls-full``
      - full build
-     - ``full_scene`` on a small team scene, 32 rays, every closest hit compared
+     - ``full_scene`` on a small team scene: 32 rays (31 valid, 1 invalid), 31 closest hits compared
      - pass
-     - 3,870
-     - 111 s
+     - 3,852
+     - 89 s
    * - ``make gls-reset-sort``
      - sort-only build
      - ``reset_known``
-     - pass, every control known from the first cycle after the reset, initialization 1,026 cycles
+     - pass, every control known in every cycle after the reset, initialization 1,026 cycles
      - 1,058
-     - 21 s
+     - 5 s
    * - ``make gls-sort``
      - sort-only build
-     - ``sort_basic`` with 8 warps: 107 rays, 24 ring entries written, 105 rays published
+     - ``sort_basic`` with 8 warps: 129 rays (122 valid), 26 ring entries written, 122 rays published
      - pass
-     - 2,933
-     - 71 s
+     - 2,811
+     - 18 s
 
-The times are wall time on a shared machine under a load of 30 to 60.
+The runs used the netlists of ``make synth-full`` and ``make synth-sort`` on commit ``2d37136`` with seed 1.
+The times are wall time on a shared machine under a load of 30 to 50, each run beside a synthesis run.
 
 What was not run
 ----------------

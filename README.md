@@ -86,12 +86,13 @@ every target, among them `make model` (protocol models of the node cache), `make
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 5 of 14; 3 fail router DRC, 6 not laid out | `make pnr` |
 
-Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
-The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 um2, the sort-only build
-494,065 cells, 68,764 registers and 45 macros in 115,279 um2. Both meet 400 MHz by every figure of
-synthesis: the written netlists with 145 ps and 131 ps to spare, synthesis's own layout estimate with 23 ps
-and 6 ps. The netlists pass one short top-level test each and leave reset with every control output known
-(`make gls`, `make gls-reset`). `make pnr` lays out each unit on its own, with the
+Both builds synthesize at full size at the slow ASAP7 corner (`make synth-full`, `make synth-sort`, figures
+in `doc/timing.rst`). The full build has 1,055,307 cells, 196,838 registers and 221 macros in 224,755 um2, the
+sort-only build 495,097 cells, 69,209 registers and 45 macros in 115,757 um2. Both meet 400 MHz by every
+figure of synthesis, with little to spare: the written netlists with 6 ps and 96 ps, synthesis's own layout
+estimate with 41 ps and 1 ps. The traversal scheduler's own run misses the clock between registers on its
+written netlist by 174 ps (`make synth-sched`, see Known issues). The netlists of both builds pass one short
+top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`). `make pnr` lays out each unit on its own, with the
 unit budgets on its ports, and proves each routed netlist equal to its RTL. Five of the fourteen units pass (the context manager, the key
 generator, the ray setup, the sort-only hit unit and the full build's memory port), three fail in the router
 at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, Layout).
@@ -107,10 +108,17 @@ at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, L
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
-- Timing at 400 MHz is met with little margin by synthesis's layout estimate (23 ps in the full build, 6 ps
-  in the sort-only build), on paths from `rst_n` and from the units' registered reset to the ports. Runs of
-  nearly equal RTL moved the figures by up to 100 ps, and neither build has been laid out
-  (`doc/timing.rst`).
+- Timing at 400 MHz is met with little margin. The full build's written netlist has 6 ps to spare, between
+  two registers of the box tester's slab stage (`u_lo.s1_sub` to `u_hi.s2_shift[3]`, `make synth-full`), and
+  synthesis's layout estimate of the sort-only build has 1 ps, from the registered reset `rst_n_q` to
+  `ray_ready` (`make synth-sort`). Runs of nearly equal RTL moved the figures by up to 100 ps, and neither
+  build has been laid out (`doc/timing.rst`).
+- The traversal scheduler's own synthesis run fails between registers on its written netlist
+  (`make synth-sched`): 1,056 endpoints, worst slack -174 ps, from the refill's slot register
+  `u_sched.u_refill.hold_slot[5]` to bits 51 to 56 of the slot state `u_sched.state[*]` of every slot (worst
+  at `u_sched.state[11][56]`), through nets of fan-out 26 and 220. The layout estimate of the same run meets
+  the clock between registers with 148 ps, and the full build's run has no failing endpoint
+  (`doc/timing.rst`, Units).
 - The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
   there lets the units take one step from random state in the first cycle of a reset, and their bound
   checkers report that step, while the ports are held off by `rst_n`.
