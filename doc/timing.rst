@@ -215,10 +215,9 @@ Each row was measured by the ``make`` target in its second column. ``make synth`
 and both builds, in about 25 minutes with 3 threads and three targets at a time. Slacks are in ps, and area
 is in square micrometres. A unit's worst slack is mostly that of a port path (see below).
 
-The scheduler and box tester rows were measured on commit ``2d37136`` with ``SYNTH_THREADS=4``. The other
-rows were measured before the last changes to the key generator (face coordinates in the sort key), the hit
-unit and the bin manager (the verdict release bound and flush coverage), the node cache, the packet writer
-and the reset paths of the top, and were not run again on the present RTL.
+Every row was measured on commit ``2d37136`` with ``SYNTH_THREADS=4``, one target at a time. The key
+generator, node cache, triangle tester, instance transformer, memory port, ray setup and FP32 rows are the
+same as in the run before, to the cell.
 
 .. list-table::
    :header-rows: 1
@@ -236,15 +235,15 @@ and the reset paths of the top, and were not run again on the present RTL.
      - Failing endpoints, in all and between registers
    * - Context manager, both builds
      - ``make synth-ctx``
-     - 42,009
-     - 10,837
+     - 43,083
+     - 11,031
      - 0
-     - 6,015
-     - 35
-     - 204
-     - -136
-     - 267
-     - 274, 0
+     - 6,147
+     - 8
+     - 132
+     - -150
+     - 213
+     - 293, 0
    * - Key generator, both builds
      - ``make synth-key``
      - 62,191
@@ -258,36 +257,36 @@ and the reset paths of the top, and were not run again on the present RTL.
      - 16, 0
    * - Bin manager, full build
      - ``make synth-bin_full``
-     - 171,051
-     - 27,099
+     - 170,257
+     - 27,101
      - 16
-     - 47,064
-     - -585
-     - 212
-     - -591
-     - 493
+     - 47,060
+     - -583
+     - 269
+     - -588
+     - 508
      - 21, 0
    * - Bin manager, sort-only build
      - ``make synth-bin_sort``
-     - 434,849
-     - 54,467
+     - 440,005
+     - 54,469
      - 32
-     - 104,850
-     - -72
-     - 40
+     - 105,307
+     - -77
+     - 210
      - -592
-     - 296
-     - 23, 0
+     - 203
+     - 24, 0
    * - Bin manager, small sizes of the formal harness
      - ``make synth-bin_small``
-     - 37,338
-     - 10,545
+     - 37,467
+     - 10,547
      - 0
-     - 5,552
-     - -587
-     - 748
-     - -592
-     - 758
+     - 5,566
+     - -585
+     - 865
+     - -590
+     - 821
      - 21, 0
    * - Traversal scheduler
      - ``make synth-sched``
@@ -346,25 +345,25 @@ and the reset paths of the top, and were not run again on the present RTL.
      - 0, 0
    * - Hit unit, full build
      - ``make synth-hit_full``
-     - 75,482
-     - 16,289
+     - 76,191
+     - 16,292
      - 20
-     - 16,107
-     - -606
-     - 68
-     - -614
-     - 194
+     - 16,159
+     - -632
+     - 263
+     - -641
+     - 259
      - 3, 0
    * - Hit unit, sort-only build
      - ``make synth-hit_sort``
-     - 9,821
-     - 393
+     - 9,828
+     - 396
      - 0
-     - 836
-     - -600
+     - 838
+     - -608
      - none listed
-     - -603
-     - 1,693
+     - -610
+     - 1,562
      - 3, 0
    * - Memory port, full build
      - ``make synth-mem_full``
@@ -424,9 +423,8 @@ other failing endpoint of a unit run is a port path, timed with the top's budget
 Paths that missed the clock
 ---------------------------
 
-Three paths missed the clock in earlier runs. The table gives their slack then and in the runs of
-``make synth-full`` and ``make synth-sort`` on commit ``2d37136``. The unit figures in the table were
-measured before the later retiming of the node cache and the packet writer, and were not run again.
+Three paths missed the clock in earlier runs. The table gives their slack then and in the runs on commit
+``2d37136``.
 
 .. list-table::
    :header-rows: 1
@@ -481,8 +479,8 @@ inside the unit.
    * - ctx
      - the memory port's ``publish_*`` and ``mem_fault_valid`` and the ring's ``ring_wptr`` to the in-flight
        counts, fault counts and the APB error register (input to register)
-     - -136
-     - 1,056 ps
+     - -150
+     - 1,070 ps
    * - key
      - ``ray_data`` and ``init_done`` to the ``accept_*`` events, ``ray_ready`` and ``perf_intake_stall``
        (feed-through)
@@ -494,16 +492,16 @@ inside the unit.
      - 1,074 ps
    * - bin, full build
      - ``ctx_abort`` to ``head_count`` and ``pkt_ready`` to ``perf_packet`` (feed-through)
-     - -591
-     - 41 ps
+     - -588
+     - 38 ps
    * - bin, sort-only build
      - the same paths, and ``ray_valid`` to the intake's ``room`` (input to register)
      - -592
      - 42 ps
    * - hit
      - ``source_valid`` to ``source_ready`` (feed-through)
-     - -614
-     - 64 ps
+     - -641
+     - 91 ps
    * - mem
      - the valid-to-ready feed-throughs of the fill, spill and refill ports
      - -592
