@@ -410,15 +410,16 @@ same as in the run before, to the cell.
      - 431
      - 140, 0
 
-One unit run fails between registers. The netlist of ``make synth-sched`` misses the clock at 1,056
-endpoints, all of them bits 51 to 56 of the slot state ``u_sched.state[*]`` of the 256 slots, from one start
-point, the refill's slot register ``u_sched.u_refill.hold_slot[5]``. The worst slack is -174 ps (to
+One unit run fails between registers. The netlist of ``make synth-sched`` misses the clock at 1,056 endpoints,
+all of them bits 51 to 56 of the slot state ``u_sched.state[*]`` of the 256 slots, from one start point, the
+refill's slot register ``u_sched.u_refill.hold_slot[5]``. The worst slack is -174 ps (to
 ``u_sched.state[11][56]``). The path runs through the refill's slot write (``slot_write`` of
 ``bhr_sched_refill``) to the update of every slot. Nets of high fan-out take over a third of it: an ``INVx1``
 that drives 26 pins (489 ps), and an ``INVx1`` that drives 37 with a ``BUFx24`` after it that drives 220
-(434 ps). The layout estimate of the same run meets the clock between registers with 148 ps, and the full
-build's run has no failing endpoint, so the path may close in layout, but it counts as failing here. Every
-other failing endpoint of a unit run is a port path, timed with the top's budget as Constraints explains.
+(434 ps). A second run with 4 threads and one with 3 gave the same netlist figures. The layout estimate of the same
+run meets the clock between registers with 148 ps, and the full build's run has no failing endpoint, so the
+path may close in layout, but it counts as failing here. Every other failing endpoint of a unit run is a port
+path, timed with the top's budget as Constraints explains.
 
 Paths that missed the clock
 ---------------------------

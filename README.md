@@ -116,9 +116,9 @@ at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, L
 - The traversal scheduler's own synthesis run fails between registers on its written netlist
   (`make synth-sched`): 1,056 endpoints, worst slack -174 ps, from the refill's slot register
   `u_sched.u_refill.hold_slot[5]` to bits 51 to 56 of the slot state `u_sched.state[*]` of every slot (worst
-  at `u_sched.state[11][56]`), through nets of fan-out 26 and 220. The layout estimate of the same run meets
-  the clock between registers with 148 ps, and the full build's run has no failing endpoint
-  (`doc/timing.rst`, Units).
+  at `u_sched.state[11][56]`), through nets of fan-out 26 and 220. Runs with 3 and 4 threads give the same
+  figures. The layout estimate of the same run meets the clock between registers with 148 ps, and the full
+  build's run has no failing endpoint (`doc/timing.rst`, Units).
 - The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
   there lets the units take one step from random state in the first cycle of a reset, and their bound
   checkers report that step, while the ports are held off by `rst_n`.
