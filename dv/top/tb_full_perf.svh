@@ -324,15 +324,18 @@
     longint level_reads[PERF_LEVELS];
   } perf_sort_t;
 
+  // A line of the tree to visit, with its depth and whether it lies in a BLAS. Declared here and not
+  // in the walk, because Verilator cannot build a typedef inside a function.
+  typedef struct {
+    line_ptr_t ptr;
+    int depth;
+    logic blas;
+  } perf_visit_t;
+
   // Walk the scene's tree from the TLAS root and record the level of every line it holds
   function automatic void perf_map_levels(bhr_mem_image mem, line_ptr_t tlas_root);
-    typedef struct {
-      line_ptr_t ptr;
-      int depth;
-      logic blas;
-    } visit_t;
-    visit_t work[$];
-    visit_t visit;
+    perf_visit_t work[$];
+    perf_visit_t visit;
     box_node_t node;
     inst_rec_t inst;
     probe_level_of.delete();
