@@ -2195,9 +2195,9 @@ by name with its reason.
 Results
 ~~~~~~~
 
-These figures come from ``make coverage`` with ``COVERAGE_ENFORCE=1`` in a run of ``.ci/run`` on eight jobs of
-a machine shared with other work, which took 830 seconds. It built 29 models and ran 75 tests, and all of them
-passed.
+These figures come from ``make coverage`` with ``COVERAGE_ENFORCE=1`` on a clean clone, run alone on eight
+jobs of a lightly loaded machine after the first stage of ``.ci/run``, which took 741 seconds. It built 30
+models and ran 80 tests, and all of them passed.
 
 .. list-table::
    :header-rows: 1
@@ -2209,25 +2209,23 @@ passed.
      - Goal
      - Cover points hit
    * - Full
-     - 59
-     - 3,434 of 3,452 (99.5%)
-     - 1,033 of 1,042 (99.1%)
+     - 63
+     - 3,550 of 3,568 (99.5%)
+     - 1,064 of 1,073 (99.2%)
      - Met
      - 82 of 82
    * - Sort-only
-     - 57
-     - 1,827 of 1,836 (99.5%)
-     - 597 of 600 (99.5%)
+     - 59
+     - 1,931 of 1,940 (99.5%)
+     - 624 of 627 (99.5%)
      - Met
      - 46 of 46
 
-The cover points hit fewer than ten times in a build are mostly top-level ones: a reset in traffic
-(``top_reset_in_traffic``, once in the full build and 3 times in the sort-only build), a ray in the first
-cycle after a reset (``top_ray_after_reset``, 6 and 3), a PSLVERR (``top_apb_error``, once and 3 times),
-the interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
-(``mem_b_slverr`` and ``mem_b_decerr``, 9 and 5). In the full build ``top_apb_error`` and ``top_irq`` are
-hit only by the checks written for them in ``full_commit`` and ``full_errors``, and in the sort-only build
-``top_reset_in_traffic`` only by ``sort_reset``, which resets in a cycle with a ray on the port.
+The cover points hit fewer than ten times in a build are top-level ones: a reset in traffic
+(``top_reset_in_traffic``, twice in the full build and 3 times in the sort-only build), a ray in the first
+cycle after a reset (``top_ray_after_reset``, 6 and 3), a PSLVERR (``top_apb_error``, once and 3 times), the
+interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
+(``mem_b_decerr``, 5).
 
 Before the tests without a design module and the repeated runs were left out, the target built 32 models
 and ran 80 tests. The two repeated runs were run once more and merged with the rest, and the line, branch

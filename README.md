@@ -81,9 +81,9 @@ every target, among them `make model` (protocol models of the node cache), `make
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 55 rows: 48 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 5 of 14; 3 fail router DRC, 6 not laid out | `make pnr` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth-full`, `make synth-sort`, figures
@@ -131,8 +131,8 @@ at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, L
   every `fakeregfile_128x64` macro, whose power stripes start 0.024 um from the pins' inner ends. The bin manager,
   scheduler, node cache, box tester and triangle tester were not laid out in the time available, and all of
   them hold that macro. Neither build has a layout.
-- `.ci/run` took 42 minutes on a loaded eight-core machine when its second stage ran one target after the
-  other, past its half-hour aim: about 12 minutes for the first stage, then 4 for `make perf`, 14 for
-  `make coverage`, 2 for `make formal` and 13 for `make mutants`. With the second stage run side by side
-  and the mutant baseline no longer repeating `make test`, those stage times give an estimate of 30 to 33
-  minutes, which a whole run has yet to confirm.
+- `.ci/run` is past its half-hour aim. On a clean clone, on a machine that also ran layout and synthesis,
+  the first stage took 707 s, and a second stage with coverage, mutants, the performance run and the proofs
+  side by side took about 32 minutes, which is no shorter than the same targets one after the other. Run
+  alone afterwards, `make formal` took 210 s and `make coverage` 741 s. The second stage now runs the proofs
+  first and alone, because five of them ran past their solver limits beside coverage.
