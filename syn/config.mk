@@ -1,6 +1,7 @@
 # Bharal-RTU layout settings for the OpenROAD flow
 
 export PLATFORM = asap7
+
 export DESIGN_NAME ?= bhr_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))bhr_top.sdc
@@ -36,8 +37,21 @@ hit_sort_CORE_UTILIZATION = 5
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Macros of the RAM wrappers, which have no GDS in the platform
-export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
+MACRO_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
   $(wildcard $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+
+# The stock abstract of fakeregfile_128x64 puts its M4 power stripes too close to its pins for any
+# wire to reach them within the M4 spacing rules. The flow reads a corrected copy instead, written
+# outside the repository by syn/macro_abstracts.py, and stops if that copy can't be made.
+CORRECTED_LEF_PARENT ?= $(or $(TMPDIR),/tmp)/bharal-rtu-lef
+CORRECTED_LEF_DIR := $(shell python3 $(dir $(DESIGN_CONFIG))macro_abstracts.py \
+  --lef-dir $(or $(FLOW_HOME),$(dir $(firstword $(MAKEFILE_LIST))))/platforms/$(PLATFORM)/lef --parent $(CORRECTED_LEF_PARENT))
+ifneq ($(.SHELLSTATUS),0)
+  $(error the corrected macro abstracts could not be written)
+endif
+CORRECTED_LEFS = $(wildcard $(CORRECTED_LEF_DIR)/*.lef)
+export ADDITIONAL_LEFS = $(filter-out $(addprefix %/,$(notdir $(CORRECTED_LEFS))),$(MACRO_LEFS)) \
+  $(CORRECTED_LEFS)
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib) \
   $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
