@@ -621,20 +621,49 @@ Settings
      - The units have more port bits than a pin on every second track gives room for at 40%.
    * - ``MACRO_PLACE_HALO``
      - 10 um left and right, 4 um above and below
-     - The macros' pins lie along their vertical edges. The wider halo did not clear the router's
-       violations at those pins (see Results).
+     - The macros' pins lie along their vertical edges, and the wires to them need room.
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps
      - No hold repair follows detailed routing.
    * - ``NUM_CORES``
      - 4 (``PNR_CORES``)
      - Two layouts run at a time (``PNR_JOBS``).
+   * - ``ADDITIONAL_LEFS``
+     - the platform's RAM macros, with a corrected abstract of ``fakeregfile_128x64``
+     - The stock abstract cannot be routed within the M4 rules (see Macro abstract).
+
+Macro abstract
+~~~~~~~~~~~~~~
+
+The platform's abstract of ``fakeregfile_128x64`` cannot be routed within the M4 rules. Its 210 signal
+pins lie on M4 along its left edge and are 0.024 um long, and its 88 ``VDD`` and ``VSS`` rectangles on M4
+are 0.096 um wide and start 0.048 um from that edge, 0.024 um from the inner end of each pin. The M4
+spacing table of the technology LEF asks 0.072 um between metal wider than 0.025 um and any other shape.
+Of the pins, 78 lie level with a stripe 0.024 um away and 53 more have a stripe's corner within 0.054 um,
+so a wire that lands on any of them breaks the rule however it is routed. ``fakeregfile_32x46`` and
+``fakeregfile_64x64`` start their stripes 0.096 um from the edge, which leaves exactly 0.072 um, and
+route clean. Because both shapes lie inside the macro, no setting outside it can part them. The halo,
+the macro's placement and orientation, the router's pin access and routing blockages all leave the pin
+and the stripe where they are, and a wider halo was seen not to help. No such setting was run for this
+reason.
+
+Layout therefore reads a corrected copy of the abstract, which ``syn/macro_abstracts.py`` writes outside
+the repository when the flow reads ``syn/config.mk``. The copy goes to ``$TMPDIR/bharal-rtu-lef``
+(``/tmp`` where ``TMPDIR`` is unset, or ``CORRECTED_LEF_PARENT``), in a folder named after the stock file
+and the script, and ``ADDITIONAL_LEFS`` lists it in place of the platform's file. The one change is the
+left end of every M4 rectangle of ``VDD`` and ``VSS``, moved from x = 0.048 um to 0.096 um, as in the two
+smaller register files. This leaves 0.072 um or more between every pin and every stripe. The pins, the
+obstructions, the size and the Liberty timing are unchanged. The script fails, and the flow with it,
+unless it moves exactly 88 rectangles. The macro has no GDS in the platform, so the abstract is all
+there is of it, but a real macro in its place must keep the same spacing.
 
 Results
 ~~~~~~~
 
-The layouts below were run on the RTL of commit ``618e4f2`` with the settings above, two at a time on four
-cores each, on a machine shared with other work. Cells are those of the routed netlist without fill cells,
+The layouts below were run with the settings above, two at a time on four cores each, on a machine shared
+with other work. The rows of ``inst``, ``hit_full`` and ``mem_sort`` were run on the RTL of commit
+``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
+run on the RTL of commit ``618e4f2``, before the corrected abstract, and were not run again. Cells are those of the routed netlist without fill cells,
 area is that of the cells and macros in square micrometres, and slacks are in ps. "Routed" is "all" when
 no signal net is left without wire. Each row was measured by the ``make`` target in its second column.
 
@@ -689,24 +718,24 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - ``make pnr-inst``
      - full
      - 78,748
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - 1,126 (76 shorts)
-     - not reported
-     - passed (137 s)
+     - 115,150
+     - 17,469, 47%
+     - 66.8
+     - 5.3
+     - 0
+     - all
+     - passed (79 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - full
-     - 75,492
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - 2,725 (196 shorts)
-     - not reported
-     - passed (165 s)
+     - 76,262
+     - 131,678
+     - 20,342, 50%
+     - 36.9
+     - 8.7
+     - 0
+     - all
+     - passed (78 s)
    * - Hit unit, sort-only build
      - ``make pnr-hit_sort``
      - full
@@ -732,34 +761,29 @@ no signal net is left without wire. Each row was measured by the ``make`` target
    * - Memory port, sort-only build
      - ``make pnr-mem_sort``
      - full
-     - 11,684
-     - not reported
-     - not reported
-     - not reported
-     - not reported
-     - 381 (97 shorts)
-     - not reported
-     - passed (25 s)
+     - 12,023
+     - 22,301
+     - 3,568, 51%
+     - 44.4
+     - 9.3
+     - 0
+     - all
+     - passed (45 s)
 
-The five units that complete the flow meet setup at the slow corner and hold at the fast corner, and
-their routed netlists are proved equal to the RTL. The worst setup paths are feed-throughs in ``key``
-(``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to ``source_ready``) and
-``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to the context's gap
-register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multiplier stage to an output in ``setup``. The
-worst hold paths are between registers, most of them from a register to itself through its enable.
+Every unit in the table completes the flow, meets setup at the slow corner and hold at the fast corner,
+and its routed netlist is proved equal to the RTL. The worst setup paths of the earlier run are
+feed-throughs in ``key`` (``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to
+``source_ready``) and ``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to
+the context's gap register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multiplier stage to an output in
+``setup``. The worst hold paths are between registers, most of them from a register to itself through its
+enable.
 
-Three units fail. In each, the router leaves spacing violations and shorts on M4, and every one of them
-lies at the edge of a ``fakeregfile_128x64`` macro (4 in ``mem_sort``, 20 in ``hit_full`` and 8 in
-``inst``). The flow's parasitic extraction then refuses the shorts, so the final report, the corner
-report and the figures after routing are missing, and the summary fails these units. Their routed netlists,
-which the flow writes before the extraction, are proved equal to the RTL. The macro's pins are
-0.024 um wide at its edge, and its M4 power stripes start 0.024 um from their inner ends (0.072 um in
-``fakeregfile_32x46``, whose 18 macros in ``key`` and 12 in ``inst`` routed with no violation). About
-three quarters of the violations pair a signal wire with ``VDD`` or ``VSS``, and the rest pair two signal
-wires at the same pins. The violations stay with either halo: an
-earlier run of ``mem_sort`` with ``MACRO_PLACE_HALO = 2 2`` ended with 321 violations, 48.0 ps of setup
-slack at WC, 2.6 ps of hold slack at BC and a passing proof, and the run above with the wider halo ended with
-381. A fix needs the RAM wrapper to tile with another macro, or a corrected abstract of this one.
+``inst``, ``hit_full`` and ``mem_sort`` hold ``fakeregfile_128x64`` macros (20, 20 and 4). With the
+platform's abstract the router left 1,126, 2,725 and 381 violations on M4 at the pins of these macros,
+about three quarters of them between a signal wire and ``VDD`` or ``VSS``. The flow's parasitic
+extraction then refused the shorts among them, so the figures after routing were missing. With the
+corrected abstract (see Macro abstract) each routes with no violation. Their layouts took 609 s, 1,054 s
+and 341 s.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
@@ -767,11 +791,11 @@ Units not laid out
 The six largest units were not laid out: the bin manager in both builds (``bin_full``, 171,051 cells,
 and ``bin_sort``, 434,849), the traversal scheduler (``sched``, 268,686), the node cache (``ncache``,
 111,690), the box tester (``box``, 178,600) and the triangle tester (``tri``, 120,948). The layouts ran on a
-machine shared with other work, where a unit of 40,000 to 100,000 cells took 8 to 20 minutes of layout, and
-the time available ended before these units. Layouts of ``ncache`` and ``tri`` were started and stopped before
-placement. Each of the six holds ``fakeregfile_128x64`` macros (see Arrays), so each is expected to fail
-routing as above until that is fixed. No unit was laid out at a reduced size. Only the bin manager's harness
-takes size parameters (``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives them to layout).
+machine shared with other work, where a unit of 12,000 to 80,000 cells took 6 to 18 minutes of layout, and
+the time available ended before these units. Each of the six holds ``fakeregfile_128x64`` macros (see
+Arrays) and is laid out with the corrected abstract when it runs. No unit was laid out at a reduced size.
+Only the bin manager's harness takes size parameters (``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives
+them to layout).
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is

@@ -84,7 +84,7 @@ every target, among them `make model` (protocol models of the node cache), `make
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 5 of 14; 3 fail router DRC, 6 not laid out | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 8 of 14; 6 not laid out | `make pnr` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
 The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 um2, the sort-only build
@@ -92,9 +92,10 @@ The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 
 synthesis: the written netlists with 145 ps and 131 ps to spare, synthesis's own layout estimate with 23 ps
 and 6 ps. The netlists pass one short top-level test each and leave reset with every control output known
 (`make gls`, `make gls-reset`). `make pnr` lays out each unit on its own, with the
-unit budgets on its ports, and proves each routed netlist equal to its RTL. Five of the fourteen units pass (the context manager, the key
-generator, the ray setup, the sort-only hit unit and the full build's memory port), three fail in the router
-at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, Layout).
+unit budgets on its ports, and proves each routed netlist equal to its RTL. Eight of the fourteen units pass (the context manager, the key
+generator, the ray setup, the instance transformer, both builds' hit unit and both builds' memory port),
+and the six largest were not laid out (`doc/timing.rst`, Layout). The layout reads a corrected abstract of
+the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the router.
 
 ## Known issues
 
@@ -118,11 +119,13 @@ at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, L
   specified. The scheduler bounds every wait of its own (`doc/sched.rst`, Progress bounds).
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
-- Layout passes for five of the fourteen units (`make pnr`). In the sort-only memory port, the full build's
-  hit unit and the instance transformer the router leaves spacing violations and shorts at the edge pins of
-  every `fakeregfile_128x64` macro, whose power stripes start 0.024 um from the pins' inner ends. The bin manager,
-  scheduler, node cache, box tester and triangle tester were not laid out in the time available, and all of
-  them hold that macro. Neither build has a layout.
+- Layout passes for eight of the fourteen units (`make pnr-<unit>`), five of them in an earlier run on older
+  RTL that was not repeated. The bin manager, scheduler, node cache,
+  box tester and triangle tester were not laid out in the time available, and neither build has a layout.
+  The layout replaces the platform's abstract of `fakeregfile_128x64`, whose M4 power stripes start
+  0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
+  in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
+  abstract).
 - `.ci/run` took 42 minutes on a loaded eight-core machine when its second stage ran one target after the
   other, past its half-hour aim: about 12 minutes for the first stage, then 4 for `make perf`, 14 for
   `make coverage`, 2 for `make formal` and 13 for `make mutants`. With the second stage run side by side
