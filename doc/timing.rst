@@ -636,13 +636,13 @@ Macro abstract
 ~~~~~~~~~~~~~~
 
 The platform's abstract of ``fakeregfile_128x64`` cannot be routed within the M4 rules. Its 210 signal
-pins lie on M4 along its left edge and are 0.024 um long, and its 88 ``VDD`` and ``VSS`` rectangles on M4
+pins are squares of 0.024 um on M4 along its left edge, and its 88 ``VDD`` and ``VSS`` rectangles on M4
 are 0.096 um wide and start 0.048 um from that edge, 0.024 um from the inner end of each pin. The M4
 spacing table of the technology LEF asks 0.072 um between metal wider than 0.025 um and any other shape.
 Of the pins, 78 lie level with a stripe 0.024 um away and 53 more have a stripe's corner within 0.054 um,
 so a wire that lands on any of them breaks the rule however it is routed. ``fakeregfile_32x46`` and
-``fakeregfile_64x64`` start their stripes 0.096 um from the edge, which leaves exactly 0.072 um, and
-route clean. Because both shapes lie inside the macro, no setting outside it can part them. The halo,
+``fakeregfile_64x64`` start their stripes 0.096 um from the edge, which leaves exactly 0.072 um, and the
+``fakeregfile_32x46`` macros of ``key`` and ``inst`` route clean. Because both shapes lie inside the macro, no setting outside it can part them. The halo,
 the macro's placement and orientation, the router's pin access and routing blockages all leave the pin
 and the stripe where they are, and a wider halo was seen not to help. No such setting was run for this
 reason.
