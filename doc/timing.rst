@@ -778,7 +778,7 @@ the context's gap register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multipl
 ``setup``. The worst hold paths are between registers, most of them from a register to itself through its
 enable.
 
-``inst``, ``hit_full`` and ``mem_sort`` hold ``fakeregfile_128x64`` macros (20, 20 and 4). With the
+``inst``, ``hit_full`` and ``mem_sort`` hold 8, 20 and 4 ``fakeregfile_128x64`` macros. With the
 platform's abstract the router left 1,126, 2,725 and 381 violations on M4 at the pins of these macros,
 about three quarters of them between a signal wire and ``VDD`` or ``VSS``. The flow's parasitic
 extraction then refused the shorts among them, so the figures after routing were missing. With the
