@@ -778,8 +778,8 @@ the context's gap register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multipl
 ``setup``. The worst hold paths are between registers, most of them from a register to itself through its
 enable.
 
-``inst``, ``hit_full`` and ``mem_sort`` hold 8, 20 and 4 ``fakeregfile_128x64`` macros. With the
-platform's abstract the router left 1,126, 2,725 and 381 violations on M4 at the pins of these macros,
+``inst``, ``hit_full`` and ``mem_sort`` hold 8, 20 and 4 ``fakeregfile_128x64`` macros. In the earlier
+run, with the platform's abstract, the router left 1,126, 2,725 and 381 violations on M4 at the pins of these macros,
 about three quarters of them between a signal wire and ``VDD`` or ``VSS``. The flow's parasitic
 extraction then refused the shorts among them, so the figures after routing were missing. With the
 corrected abstract (see Macro abstract) each routes with no violation. Their layouts took 609 s, 1,054 s
