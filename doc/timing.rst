@@ -661,8 +661,8 @@ Results
 ~~~~~~~
 
 The layouts below were run with the settings above, two at a time on four cores each, on a machine shared
-with other work. The rows of ``inst``, ``hit_full``, ``mem_sort``, ``ncache``, ``box`` and ``tri`` were run on
-the RTL of commit ``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
+with other work. The rows of ``inst``, ``hit_full``, ``mem_sort``, ``ncache``, ``box``, ``tri`` and
+``bin_full`` were run on the RTL of commit ``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
 run on the RTL of commit ``618e4f2``, before the corrected abstract, and were not run again. Cells are those of the routed netlist without fill cells,
 area is that of the cells and macros in square micrometres, and slacks are in ps. "Routed" is "all" when
 no signal net is left without wire. Each row was measured by the ``make`` target in its second column.
@@ -802,9 +802,20 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - 0
      - all
      - not decided, exit 2 (4 s)
+   * - Bin manager, full build
+     - ``make pnr-bin_full``
+     - full
+     - 170,035
+     - 226,884
+     - 51,504, 44%
+     - -31.7
+     - 3.2
+     - 0
+     - all
+     - @BINFULL_EQ@
 
 Every unit in the table completes the flow with every net routed and no DRC violation. All but ``tri``
-meet setup at the slow corner and hold at the fast corner, and their routed netlists are proved equal to
+and ``bin_full`` meet setup at the slow corner and hold at the fast corner, and their routed netlists are proved equal to
 the RTL. The worst setup paths of the earlier run are
 feed-throughs in ``key`` (``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to
 ``source_ready``) and ``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to
@@ -827,6 +838,11 @@ puts that register's clock 436 ps after the edge. The proof of its routed netlis
 (``u_queue``, columns 7 to 10) and the checker finds no partner for them in the netlist. Synthesis also
 reports 64 register bits with no reset taken as constants (FLOW-050). Whether these are why the four
 macros were removed was not examined.
+
+``bin_full`` fails setup at the slow corner by 31.7 ps, 4,489 ps in all. Its worst path runs from a read
+pointer of the chain's output queue (``u_chain.u_out.g_flops.read_ptr``) through about 480 ps, the
+register's own delay included, to ``pkt_data``, and the clock tree puts that register's clock 449 ps after the edge. Its 8
+``fakeregfile_128x64`` macros route with no violation. The layout took 601 s.
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
