@@ -812,7 +812,7 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - 3.2
      - 0
      - all
-     - @BINFULL_EQ@
+     - passed (238 s)
 
 Every unit in the table completes the flow with every net routed and no DRC violation. All but ``tri``
 and ``bin_full`` meet setup at the slow corner and hold at the fast corner, and their routed netlists are proved equal to
