@@ -660,9 +660,9 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The layouts below were run with the settings above, two at a time on four cores each, on a machine shared
-with other work. The rows of ``inst``, ``hit_full``, ``mem_sort``, ``ncache``, ``box``, ``tri`` and
-``bin_full`` were run on the RTL of commit ``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
+The layouts below were run with the settings above, two at a time on four cores each (three at a time for
+part of the later run), on a machine shared with other work. The rows of ``inst``, ``hit_full``, ``mem_sort``, ``ncache``, ``box``, ``tri``, ``bin_full``
+and ``sched`` were run on the RTL of commit ``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
 run on the RTL of commit ``618e4f2``, before the corrected abstract, and were not run again. Cells are those of the routed netlist without fill cells,
 area is that of the cells and macros in square micrometres, and slacks are in ps. "Routed" is "all" when
 no signal net is left without wire. Each row was measured by the ``make`` target in its second column.
@@ -779,7 +779,7 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - 7.6
      - 0
      - all
-     - @NCACHE_EQ@
+     - not finished (see below)
    * - Box tester
      - ``make pnr-box``
      - full
@@ -813,11 +813,22 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - 0
      - all
      - passed (238 s)
+   * - Traversal scheduler
+     - ``make pnr-sched``
+     - full
+     - 265,135
+     - 426,285
+     - 67,638, 49%
+     - -67.0
+     - 4.5
+     - 0
+     - all
+     - not finished (see below)
 
-Every unit in the table completes the flow with every net routed and no DRC violation. All but ``tri``
-and ``bin_full`` meet setup at the slow corner and hold at the fast corner, and their routed netlists are proved equal to
-the RTL. The worst setup paths of the earlier run are
-feed-throughs in ``key`` (``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to
+Every unit in the table completes the flow with every net routed and no DRC violation. Every unit
+meets hold at the fast corner, and all but ``tri``, ``bin_full`` and ``sched`` meet setup at the slow
+corner. The routed netlists of all but ``tri``, ``ncache`` and ``sched`` are proved equal to the RTL. The
+worst setup paths of the earlier run are feed-throughs in ``key`` (``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to
 ``source_ready``) and ``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to
 the context's gap register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multiplier stage to an output in
 ``setup``. The worst hold paths are between registers, most of them from a register to itself through its
@@ -844,17 +855,27 @@ pointer of the chain's output queue (``u_chain.u_out.g_flops.read_ptr``) through
 register's own delay included, to ``pkt_data``, and the clock tree puts that register's clock 449 ps after the edge. Its 8
 ``fakeregfile_128x64`` macros route with no violation. The layout took 601 s.
 
+``sched`` fails setup at the slow corner by 67.0 ps, 1,807 ps in all. Its worst path runs from the leaf
+stage's ``act`` register (``u_leaf.act``) through about 470 ps, the register's own delay included, to
+``trav_fault``, and the clock tree puts that register's clock 494 ps after the edge. Its 64
+``fakeregfile_128x64`` macros route with no violation. The layout took 1,119 s.
+
+The proofs of ``ncache`` and ``sched`` had not ended when the time for these runs ran out. A first proof of
+``ncache`` was stopped after 480 s and a second had run 1,380 s, and the proof of ``sched`` 60 s,
+each within its limit of 3,600 s (``EQ_WALL_S``). ``ncache`` therefore does not count as passing.
+
+In ``tri``, ``bin_full`` and ``sched`` the clock tree's insertion delay of 436 ps to 494 ps is taken from
+the 950 ps that the unit budget leaves an output after the clock edge.
+
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The six largest units were not laid out: the bin manager in both builds (``bin_full``, 171,051 cells,
-and ``bin_sort``, 434,849), the traversal scheduler (``sched``, 268,686), the node cache (``ncache``,
-111,690), the box tester (``box``, 178,600) and the triangle tester (``tri``, 120,948). The layouts ran on a
-machine shared with other work, where a unit of 12,000 to 80,000 cells took 6 to 18 minutes of layout, and
-the time available ended before these units. Each of the six holds ``fakeregfile_128x64`` macros (see
-Arrays) and is laid out with the corrected abstract when it runs. No unit was laid out at a reduced size.
-Only the bin manager's harness takes size parameters (``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives
-them to layout).
+The sort-only build's bin manager (``bin_sort``, 434,849 cells) was not laid out, because the time
+available ended before it. The other units ran two or three at a time on a machine shared with other
+work, where a unit of 110,000 to 180,000 cells took 7 to 10 minutes of layout and ``sched`` 19 minutes. ``bin_sort``
+holds ``fakeregfile_128x64`` macros (see Arrays) and is laid out with the corrected abstract when it runs.
+No unit was laid out at a reduced size. Only the bin manager's harness takes size parameters
+(``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives them to layout).
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
