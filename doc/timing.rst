@@ -779,7 +779,7 @@ no signal net is left without wire. Each row was measured by the ``make`` target
      - 7.6
      - 0
      - all
-     - not finished (see below)
+     - no answer, exit 2 (1,706 s)
    * - Box tester
      - ``make pnr-box``
      - full
@@ -860,9 +860,11 @@ stage's ``act`` register (``u_leaf.act``) through about 470 ps, the register's o
 ``trav_fault``, and the clock tree puts that register's clock 494 ps after the edge. Its 64
 ``fakeregfile_128x64`` macros route with no violation. The layout took 1,119 s.
 
-The proofs of ``ncache`` and ``sched`` had not ended when the time for these runs ran out. A first proof of
-``ncache`` was stopped after 480 s and a second had run 1,380 s, and the proof of ``sched`` 60 s,
-each within its limit of 3,600 s (``EQ_WALL_S``). ``ncache`` therefore does not count as passing.
+The proof of ``ncache`` ended with no answer (exit 2) after 1,706 s, a first run of it having been stopped
+after 480 s. The checker found no relation between the registers of the netlist and of the RTL, and
+suggests naming the reset state, which the job file does not do. ``ncache`` therefore does not pass. The
+proof of ``sched`` had run 840 s of its 3,600 s limit (``EQ_WALL_S``) when the time for these runs ran out,
+and was stopped.
 
 In ``tri``, ``bin_full`` and ``sched`` the clock tree's insertion delay of 436 ps to 494 ps is taken from
 the 950 ps that the unit budget leaves an output after the clock edge.

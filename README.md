@@ -84,7 +84,7 @@ every target, among them `make model` (protocol models of the node cache), `make
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.1% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 56 rows: 49 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 9 of 14; 3 miss setup, 1 proof still open, 1 not laid out | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 9 of 14; 3 miss setup, 1 proof without an answer, 1 not laid out | `make pnr-<unit>` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth`, figures in `doc/timing.rst`).
 The full build has 1,052,104 cells, 196,124 registers and 205 macros in 219,988 um2, the sort-only build
@@ -94,8 +94,7 @@ and 6 ps. The netlists pass one short top-level test each and leave reset with e
 (`make gls`, `make gls-reset`). `make pnr` lays out each unit on its own, with the
 unit budgets on its ports, and proves each routed netlist equal to its RTL. Nine of the fourteen units pass (the context manager, the key
 generator, the ray setup, the instance transformer, the box tester, both builds' hit unit and both builds'
-memory port). The node cache routes clean and meets timing, but its proof had no answer when the time
-ended. The triangle tester, the full build's bin manager and the scheduler route clean but miss setup at
+memory port). The node cache routes clean and meets timing, but its proof ends with no answer. The triangle tester, the full build's bin manager and the scheduler route clean but miss setup at
 the slow corner, and the sort-only bin manager was not laid out (`doc/timing.rst`, Layout). The layout reads a corrected abstract of
 the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the router.
 
@@ -125,8 +124,8 @@ the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its p
   RTL that was not repeated. The triangle tester, the full build's bin manager and the scheduler miss setup
   at the slow corner by 103.7, 31.7 and 67.0 ps, each on a path from a register to a unit output, whose
   clock arrives 436 to 494 ps late through the clock tree. The proof of the triangle tester ends with no
-  answer, because synthesis removed 4 of its 12 `fakeregfile_32x46` macros. The node cache's proof had no
-  answer when the time ended, and the sort-only bin manager was not laid out. Neither build has a layout.
+  answer, because synthesis removed 4 of its 12 `fakeregfile_32x46` macros. The node cache's proof also ends
+  with no answer, and the sort-only bin manager was not laid out. Neither build has a layout.
 - The layout replaces the platform's abstract of `fakeregfile_128x64`, whose M4 power stripes start
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
