@@ -863,7 +863,7 @@ stage's ``act`` register (``u_leaf.act``) through about 470 ps, the register's o
 The proof of ``ncache`` ended with no answer (exit 2) after 1,706 s, a first run of it having been stopped
 after 480 s. The checker found no relation between the registers of the netlist and of the RTL, and
 suggests naming the reset state, which the job file does not do. ``ncache`` therefore does not pass. The
-proof of ``sched`` had run 840 s of its 3,600 s limit (``EQ_WALL_S``) when the time for these runs ran out,
+proof of ``sched`` had run 720 s of its 3,600 s limit (``EQ_WALL_S``) when the time for these runs ran out,
 and was stopped.
 
 In ``tri``, ``bin_full`` and ``sched`` the clock tree's insertion delay of 436 ps to 494 ps is taken from
