@@ -84,7 +84,7 @@ every target, among them `make model` (protocol models of the node cache), `make
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 55 rows: 48 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 5 of 14; 3 fail router DRC, 6 not laid out | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 9 of 14; 3 miss setup, 1 proof without an answer, 1 not laid out | `make pnr-<unit>` |
 
 Both builds synthesize at full size at the slow ASAP7 corner (`make synth-full`, `make synth-sort`, figures
 in `doc/timing.rst`). The full build has 1,055,307 cells, 196,838 registers and 221 macros in 224,755 um2, the
@@ -92,10 +92,16 @@ sort-only build 495,097 cells, 69,209 registers and 45 macros in 115,757 um2. Bo
 figure of synthesis, with little to spare: the written netlists with 6 ps and 96 ps, synthesis's own layout
 estimate with 41 ps and 1 ps. The traversal scheduler's own run misses the clock between registers on its
 written netlist by 174 ps (`make synth-sched`, see Known issues). The netlists of both builds pass one short
-top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`). `make pnr` lays out each unit on its own, with the
-unit budgets on its ports, and proves each routed netlist equal to its RTL. Five of the fourteen units pass (the context manager, the key
-generator, the ray setup, the sort-only hit unit and the full build's memory port), three fail in the router
-at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, Layout).
+top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`).
+
+`make pnr` lays out each unit on its own, with the unit budgets on its ports, and proves each routed netlist
+equal to its RTL. Nine of the fourteen units pass: the context manager, the key generator, the ray setup,
+the instance transformer, the box tester, and both builds' hit unit and memory port. Five of these were laid
+out on older RTL and not again (see Known issues). The node cache routes clean and meets timing, but its
+proof ends with no answer. The triangle tester, the full build's bin manager and the scheduler route clean
+but miss setup at the slow corner, and the sort-only bin manager was not laid out (`doc/timing.rst`,
+Layout). The layout reads a corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes
+lie too close to its pins for the router.
 
 ## Known issues
 
@@ -126,11 +132,16 @@ at one kind of macro, and the six largest were not laid out (`doc/timing.rst`, L
   specified. The scheduler bounds every wait of its own (`doc/sched.rst`, Progress bounds).
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
-- Layout passes for five of the fourteen units (`make pnr`). In the sort-only memory port, the full build's
-  hit unit and the instance transformer the router leaves spacing violations and shorts at the edge pins of
-  every `fakeregfile_128x64` macro, whose power stripes start 0.024 um from the pins' inner ends. The bin manager,
-  scheduler, node cache, box tester and triangle tester were not laid out in the time available, and all of
-  them hold that macro. Neither build has a layout.
+- Layout passes for nine of the fourteen units (`make pnr-<unit>`), five of them in an earlier run on older
+  RTL that was not repeated. The triangle tester, the full build's bin manager and the scheduler miss setup
+  at the slow corner by 103.7, 31.7 and 67.0 ps, each on a path from a register to a unit output, whose
+  clock arrives 436 to 494 ps late through the clock tree. The proof of the triangle tester ends with no
+  answer, because synthesis removed 4 of its 12 `fakeregfile_32x46` macros. The node cache's proof also ends
+  with no answer, and the sort-only bin manager was not laid out. Neither build has a layout.
+- The layout replaces the platform's abstract of `fakeregfile_128x64`, whose M4 power stripes start
+  0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
+  in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
+  abstract).
 - `.ci/run` is past its half-hour aim. On a clean clone, on a machine that also ran layout and synthesis,
   the first stage took 707 s, and a second stage with coverage, mutants, the performance run and the proofs
   side by side took about 32 minutes, which is no shorter than the same targets one after the other. Run
