@@ -373,7 +373,9 @@ tester's pairwise folds replaced, and ``m031``, the scheduler's stack write data
 refilled groups moved to RAMs of their own. The runner follows a drawn line that edits above it have moved: to the line
 with the same text nearest to the drawn number, when no other line with that text is as near.
 
-The table below is of the run of ``.ci/run`` before ``m031`` left.
+The table below is of the run of ``.ci/run`` before ``m031`` left. In a run of ``.ci/run`` on a clean clone
+of the present design, beside coverage, the 55 rows gave 48 killed, 6 equivalent, 1 waived and no
+survivor in 1,952 s.
 
 .. list-table:: ``make mutants`` in the run of ``.ci/run``
    :header-rows: 1

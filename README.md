@@ -61,12 +61,12 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
 (NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is missing,
 and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is. It runs
-`make lint elab` and `make test` as a first stage, then `make coverage` as a second stage with `make mutants`,
-`make perf` and `make formal` beside it at a lower priority (their logs are in `build/ci/`), and fails if any
-of them fails. The mutant baseline repeats only the runs that `make test` did not pass. `make help` lists
-every target, among them `make model` (protocol models of the node cache), `make synth`, `make pnr`, and `make gls` and
-`make gls-reset` (simulation of the synthesized netlists), which run outside CI. Everything that names a particular simulator, synthesis or layout tool is in `tools/` (see
-`tools/README.rst`). The register header for software is `include/bhr_regs.h`.
+`make lint elab` and `make test` as a first stage, then `make formal` alone and `make coverage` with
+`make mutants` and `make perf` beside it at a lower priority as a second stage (their logs are in
+`build/ci/`), and fails if any of them fails. The mutant baseline repeats only the runs that `make test` did not pass. `make help` lists
+every target, among them `make model` (protocol models of the node cache), `make synth`, `make pnr`, and
+`make gls` and `make gls-reset` (simulation of the synthesized netlists), which run outside CI. Everything
+that names a particular simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for software is `include/bhr_regs.h`.
 
 ## Measured results
 
