@@ -1,8 +1,11 @@
 // RAM macro models for netlist simulation
 
+// These take the place of the models of dv/common/macros behind the same macro shells, and differ in
+// what an unknown control does to the words.
+
 // Single-port macro. Read data is valid only in the cycle after a read, as the RAM wrappers promise, and an
 // unknown enable or address spoils the words it may reach.
-module bhr_gls_ram_1p #(
+module bhr_fakeram_model #(
     parameter  int WIDTH  = 256,
     parameter  int DEPTH  = 256,
     localparam int ADDR_W = $clog2(DEPTH)
@@ -43,7 +46,7 @@ endmodule
 
 // One read and one write port, with a bit mask on the write. A read of the word written at the same edge
 // is unknown, because the wrappers leave it undefined.
-module bhr_gls_regfile #(
+module bhr_fakeregfile_model #(
     parameter  int WIDTH  = 64,
     parameter  int DEPTH  = 128,
     localparam int ADDR_W = $clog2(DEPTH)
@@ -91,116 +94,5 @@ module bhr_gls_regfile #(
       rdata_out <= 'x;
     end
   end
-
-endmodule
-
-// Macros by name, with the pins of their views
-module fakeram7_256x256 (
-    input  logic         clk,
-    input  logic         ce_in,
-    input  logic         we_in,
-    input  logic [  7:0] addr_in,
-    input  logic [255:0] wd_in,
-    output logic [255:0] rd_out
-);
-
-  bhr_gls_ram_1p #(
-      .WIDTH(256),
-      .DEPTH(256)
-  ) u_model (
-      .clk    (clk),
-      .ce_in  (ce_in),
-      .we_in  (we_in),
-      .addr_in(addr_in),
-      .wd_in  (wd_in),
-      .rd_out (rd_out)
-  );
-
-endmodule
-
-module fakeregfile_128x64 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    output logic [63:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
-);
-
-  bhr_gls_regfile #(
-      .WIDTH(64),
-      .DEPTH(128)
-  ) u_model (
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out),
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in)
-  );
-
-endmodule
-
-module fakeregfile_64x64 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 5:0] raddr_in,
-    output logic [63:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 5:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in
-);
-
-  bhr_gls_regfile #(
-      .WIDTH(64),
-      .DEPTH(64)
-  ) u_model (
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out),
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in)
-  );
-
-endmodule
-
-module fakeregfile_32x46 (
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
-    output logic [45:0] rdata_out,
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in
-);
-
-  bhr_gls_regfile #(
-      .WIDTH(46),
-      .DEPTH(32)
-  ) u_model (
-      .rclk     (rclk),
-      .ren_in   (ren_in),
-      .raddr_in (raddr_in),
-      .rdata_out(rdata_out),
-      .wclk     (wclk),
-      .wen_in   (wen_in),
-      .waddr_in (waddr_in),
-      .wdata_in (wdata_in),
-      .wmask_in (wmask_in)
-  );
 
 endmodule
