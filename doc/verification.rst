@@ -1095,34 +1095,61 @@ cycles of the previous read of the line, and the TLAS root line was read 16 to 2
 packets at admission and the issue order were not probed on their own. They work the same way in the
 presorted and the sorted run, so they cannot account for the difference between the two.
 
-Earlier designs and settings
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other settings and earlier designs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are diagnostics, not the measurement.
+These figures are diagnostics, run after the measurement, not the measurement. The first three rows are the
+present design with the setting's hash mask or threshold replaced by plusarg, each against its own bypassed
+run, whose reads differ by a few tens because the testbench's random draws fall differently.
 
 .. list-table::
    :header-rows: 1
 
-   * - Design and setting (``make perf``)
+   * - Design and setting (``make perf`` with plusargs)
      - Sorted reads
      - Bypassed reads
      - Cut
-   * - 17-bit key, hash mask 0x07E00 (top grid bit of each axis and octant), threshold 16
+     - Cut in BLAS level 2 and below, triangle records
+   * - Hash mask 0x1FF000 (the setting), threshold 8
+     - 52,657
+     - 48,922
+     - -7.6%
+     - -12.6%, -6.8%
+   * - Hash mask 0x1F000 (octant and face), threshold 16
+     - 51,698
+     - 48,939
+     - -5.6%
+     - -9.5%, -4.4%
+   * - Hash mask 0x07E00 (top grid bit of each axis and octant), threshold 16
      - 51,274
      - 48,995
      - -4.7%
+     - -7.0%, -3.9%
+   * - 17-bit key, hash mask 0x07E00, threshold 16
+     - 51,274
+     - 48,995
+     - -4.7%
+     -
    * - 17-bit key, hash mask 0x00FC0 (top two grid bits of each axis), threshold 16
      - 49,529
      - 48,958
      - -1.2%
+     -
    * - First release design, whose watermark counted every ray in the store, round-robin replacement
      - 53,827
      - 53,781
      - -0.1%
+     -
    * - First release design, tree pseudo-LRU
      - 48,839
      - 48,695
      - -0.3%
+     -
+
+The fewer direction bits a key holds, the less it loses, because its bins fill sooner and a packet's rays
+come from fewer warps. Threshold 8 halves the rays that a bin gathers and recovers 3.0 points of the
+setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it leaves out the
+face coordinates. No setting tried reads fewer lines than the arrival order.
 
 In the first release design every ray accepted above 896 released the oldest open list, because traversal
 takes a ray every 15 to 18 cycles and the release chains soon held most of the store. 99.6% of its sorted
