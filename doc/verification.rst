@@ -915,9 +915,9 @@ face, u and v), so that the rays of one window that also leave in one direction 
      - 896 rays, the reset value
      -
 
-Both runs send the same rays in the same intake order. The sorted run programs the table above, and the
-bypassed run the same with the bypass bit set, so that every ray of the context goes to one bin in arrival
-order. The figure compared with the target is one minus the ratio of the node-line reads of the two runs.
+The sorted and the bypassed run send the same rays in the same intake order. The sorted run programs the
+table above, and the bypassed run the same with the bypass bit set, so that every ray of the context goes to
+one bin in arrival order. The figure compared with the target is one minus the ratio of the node-line reads of the two runs.
 
 The test flushes context 0 once the last ray has been sent, and flushes again whenever 2,000 cycles pass
 without a result. A ray that is still in the intake queue when the flush takes effect joins a list after it,
