@@ -1100,7 +1100,8 @@ Other settings and earlier designs
 
 These figures are diagnostics, run after the measurement, not the measurement. The first three rows are the
 present design with the setting's hash mask or threshold replaced by plusarg, each against its own bypassed
-run, whose reads differ by a few tens because the testbench's random draws fall differently.
+run, whose reads differ by a few tens because the testbench's random draws fall differently. Two of them
+were run again with ``+perf_presort``, which repeats the sorted and bypassed runs exactly.
 
 .. list-table::
    :header-rows: 1
@@ -1109,22 +1110,22 @@ run, whose reads differ by a few tens because the testbench's random draws fall 
      - Sorted reads
      - Bypassed reads
      - Cut
-     - Cut in BLAS level 2 and below, triangle records
+     - Presorted reads, cut
    * - Hash mask 0x1FF000 (the setting), threshold 8
      - 52,657
      - 48,922
      - -7.6%
-     - -12.6%, -6.8%
+     -
    * - Hash mask 0x1F000 (octant and face), threshold 16
      - 51,698
      - 48,939
      - -5.6%
-     - -9.5%, -4.4%
+     - 45,254, 7.5%
    * - Hash mask 0x07E00 (top grid bit of each axis and octant), threshold 16
      - 51,274
      - 48,995
      - -4.7%
-     - -7.0%, -3.9%
+     - 46,459, 5.2%
    * - 17-bit key, hash mask 0x07E00, threshold 16
      - 51,274
      - 48,995
@@ -1146,10 +1147,55 @@ run, whose reads differ by a few tens because the testbench's random draws fall 
      - -0.3%
      -
 
-The fewer direction bits a key holds, the less it loses, because its bins fill sooner and a packet's rays
-come from fewer warps. Threshold 8 halves the rays that a bin gathers and recovers 3.0 points of the
+The fewer direction bits a key holds, the less the design loses, because its bins fill sooner and a packet's
+rays come from fewer warps. Threshold 8 halves the rays that a bin gathers and recovers 3.0 points of the
 setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it leaves out the
-face coordinates. No setting tried reads fewer lines than the arrival order.
+face coordinates. No setting tried makes the design read fewer lines than the arrival order.
+
+The coarser keys do allow a cut, and the design loses it. Presorted by the mask 0x1F000 the rays read 7.5%
+fewer lines than in arrival order, and the design reads 5.6% more, a loss of 13.1 points. With the mask
+0x07E00 the loss is 9.9 points (5.2% against -4.7%). The reads by level show where:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level, mask 0x1F000 (``make perf`` with plusargs)
+     - Sorted
+     - Bypassed
+     - Presorted
+     - Cut sorted, presorted
+   * - TLAS nodes and instance records
+     - 15,262
+     - 14,291
+     - 11,760
+     - -6.8%, 17.7%
+   * - BLAS levels 0 and 1
+     - 583
+     - 591
+     - 474
+     - 1.4%, 19.8%
+   * - BLAS level 2 and below
+     - 6,363
+     - 5,811
+     - 6,356
+     - -9.5%, -9.4%
+   * - Triangle records
+     - 29,490
+     - 28,246
+     - 26,664
+     - -4.4%, 5.6%
+
+The presorted order gains on the levels that rays of one direction share (the TLAS, the top of the BLAS and
+the room's triangles), and the design loses exactly those gains, while the lower BLAS levels read the same in
+both. The admission, issue order and cache are the same in the two runs, and the replacement loses almost
+nothing (under 0.5% of the repeated reads come within 1,000 cycles). The difference is the order of the
+releases. The 256 slots hold about 16 packets at once. In the presorted order the two or three packets that
+a key gathers in a window leave back to back and traverse together, so their rays share the cache's lines
+while they are resident. The design releases a list when it fills, so the packets in traversal at one time
+come from different keys, and a key's next packet arrives after its lines have been replaced. This points
+at the release rules (threshold releases in the order of filling) and the admission that interleaves
+packets of different bins, not at the replacement. Note that the presorted order also moves rays ahead of
+rays that arrived before them within a window, which no release rule can do.
 
 In the first release design every ray accepted above 896 released the oldest open list, because traversal
 takes a ray every 15 to 18 cycles and the release chains soon held most of the store. 99.6% of its sorted
