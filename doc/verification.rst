@@ -1186,10 +1186,10 @@ fewer lines than in arrival order, and the design reads 5.6% more, a loss of 13.
      - -4.4%, 5.6%
 
 The presorted order gains on the levels that rays of one direction share (the TLAS, the top of the BLAS and
-the room's triangles), and the design loses exactly those gains, while the lower BLAS levels read the same in
+the triangle records), and the design loses exactly those gains, while the lower BLAS levels read the same in
 both. The admission, issue order and cache are the same in the two runs, and the replacement loses almost
-nothing (under 0.5% of the repeated reads come within 1,000 cycles). The difference is the order of the
-releases. The 256 slots hold about 16 packets at once. In the presorted order the two or three packets that
+nothing (under 1% of the repeated reads come within 1,000 cycles). The difference is the order of the
+releases. The 256 slots can hold 16 packets of 16 rays at once. In the presorted order the two or three packets that
 a key gathers in a window leave back to back and traverse together, so their rays share the cache's lines
 while they are resident. The design releases a list when it fills, so the packets in traversal at one time
 come from different keys, and a key's next packet arrives after its lines have been replaced. This points
