@@ -1190,9 +1190,10 @@ the triangle records), and the design loses exactly those gains, while the lower
 both. The admission, issue order and cache are the same in the two runs, and the replacement loses almost
 nothing (under 1% of the repeated reads come within 1,000 cycles). The difference is the order of the
 releases. The 256 slots can hold 16 packets of 16 rays at once. In the presorted order the two or three packets that
-a key gathers in a window leave back to back and traverse together, so their rays share the cache's lines
+a key of the mask 0x1F000 gathers in a window leave back to back and traverse together, so their rays share the cache's lines
 while they are resident. The design releases a list when it fills, so the packets in traversal at one time
-come from different keys, and a key's next packet arrives after its lines have been replaced. This points
+come from different keys, and a key's next packet arrives after its lines have been replaced. A list of a
+rare key also gathers its rays over more than one window, so its rays start further apart. This points
 at the release rules (threshold releases in the order of filling) and the admission that interleaves
 packets of different bins, not at the replacement. Note that the presorted order also moves rays ahead of
 rays that arrived before them within a window, which no release rule can do.
