@@ -95,8 +95,9 @@ no violations (`make pnr`).
   (octant, face and face coordinates), sorting reads 10.6% more node lines than bypass on the team scene's
   bounce rays, and the same rays presorted by the key outside the design read 8.6% more. The shader's tile
   order already starts consecutive warps at the same hit points, while a bin of the direction key gathers
-  rays from a whole tile row, whose paths part below the top of the tree (`doc/verification.rst`,
-  Performance).
+  rays from a whole tile row, whose paths part below the top of the tree. Coarser keys allow a cut of 5% to
+  8% when presorted, which the design loses because it releases lists in the order in which they fill, so
+  the packets in traversal at one time come from different bins (`doc/verification.rst`, Performance).
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
