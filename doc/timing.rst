@@ -88,10 +88,14 @@ input that is also a port of the top (the ray intake of the key generator, the A
 manager, the readies and the verdict port of the hit unit and the AXI inputs of the memory port) keeps the
 top's arrival of 1,500 ps, and ``SDC_TOP_INPUTS`` lists these ports for each harness. ``rst_n`` keeps its
 arrival of 500 ps, so a path from the reset to a unit output has 400 ps. The minimum delays are 50 ps on
-every port. In layout, the minimum delay of an input from another unit counts from the clock's arrival at a
-register of the unit (``-reference_pin``), because the register that launches it sits on the same clock
-tree. Timed from the clock port, every such input would need hold buffers for the whole insertion delay
-of the tree. Inputs that are ports of the top and ``rst_n`` count from the clock port. Synthesis for layout reads the same settings, while ``make synth-<unit>`` times every unit with
+every port. In layout, every port that meets another unit is timed from the clock's arrival at a register of
+the unit (``-reference_pin``), for its minimum and maximum delays alike, because the register at the other
+end of the port sits on the same clock tree and receives its clock after about the same insertion delay.
+Timed from the clock port, a path from a register to a unit output would pay the whole insertion delay out
+of its 950 ps, a path from a unit input to a register would gain it, and every input would need hold
+buffers for the whole tree. The reference is one register's clock pin, so the skew between that register
+and the others is charged to the 50 ps of uncertainty. Inputs that are ports of the top and ``rst_n``
+count from the clock port. Synthesis for layout reads the same settings, while ``make synth-<unit>`` times every unit with
 the top's budget.
 
 The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,

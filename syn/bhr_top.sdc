@@ -51,14 +51,22 @@ if {$unit_budgets} {
     set_input_delay -max $unit_input_max -clock clk $unit_inputs
   }
 
-  # An input from another unit is launched by a register on the same clock tree, so its earliest
-  # arrival counts from the clock at a register of this unit and not from the clock port. Without
-  # this, every such input needs hold buffers for the whole insertion delay of the tree. Only layout
-  # sets SDC_HOLD_FROM_TREE, because synthesis times setup alone.
+  # In layout, every unit port that meets another unit is timed from the clock's arrival at a register
+  # of this unit (-reference_pin) rather than from the clock port. The register at the far end of such
+  # a port sits on the same clock tree, so its clock arrives after the same insertion delay. Timed from
+  # the clock port, a register to output path would pay the whole insertion delay out of its 950 ps,
+  # and an input to register path would gain it. Ports of the top and rst_n keep the clock port. Only
+  # layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal clocks, where both
+  # references are the same edge.
   set clock_pins [all_registers -clock_pins]
-  if {[info exists ::env(SDC_HOLD_FROM_TREE)] && $::env(SDC_HOLD_FROM_TREE) eq "1"
-      && [llength $unit_inputs] > 0 && [llength $clock_pins] > 0} {
-    set_input_delay -min $io_min -clock clk -reference_pin [lindex $clock_pins 0] $unit_inputs
+  if {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1" && [llength $clock_pins] > 0} {
+    set tree_pin [lindex $clock_pins 0]
+    set_output_delay -max $unit_output_max -clock clk -reference_pin $tree_pin [all_outputs]
+    set_output_delay -min $io_min -clock clk -reference_pin $tree_pin [all_outputs]
+    if {[llength $unit_inputs] > 0} {
+      set_input_delay -max $unit_input_max -clock clk -reference_pin $tree_pin $unit_inputs
+      set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $unit_inputs
+    }
   }
 
   # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),

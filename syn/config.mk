@@ -14,8 +14,8 @@ bhr_hit_lint_TOP_INPUTS = hit_ready cand_ready verdict_valid verdict_data
 bhr_mem_lint_TOP_INPUTS = m_axi_*
 export SDC_TOP_INPUTS = $($(DESIGN_NAME)_TOP_INPUTS)
 
-# Hold of the inputs from other units, counted from the clock at a register of the unit
-export SDC_HOLD_FROM_TREE = 1
+# Unit ports that meet other units, timed from the clock at a register of the unit
+export SDC_FROM_TREE = 1
 
 # Feed-through limit, tighter in the traversal scheduler, whose one feed-through has its own budget
 bhr_sched_lint_FEED_THROUGH = 200
