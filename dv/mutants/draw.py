@@ -6,6 +6,7 @@ import hashlib
 import re
 import subprocess
 import sys
+from collections import Counter
 from pathlib import Path
 
 COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
@@ -182,9 +183,15 @@ def main():
     parser.add_argument("--tests", nargs="*", default=[], metavar="UNIT=TEST,...",
                         help="tests a unit's rows name, in place of those of dv/UNIT/tests.mk")
     parser.add_argument("--jobs", type=int, default=2, help="parallel runs of the unit tests")
+    parser.add_argument("--lines", nargs="*", default=[], metavar="FILE:FIRST-LAST",
+                        help="draw only from these line ranges")
+    parser.add_argument("--shares", nargs="*", default=[], metavar="UNIT=ROWS",
+                        help="rows of each unit, in place of shares by size")
     options = parser.parse_args()
     if options.count < 2 or options.count % 2:
         fail("the count must be even, so that half the rows are control logic")
+    ranges = [(path, int(first), int(last)) for path, _, span in
+              (item.rpartition(":") for item in options.lines) for first, _, last in [span.partition("-")]]
 
     # Read the table, which is only ever appended to
     table = Path(options.table)
@@ -225,7 +232,9 @@ def main():
         files = [path for path in run(["git", "ls-files", f"rtl/{unit}/*.sv"]).stdout.split()
                  if not re.search(r"_(chk|if|pkg)\.sv$", path)]
         found = [dict(row, unit=unit, tests=named) for path in files
-                 for row in candidates(path, run(["git", "show", f"HEAD:{path}"]).stdout)]
+                 for row in candidates(path, run(["git", "show", f"HEAD:{path}"]).stdout)
+                 if not ranges or any(row["file"] == file and first <= row["line"] <= last
+                                      for file, first, last in ranges)]
         sizes[unit] = len(found)
         pool += [row for row in found if (row["file"], row["old"]) not in taken]
         print(f"draw: unit {unit}: {len(found)} logic lines with a fault, "
@@ -238,12 +247,25 @@ def main():
     for unit in sorted(shares, key=lambda unit: counts[unit] - shares[unit])[
             :options.count - sum(counts.values())]:
         counts[unit] += 1
+    if options.shares:
+        counts = {unit: int(rows) for unit, _, rows in (item.partition("=") for item in options.shares)}
+        if sorted(counts) != sorted(sizes) or sum(counts.values()) != options.count:
+            fail(f"the shares {counts} must name every unit and add up to {options.count}")
+
+    # Take half of a share in control logic where its lines allow, then cut the later shares' control
+    # rows to bring the whole draw to half, or add to them where a share has too few datapath lines
+    have = Counter((row["unit"], row["kind"]) for row in pool)
+    low = {unit: max(0, counts[unit] - have[unit, "datapath"]) for unit in sizes}
+    high = {unit: min(counts[unit], have[unit, "control"]) for unit in sizes}
+    control = {unit: min(max((counts[unit] + 1) // 2, low[unit]), high[unit]) for unit in sizes}
+    for unit in reversed(list(sizes)):
+        excess = sum(control.values()) - options.count // 2
+        control[unit] -= max(0, min(excess, control[unit] - low[unit]))
+        control[unit] += max(0, min(-excess, high[unit] - control[unit]))
     quota = {}
-    control_left = options.count // 2
     for unit in sizes:
-        quota[unit, "control"] = min(control_left, (counts[unit] + 1) // 2)
-        control_left -= quota[unit, "control"]
-        quota[unit, "datapath"] = counts[unit] - quota[unit, "control"]
+        quota[unit, "control"] = control[unit]
+        quota[unit, "datapath"] = counts[unit] - control[unit]
 
     # Shuffle every candidate once with a random source made from the seed
     source = out / "random_source"
