@@ -80,9 +80,47 @@ module bhr_sched_issue_tb;
       end
       if ((pop[0] && pop[2]) || (pop[1] && pop[3])) error("two steps to one bank");
       if ((pop[0] && pop[1]) || (pop[2] && pop[3])) error("two box or two leaf steps in a cycle");
+      check_pairing();
       issued <= issued + $countones(pop);
     end
   end
+
+  // Check the pairing rule. A queue that has lost ISSUE_PASS_MAX times wins for its pairing unless the
+  // other pairing holds one too, and without such a queue the pairing with more steps wins.
+  int unequal_pairings = 0;
+  int due_pairings = 0;
+
+  function automatic void check_pairing();
+    logic [READY_QUEUES-1:0] ready;
+    logic [READY_QUEUES-1:0] due;
+    int pair_steps;
+    int other_steps;
+    logic pair_due;
+    logic other_due;
+
+    for (int q = 0; q < READY_QUEUES; q++) begin
+      ready[q] = filled[q] && u_dut.out_free[BANK_OF[q]];
+      due[q]   = ready[q] && (ready_lost[q] >= ISSUE_PASS_MAX);
+    end
+    pair_steps  = int'(ready[0]) + int'(ready[3]);
+    other_steps = int'(ready[1]) + int'(ready[2]);
+    pair_due    = due[0] || due[3];
+    other_due   = due[1] || due[2];
+
+    if (pair_due && !other_due) begin
+      due_pairings++;
+      if (pop[1] || pop[2]) error("box0 or leaf1 lost the pairing after ISSUE_PASS_MAX passes");
+    end else if (other_due && !pair_due) begin
+      due_pairings++;
+      if (pop[0] || pop[3]) error("box1 or leaf0 lost the pairing after ISSUE_PASS_MAX passes");
+    end else if (!pair_due && !other_due && pair_steps != other_steps) begin
+      unequal_pairings++;
+      if ($countones(pop) != ((pair_steps > other_steps) ? pair_steps : other_steps)) begin
+        error($sformatf("%0d steps issued where one pairing sends %0d and the other %0d",
+                        $countones(pop), pair_steps, other_steps));
+      end
+    end
+  endfunction
 
   // Keep box 0, leaf 0 and leaf 1 filled in the starving phase, and fill the queues at random after it
   always @(posedge clk) begin
@@ -127,7 +165,10 @@ module bhr_sched_issue_tb;
     end
     $display("sched_issue: longest run of lost ready cycles box0 %0d, box1 %0d, leaf0 %0d, leaf1 %0d (bound %0d)",
              worst_lost[0], worst_lost[1], worst_lost[2], worst_lost[3], ISSUE_PASS_MAX + 1);
+    $display("sched_issue: %0d cycles with pairings of unequal steps, %0d with one pairing due",
+             unequal_pairings, due_pairings);
     if (issued == 0) error("no step issued");
+    if (unequal_pairings == 0 || due_pairings == 0) error("the pairing checks saw no case");
     if (errors != 0) $error("sched_issue: %0d errors", errors);
     else $display("sched_issue: PASS");
     $finish;
