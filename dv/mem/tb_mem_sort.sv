@@ -98,6 +98,9 @@ module tb_mem_sort;
   int full_table_faults;
   int result_stalls;
   int single_ray_packets;
+  int filling_starts[NUM_CTX];
+  longint last_start[NUM_CTX];
+  int close_filling_starts;
   int full_packets;
   int ctx_published[NUM_CTX];
   int last_progress[NUM_CTX];
@@ -408,6 +411,18 @@ module tb_mem_sort;
       if (fill == RING_PTR_W'(ring_size(ctx))) begin
         ring_full_cycles[ctx]++;
         if (pkt.take[ctx]) u_log.fail($sformatf("context %0d full but takes packets", ctx));
+      end
+
+      // Count a packet whose first ray is taken in this cycle, which take already includes
+      if (pkt_valid && pkt.ready && pkt_beat.sop && int'(pkt_beat.ray.ctx) == ctx) begin
+        if (fill == RING_PTR_W'(ring_size(ctx) - 1)) begin
+          filling_starts[ctx]++;
+          if (cycles - last_start[ctx] == 2) close_filling_starts++;
+          if (pkt.take[ctx]) begin
+            u_log.fail($sformatf("context %0d takes packets while its last ring entry starts", ctx));
+          end
+        end
+        last_start[ctx] = cycles;
       end
       if (evt.ring_iptr[ctx] - evt.ring_wptr[ctx] == RING_PTR_W'(TABLE_ENTRIES)) begin
         table_full_cycles++;
@@ -813,6 +828,17 @@ module tb_mem_sort;
     measure_rate(THRESHOLD_SMALL, 100, 98);
     measure_rate(1, 100, 0);
 
+    $display("tb_mem_sort: single-ray packets of one context into a small ring");
+    @(negedge clk);
+    u_harness.u_memory.latency_min = 20;
+    u_harness.u_memory.latency_max = 40;
+    software_pct = 30;
+    ray_valid_pct = 100;
+    set_traffic(100, 0, 1, 0, 0, 1, 1);
+    u_log.run_cycles(3000);
+    drain("single-ray packets");
+    ray_valid_pct = 80;
+
     $display("tb_mem_sort: write error with a full table");
     full_table_fault(2, 1, 400);
     full_table_fault(2, PACKET_MAX, 600);
@@ -836,6 +862,8 @@ module tb_mem_sort;
     u_log.require(published_after_rewind, "packets published after a rewind");
     u_log.require(ring_full_cycles[1], "full-ring cycles of context 1");
     u_log.require(ring_full_cycles[3], "full-ring cycles of context 3");
+    u_log.require(filling_starts[1], "starts of the last ring entry of context 1");
+    u_log.require(close_filling_starts, "starts of a last ring entry two cycles after a start");
     u_log.require(table_full_cycles, "cycles with eight entries in flight");
     u_log.require(full_table_starts, "first rays on the intake with eight entries in flight");
     u_log.require(full_table_faults, "faults with eight entries in flight");
