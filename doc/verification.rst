@@ -357,6 +357,12 @@ tri --count 4`` and commit the table before the first run. A row names every tes
 for the ray setup, which has no tests of its own, and ``--jobs`` sets the parallel runs of the unit tests (2
 by default). A row leaves the table only when its line is gone or the mutant does not build.
 
+To draw from logic that was added after a unit's rows were drawn, you limit the draw to line ranges with
+``--lines`` (``FILE:FIRST-LAST``, for example ``--lines rtl/ctx/bhr_ctx_context.sv:330-390``) and set the rows
+of each unit with ``--shares`` (``UNIT=ROWS``) in place of the shares by size. Half of the rows of a draw are
+control logic where the lines allow it. A unit whose lines hold too few of one kind takes the other kind,
+and the units named last give up or take control rows to bring the draw back to half.
+
 Results
 ~~~~~~~
 
@@ -505,6 +511,110 @@ Two kills are narrow. The bound checker of ``bhr_key``, not the testbench's own 
 (one more invalid ray admitted than the queue holds), and only with seed 3 of ``key_full``. The mutant
 ``m011`` reads past the single row of a macro tiling. Slang refuses that select, but the simulator builds it,
 and the RAM testbench catches the unknown read data.
+
+Logic added after the earlier draws
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m063`` to ``m078`` come from logic that the units gained after their rows were drawn. Two draws took them,
+one with ``--count 14`` and two rows for each of seven units, and one with ``--count 2`` on the scheduler's
+refilled group RAMs, whose only two candidate lines are both control. The ranges were these.
+
+.. list-table:: Line ranges of the draws of ``m063`` to ``m078``
+   :header-rows: 1
+
+   * - Logic
+     - Lines
+   * - Face coordinate stages of the key generator
+     - ``rtl/key/bhr_key.sv`` 66-71 and 252-344
+   * - Issue pass counter of the scheduler
+     - ``rtl/sched/bhr_sched_issue.sv`` 81-125
+   * - Refilled group RAMs of the scheduler
+     - ``rtl/sched/bhr_sched.sv`` 339-375 and 392-403, ``rtl/sched/bhr_sched_refill.sv`` 302-309
+   * - Flush intake counts of the context manager
+     - ``rtl/ctx/bhr_ctx_context.sv`` 330-390
+   * - Flush mark of the bin manager
+     - ``rtl/bin/bhr_bin_lists.sv`` 166-179 and 357
+   * - Release wait of the hit unit
+     - ``rtl/hit/bhr_hit_cand.sv`` 471-503, ``rtl/hit/bhr_hit_result.sv`` 97-98
+   * - Room registers of the packet writer
+     - ``rtl/mem/bhr_mem_writer.sv`` 185-230
+   * - Registered reset and port gates of the top level
+     - ``rtl/top/bhr_top.sv`` 119-157
+
+The lines of the scheduler's refilled group RAMs leave out the ``refilled`` bits, whose update from the
+refill's write slot was being reworked for timing. The rows of the top level name ``sort_reset`` and those of
+the scheduler also name ``sched_issue_fair``. 9 of the 16 rows are control logic, because the lines of the
+coordinate stages are all datapath and those of the release wait, the flush mark and the refilled group RAMs
+are all control. The table lists the first failing test and seed of each killed row below the rows.
+
+.. list-table:: ``make mutants MUTANT_IDS="m063 ... m078"``
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Equivalent
+     - Survived
+   * - Key generator, ``rtl/key``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Scheduler, ``rtl/sched``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - Context manager, ``rtl/ctx``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Bin manager, ``rtl/bin``
+     - 2
+     - 1
+     - 1
+     - 0
+   * - Hit unit, ``rtl/hit``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Memory port, ``rtl/mem``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Top level, ``rtl/top``
+     - 2
+     - 2
+     - 0
+     - 0
+   * - Total
+     - 16
+     - 15
+     - 1
+     - 0
+
+In one run of ``make mutants`` on the 16 rows with ``JOBS=3`` on a shared machine, the mutants took 244
+seconds after the baseline's 39 runs of the 17 named tests. No row was waived.
+
+``m064`` resets the intake's flush mark in ``bhr_bin_lists`` to 1. The mark is loaded with every ray that
+the intake register takes, at the same edge at which the register fills, and it is read only while the
+register holds a ray. The mutant is therefore equivalent from reset on and is proved on the miter
+``bhr_bin_lists_miter``. A change of the mark's load to a constant 1, which is not equivalent, was checked to
+fail the proof.
+
+Two of these kills needed new checks. ``m069`` takes the alternating pairing in place of the one with more
+steps when no queue is due, which keeps the issue wait bound, so the issue testbench now checks the pairing
+rule of the traversal scheduler's description (section Queues and issue) in every cycle: a due queue's
+pairing wins unless the other pairing holds one too, and otherwise the pairing that sends more steps wins. ``m072`` lets
+``pkt.take`` stay high when the start two cycles earlier and the start in the current cycle fill the ring.
+``mem_sort`` now checks that ``take`` counts a start in the same cycle and sends single-ray packets of one
+context into a ring of four entries, where starts two cycles apart reach the last entry. The writer's bound
+checker also catches the packet then offered without room. ``m077`` writes the refilled group RAMs in every
+cycle and is caught by the RAM checker on the unknown write address of the refill's write register before
+its first load, so its kill depends on that register having no reset.
 
 Top-level testbench
 -------------------
