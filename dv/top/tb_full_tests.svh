@@ -10,7 +10,7 @@
   localparam addr_t BAD_ROOT = 40'h7f_0000_0000;
   localparam addr_t DEEP_ROOT = 40'h50_0000_0000;
   localparam int DEEP_LEVELS = 4;
-  localparam int VERDICT_AFTER_INIT = 4;
+  localparam int VERDICT_AFTER_INIT = 1;
   localparam logic [7:0] FLAG_FORCE_NON_OPAQUE = 8'h10;
   localparam addr_t BAD_ROOT_SLVERR = 40'h7e_0000_0000;
   localparam addr_t SMALL_ROOT[2] = '{40'h51_0000_0000, 40'h52_0000_0000};
@@ -700,6 +700,33 @@
     end
   endtask
 
+  // Compare a fault record with the errors that the memory gave since index first: the count of
+  // them, and the address and response of the first
+  task automatic check_fault_record(int ctx, logic [31:0] info, int first);
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    int given;
+    given = u_mem.injected.size() - first;
+    read_reg(creg(ctx, CREG_FAULT_ADDR_LO), addr_lo);
+    read_reg(creg(ctx, CREG_FAULT_ADDR_HI), addr_hi);
+    note($sformatf("context %0d: %0d errors given, FAULT_INFO %h, FAULT_ADDR %h", ctx, given, info,
+                   {addr_hi[7:0], addr_lo}));
+    if (given == 0) begin
+      fail($sformatf("no error given on context %0d", ctx));
+      return;
+    end
+    if (int'(info[31:16]) != given)
+      fail($sformatf("context %0d fault count %0d, %0d errors given", ctx, info[31:16], given));
+    if (info[4:3] != u_mem.injected[first].resp) begin
+      fail($sformatf("context %0d fault response %0d, the first error answered %0d", ctx, info[4:3],
+                     u_mem.injected[first].resp));
+    end
+    if ({addr_hi[7:0], addr_lo} != u_mem.injected[first].addr) begin
+      fail($sformatf("context %0d fault address %h, the first error at %h", ctx,
+                     {addr_hi[7:0], addr_lo}, u_mem.injected[first].addr));
+    end
+  endtask
+
   // Stack spills and refills on the deep tree, then every refill failing, spill write errors, and
   // no spill area at all
   task automatic full_spill();
@@ -708,6 +735,7 @@
     logic [31:0] info;
     longint when;
     longint faults_before;
+    int errors_before;
     int leaves;
     reset_block();
     wait_init();
@@ -741,6 +769,7 @@
     // every refill answers SLVERR or DECERR: every ray ends with FAULT, context 2 records REFILL
     fault_allowed = 1'b1;
     faults_before = status_count[ST_FAULT];
+    errors_before = u_mem.injected.size();
     u_mem.error_id_low = AXI_RID_REFILL_BASE;
     u_mem.error_id_high = AXI_RID_REFILL_BASE + NUM_REFILL_IDS - 1;
     u_mem.read_error_permille = 1000;
@@ -758,21 +787,22 @@
     read_reg(creg(2, CREG_FAULT_INFO), info);
     note($sformatf("context 2 FAULT_INFO %h", info));
     if (info[2:0] != FAULT_REFILL) fail($sformatf("refill fault kind %0d", info[2:0]));
-    if (info[31:16] == 0) fail("refill fault count zero");
+    check_fault_record(2, info, errors_before);
 
     // spill writes fail at a rate
     u_mem.error_id_low = AXI_WID_SPILL_BASE;
     u_mem.error_id_high = AXI_WID_SPILL_BASE + NUM_SPILL_IDS - 1;
     u_mem.write_error_permille = 300;
+    errors_before = u_mem.injected.size();
     queue_deep(32, 4'b1000);
     wait_sent();
     drain("full_spill spill errors");
+    repeat (600) @(posedge clk);
     u_mem.clear_error_rules();
     read_reg(creg(3, CREG_FAULT_INFO), info);
     note($sformatf("context 3 FAULT_INFO %h after spill errors", info));
-    if ((info[31:16] != 0) && (info[2:0] != FAULT_SPILL)) begin
-      fail($sformatf("spill fault kind %0d", info[2:0]));
-    end
+    if (info[2:0] != FAULT_SPILL) fail($sformatf("spill fault kind %0d", info[2:0]));
+    check_fault_record(3, info, errors_before);
 
     // a spill area of no group: every ray that spills ends with FAULT and records OVERFLOW
     overflow_allowed = 1'b1;
@@ -792,6 +822,125 @@
     if (info[4:0] != {2'b00, FAULT_OVERFLOW})
       fail($sformatf("overflow fault kind %0d, response %0d", info[2:0], info[4:3]));
     full_finish("full_spill");
+  endtask
+
+  // A ray of context 0 into the deep tree that spills on its way down and ends at its first hit
+  function automatic ray_t spilling_ray();
+    ray_t ray;
+    ray = '0;
+    ray.org = vec_make(fp_bits(0.5 + 7.0 * u_ray.uniform()), fp_bits(0.5 + 7.0 * u_ray.uniform()),
+                       fp_bits(-1.0));
+    ray.dir = vec_make(fp_bits(0.01 * (u_ray.uniform() - 0.5)),
+                       fp_bits(0.01 * (u_ray.uniform() - 0.5)), fp_bits(1.0));
+    ray.tmin = FP_POS_ZERO;
+    ray.tmax = fp_bits(100.0);
+    ray.mask = 8'hff;
+    ray.flags = 8'(1 << RAY_FLAG_TERMINATE_FIRST);
+    ray.ctx = 2'd0;
+    return ray;
+  endfunction
+
+  // Spill errors that come back after their ray has returned. Context 0 sends rays that spill and
+  // end at their first hit while their spill writes wait 200 cycles for SLVERR, and context 1 keeps
+  // rays that never push going through the slots. The late errors may only update the record of
+  // context 0, and no ray of context 1 may end with FAULT.
+  task automatic full_spill_late();
+    logic [31:0] spills[2];
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    longint when;
+    longint last_spiller;
+    int errors_before;
+    int spill_errors;
+    int late_errors;
+    int first_error;
+
+    reset_block();
+    wait_init();
+    check_reset_regs();
+    load_scene("scene");
+    void'(deep_tree());
+    full_setup();
+    set_root(0, DEEP_ROOT);
+    set_shadow(0, CREG_RELEASE, 32'h3);
+    set_shadow(1, CREG_RELEASE, 32'h2);
+    begin
+      longint done;
+      commit_now(0, done);
+      commit_now(1, done);
+    end
+    u_apb.write(creg(1, CREG_QUOTA), 32'd192);
+    random_backpressure();
+    u_sink.hit_ready_percent = 100;
+
+    // warm the node cache with the path that these rays take, so that a ray ends soon after its
+    // last spill
+    fast_memory();
+    for (int i = 0; i < 16; i++) u_ray.queue_ray(spilling_ray());
+    wait_sent();
+    drain("full_spill_late warm");
+    u_apb.expect_read(creg(0, CREG_FAULT_INFO), 32'h0);
+
+    // every spill write answers SLVERR after 200 to 240 cycles
+    u_mem.latency_min = 200;
+    u_mem.latency_max = 240;
+    fast_readies();
+    u_mem.add_error_rule(SPILL_AREA, SPILL_AREA + 40'(NUM_SLOTS) * 40'h100 - 1, 1'b1, AXI_SLVERR, -1);
+    fault_allowed = 1'b1;
+    fault_ctx_mask = 4'b0001;
+    errors_before = u_mem.injected.size();
+    read_perf(PERF_SPILLS, spills[0], when);
+
+    // spilling rays on context 0, then rays of context 1 that miss the root's children
+    for (int i = 0; i < 64; i++) u_ray.queue_ray(spilling_ray());
+    for (int i = 0; i < 640; i++) u_ray.queue_ray(outside_ray(1), 0, (i % 8) == 7);
+    wait_sent();
+    drain("full_spill_late");
+    repeat (600) @(posedge clk);
+    read_perf(PERF_SPILLS, spills[1], when);
+
+    // the errors that came after every spilling ray had returned
+    last_spiller = last_result_cycle[0];
+    spill_errors = 0;
+    late_errors = 0;
+    first_error = -1;
+    for (int i = errors_before; i < u_mem.injected.size(); i++) begin
+      if (!u_mem.injected[i].on_write) continue;
+      if (first_error < 0) first_error = i;
+      spill_errors++;
+      if (u_mem.injected[i].cycle > last_spiller) late_errors++;
+    end
+    note($sformatf(
+         "%0d stack spills, %0d spill errors, %0d of them after the last ray of context 0 returned at cycle %0d",
+         spills[1] - spills[0],
+         spill_errors,
+         late_errors,
+         last_spiller
+         ));
+    if (late_errors == 0) fail("no spill error came back after its ray had returned");
+
+    // the record of context 0 holds every spill error, and context 1 has none
+    read_reg(creg(0, CREG_FAULT_INFO), info);
+    read_reg(creg(0, CREG_FAULT_ADDR_LO), addr_lo);
+    read_reg(creg(0, CREG_FAULT_ADDR_HI), addr_hi);
+    note($sformatf("context 0 FAULT_INFO %h, FAULT_ADDR %h", info, {addr_hi[7:0], addr_lo}));
+    if (info[2:0] != FAULT_SPILL) fail($sformatf("spill fault kind %0d", info[2:0]));
+    if (info[4:3] != AXI_SLVERR) fail($sformatf("spill fault response %0d", info[4:3]));
+    if (int'(info[31:16]) != spill_errors) begin
+      fail($sformatf("context 0 fault count %0d, %0d spill errors given", info[31:16], spill_errors));
+    end
+    if ((first_error >= 0) && ({addr_hi[7:0], addr_lo} != u_mem.injected[first_error].addr)) begin
+      fail($sformatf("spill fault address differs from the first error at %h",
+                     u_mem.injected[first_error].addr));
+    end
+    u_apb.expect_read(creg(1, CREG_FAULT_INFO), 32'h0);
+    if (u_apb.errors != 0) fail("fault record of context 1 set by spill errors of context 0");
+    u_apb.errors = 0;
+    u_mem.clear_error_rules();
+    fault_allowed = 1'b0;
+    fault_ctx_mask = '1;
+    full_finish("full_spill_late");
   endtask
 
   // A scene ray on a chosen context; with no instance mask it stays in the TLAS and ends quickly
@@ -1767,6 +1916,7 @@
       "full_abort": full_abort();
       "full_errors": full_errors();
       "full_spill": full_spill();
+      "full_spill_late": full_spill_late();
       "full_rewrite": full_rewrite();
       "full_reset": full_reset();
       "full_age_load": full_age_load();

@@ -582,6 +582,8 @@ module tb_top;
   logic check_age = 1'b0;
   logic fault_allowed = 1'b0;
   logic overflow_allowed = 1'b0;
+  logic [NUM_CTX-1:0] fault_ctx_mask = '1;
+  longint last_result_cycle[NUM_CTX];
   logic must_hit[logic [TAG_W-1:0]];
   logic tag_cancelled[logic [TAG_W-1:0]];
   logic tag_returned[logic [TAG_W-1:0]];
@@ -749,7 +751,8 @@ module tb_top;
           );
         end else begin
           allowed = entry.valid_ray &&
-              ((fault_allowed && error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
+              ((fault_allowed && fault_ctx_mask[entry.ray.ctx] &&
+                error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
                overflow_allowed ||
                bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq));
         end
@@ -788,6 +791,7 @@ module tb_top;
     end
 
     if (leave_watch.exists(hit.tag)) leave_watch[hit.tag] = when;
+    last_result_cycle[hit.ctx] = when;
 
     // a ray that waited for a verdict when its context was aborted returns ABORTED in bounded time
     if (abort_watch.exists(hit.tag)) begin

@@ -69,6 +69,7 @@ $(eval $(call full_test,full_verdicts,1 2,mixed,--sphere-subdiv 2 --cube-cells 4
 $(eval $(call full_test,full_abort,1,nonopaque,--sphere-subdiv 2 --cube-cells 4))
 $(eval $(call full_test,full_errors,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_spill,1 2,team,$(SCENE_SMALL)))
+$(eval $(call full_test,full_spill_late,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_rewrite,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_reset,1 2 3,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_age_load,1 2,team,$(SCENE_SMALL)))
