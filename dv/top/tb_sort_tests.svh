@@ -234,6 +234,79 @@
     if (value[11:8] != 4'h0) fail("retire bits not cleared by writing one");
   endtask
 
+  // A commit while a threshold packet is written: context 2 in bypass with threshold 16 takes 16
+  // rays back to back and commits 0 to 38 cycles after the last of them, moving its bypass bin. The
+  // next group is the first of the new epoch. Every ring entry is checked against the epoch and bin
+  // of its rays, and each group of 16 must leave in its own list sequence. A commit that fires
+  // before the last rays of the group reach the store releases the list early, so the group may
+  // leave in two entries.
+  task automatic sort_commit_issue();
+    longint done;
+    longint accept16;
+    longint fire[$];
+    longint last_ray[$];
+    logic [TAG_W-1:0] tag;
+    int packet_lists[$];
+    int total;
+    int mid_write;
+    string sizes;
+    reset_block();
+    wait_init();
+    sort_setup(32'h100);
+    set_shadow(2, CREG_RELEASE, 32'h3);
+    set_shadow(2, CREG_BIN_RANGE, {21'b0, 3'd5, 8'd64});
+    wait_bank_idle(2);
+    commit_now(2, done);
+    start_consumers();
+    u_ray.idle_percent = 0;
+    u_ray.idle_bursts = 1'b0;
+    for (int offset = 0; offset <= 38; offset += 2) begin
+      wait_bank_idle(2);
+      set_shadow(2, CREG_BIN_RANGE, {21'b0, 3'd5, 8'(64 + 8 * ((offset / 2 + 1) % 2))});
+      for (int i = 0; i < 16; i++) u_ray.queue_ordered(u_ray.key_ray(u_ray.random_key(), 2));
+      tag = u_ray.ordered[$].ray.tag;
+      while (!live.exists(tag)) @(posedge clk);
+      accept16 = live[tag].accept_cycle;
+      last_ray.push_back(accept16);
+      packet_lists.push_back(live[tag].list);
+
+      // the commit is free to fire, so it fires in the cycle after the write
+      repeat (offset) @(posedge clk);
+      u_apb.write_timed(creg(2, CREG_CMD), 32'h1 << CMD_COMMIT, done);
+      commit_fired(2, done + 1);
+      fire.push_back(done + 1);
+    end
+
+    // rays of the last epoch, after the cycle in which a ray would keep the old bit
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < 4; i++) u_ray.queue_ordered(u_ray.key_ray(u_ray.random_key(), 2));
+    wait_sent();
+    sort_finish("sort_commit_issue");
+
+    // every group left whole in its old-epoch list; count the commits that fired during its write
+    mid_write = 0;
+    foreach (packet_lists[i]) begin
+      total = 0;
+      sizes = "";
+      if (list_sizes.exists(packet_lists[i])) begin
+        foreach (list_sizes[packet_lists[i]][j]) begin
+          total += list_sizes[packet_lists[i]][j];
+          sizes = {sizes, $sformatf(" %0d", list_sizes[packet_lists[i]][j])};
+          if ((fire[i] >= list_write_from[packet_lists[i]][j]) &&
+              (fire[i] <= list_write_to[packet_lists[i]][j])) begin
+            mid_write++;
+          end
+        end
+      end
+      note($sformatf("group %0d: commit %0d cycles after its last ray, entries of%s rays", i,
+                     fire[i] - 1 - last_ray[i], sizes));
+      if (total != 16) fail($sformatf("group %0d left %0d rays in its old-epoch list", i, total));
+    end
+    note($sformatf("%0d of %0d commits fired while an entry of their group was written", mid_write,
+                   packet_lists.size()));
+    if (mid_write == 0) fail("no commit fired while its group was written");
+  endtask
+
   // Abort mid-traffic, with a commit written while the abort is busy
   task automatic sort_abort();
     longint done;
@@ -671,9 +744,43 @@
     sort_finish("sort_age");
   endtask
 
-  // One bin until the store is full, then a low high watermark with many open lists
-  task automatic sort_store_full();
+  // Fill the store through one bin of context 0, whose two-entry ring is left unread, and return
+  // the rays held when the intake has stalled: those accepted and not in a written ring entry
+  task automatic fill_one_bin(int fill, output longint held);
     longint stall_cycles;
+    longint accepted_before;
+    longint written_before;
+    accepted_before = accepted_valid;
+    written_before = written_rays;
+    consume_on[0] = 1'b0;
+    for (int i = 0; i < (STORE_RAYS + 200) / 32; i++) u_ray.queue_coherent_warp(0);
+    stall_cycles = 0;
+    repeat (STORE_RAYS + 2000) begin
+      @(posedge clk);
+      if (ray_valid && !ray_ready) stall_cycles++;
+    end
+    held = (accepted_valid - accepted_before) - (written_rays - written_before);
+    note($sformatf(
+         "store full %0d: %0d rays accepted, %0d written to the ring, %0d held, %0d stall cycles",
+         fill,
+         accepted_valid - accepted_before,
+         written_rays - written_before,
+         held,
+         stall_cycles
+         ));
+    if (stall_cycles == 0) fail("the intake never stalled with the store full");
+
+    // a stall with fewer rays held than the store has entries means an entry was lost
+    if (held < STORE_RAYS)
+      fail($sformatf("intake stalled with %0d rays held, the store has %0d entries", held, STORE_RAYS));
+    consume_on[0] = 1'b1;
+    wait_sent();
+    drain($sformatf("sort_store_full one bin, fill %0d", fill));
+  endtask
+
+  // One bin until the store is full, twice, then a low high watermark with many open lists
+  task automatic sort_store_full();
+    longint held[2];
     int small_packets;
     logic [31:0] value;
     reset_block();
@@ -688,22 +795,19 @@
     consume_on[0] = 1'b0;
     start_consumers();
 
-    // context 0 in bypass with its two-entry ring unread: the store fills and the intake stops
+    // context 0 in bypass: the store fills and the intake stops, and after the drain it fills again
+    // to the same level
     u_ray.idle_percent = 0;
     u_ray.idle_bursts  = 1'b0;
-    for (int i = 0; i < (STORE_RAYS + 200) / 32; i++) u_ray.queue_coherent_warp(0);
-    stall_cycles = 0;
-    repeat (STORE_RAYS + 2000) begin
-      @(posedge clk);
-      if (ray_valid && !ray_ready) stall_cycles++;
+    consume_gap_min = 10;
+    consume_gap_max = 40;
+    fill_one_bin(1, held[0]);
+    fill_one_bin(2, held[1]);
+    consume_gap_min = 50;
+    consume_gap_max = 400;
+    if (held[1] != held[0]) begin
+      fail($sformatf("second fill held %0d rays, the first %0d", held[1], held[0]));
     end
-    note($sformatf("store full: %0d rays accepted, %0d stall cycles", accepted, stall_cycles));
-    if (stall_cycles == 0) fail("the intake never stalled with the store full");
-    if (accepted < STORE_RAYS - 64)
-      fail($sformatf("only %0d rays accepted before the stall", accepted));
-    consume_on[0] = 1'b1;
-    wait_sent();
-    drain("sort_store_full one bin");
 
     // a high watermark of 256 releases the oldest open lists while the writes are held
     u_apb.write(REG_STORE_HWM, 32'd256);
@@ -736,6 +840,7 @@
       end
       "sort_order": sort_order();
       "sort_commit": sort_commit();
+      "sort_commit_issue": sort_commit_issue();
       "sort_abort": sort_abort();
       "sort_flush": sort_flush();
       "sort_flush_intake": sort_flush_intake();

@@ -558,6 +558,8 @@ module tb_top;
   longint serial_next = 0;
   longint list_wait[int][$];
   int list_sizes[int][$];
+  longint list_write_from[int][$];
+  longint list_write_to[int][$];
   logic dropped[longint];
   longint first_of_seq[int];
   longint first_after_reset = NEVER;
@@ -961,7 +963,11 @@ module tb_top;
       written_rays++;
       in_block--;
     end
-    if (entry.list >= 0) list_sizes[entry.list].push_back(count);
+    if (entry.list >= 0) begin
+      list_sizes[entry.list].push_back(count);
+      list_write_from[entry.list].push_back(burst.aw_cycle);
+      list_write_to[entry.list].push_back(burst.last_cycle);
+    end
 
     // age of the oldest ray when its packet is written; cycles in which the one write port carried
     // beats of other packets after the deadline are not the bin's
@@ -1198,6 +1204,8 @@ module tb_top;
     must_hit.delete();
     list_wait.delete();
     list_sizes.delete();
+    list_write_from.delete();
+    list_write_to.delete();
     dropped.delete();
     first_of_seq.delete();
     first_after_reset = NEVER;
