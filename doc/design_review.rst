@@ -46,8 +46,9 @@ not exist yet says so.
      - high
      - A slot is not reused until its outstanding spill count is zero. A spill error faults the ray at its next
        step, or only updates the fault record if the ray has returned.
-     - ``sched_errors`` (late spill errors, slot reuse held by outstanding spills) and the top-level
-       ``full_spill`` and ``full_errors``.
+     - ``sched_errors`` (late spill errors, slot reuse held by outstanding spills), the top-level
+       ``full_spill_late`` (spill errors that come back after their rays have returned, while rays of
+       another context pass through the slots), and ``full_spill`` and ``full_errors``.
    * - 5
      - Sort-only: the ring write pointer is kept per epoch bank, and after a commit the new epoch's packets
        overwrite unread entries of the old epoch.
@@ -136,8 +137,8 @@ not exist yet says so.
      - Age releases rank above abort releases.
      - ``bin_full`` and ``bin_sort`` (``abort_age``: a context with a list in each of its bins is aborted in
        the cycle before eight lists of another context reach their limit, worst overshoot 3 cycles in
-       both builds) and the top-level ``full_abort_age`` (at most 19 cycles over the limit over 13
-       alignments).
+       both builds) and the top-level ``full_abort_age`` (at most 23 cycles over the limit over 13
+       alignments, read by polling).
    * - 17
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.

@@ -670,8 +670,16 @@ Tests
    * - ``sort_commit``
      - Eight commits changing grid, bin range, threshold and age while every context sends rays back to back;
        a commit held by old-epoch rays refuses shadow writes and ignores a second COMMIT; retire bits
-     - Commit target (zero stall cycles for the other contexts, first new-epoch ray within 8 cycles); a
-       commit while a packet is mid-issue
+     - Commit target (zero stall cycles for the other contexts, first new-epoch ray within 8 cycles)
+   * - ``sort_commit_issue``
+     - Twenty times, context 2 (bypass, threshold 16) takes 16 rays back to back and writes COMMIT 0 to 38
+       cycles after the last of them, moving its bypass bin, and the next 16 rays are the first of the new
+       epoch. The commit is free to fire, so rays from the second cycle after the write carry the new
+       epoch. Every ring entry must hold the epoch and bin of its rays, each group must leave whole in
+       the lists of its own epoch, and at least one commit must fire while an entry of its group is being
+       written. A commit that fires before the group's last rays reach the store releases the list, so
+       the group may leave in two entries
+     - A commit while a packet is mid-issue
    * - ``sort_abort``
      - Three aborts mid-traffic with rays still arriving; a commit written during the abort fires after it
      - Every ray one outcome across aborts; commit and abort ordering
@@ -700,9 +708,12 @@ Tests
        cycles of its first ray's intake, not counting cycles in which the write port carried other packets
      - Age target
    * - ``sort_store_full``
-     - One bin in bypass with an unread ring until the store is full and the intake stalls; then a high
-       watermark of 256 with the writes held releases open lists below the threshold
+     - One bin in bypass with an unread ring until the store is full and the intake stalls, twice with a
+       drain between. At each stall the rays accepted and not in a written ring entry must be at least the
+       store's 2,048, and the second fill must hold as many as the first. Then a high watermark of 256 with
+       the writes held releases open lists below the threshold
      - All rays hashing to one bin until the store is full; the free list and lists account for every entry
+       (also asserted by the bin checker in every run)
    * - ``sort_random_init``
      - ``sort_basic`` with the block started from random two-state values
      - Random initial state
@@ -734,8 +745,17 @@ Tests
      - A tree of identical boxes built by the testbench, four levels deep, so that every ray spills and
        refills (PERF_9 and PERF_10 must move); then every refill answers an error (every ray FAULT, REFILL
        record), spill writes fail at a rate (SPILL record), and with no spill area every ray ends with
-       FAULT and records OVERFLOW
+       FAULT and records OVERFLOW. The REFILL and SPILL records must hold the count of the errors given and
+       the address and response of the first
      - A stack spill whose refill returns SLVERR; stack spills and refills
+   * - ``full_spill_late``
+     - Context 0 sends 64 rays into a deep tree that spill on the way down and end at their first hit,
+       while every spill write answers SLVERR after 200 to 240 cycles, so that errors come back after
+       their rays have returned. Context 1 sends 640 rays that end after one box step through the slots
+       meanwhile. No ray of context 1 may return FAULT, the record of context 0 must count every spill
+       error with the first one's address and response, and that of context 1 must stay clear. The test
+       fails when no error comes back after the last ray of context 0 has returned
+     - A late spill error never ends the ray that took the slot next
    * - ``full_rewrite``
      - Every triangle of the scene rewritten in place after its epoch drained, then a commit: results follow
        the new memory, RETIRED_SEQ shows the old epoch
@@ -749,10 +769,10 @@ Tests
        ``full_spill`` with 48 rays in every round that a reset ends, so that spills and refills are in
        flight. Through each reset and in the first cycle after it, a ray, an APB read, a stray verdict,
        ``hit_ready`` and ``cand_ready``, the AXI readies and a stray read beat and write response are all
-       presented. The ray and the read are
-       taken in the first cycle of ``ray_ready``, the verdict within four cycles, and the stray AXI beats
-       never. The memory answers within four cycles after the reset, so the first fills return at once. No
-       result comes for a cancelled tag and none twice; register reset values
+       presented. The ray and the read are taken in the first cycle of ``ray_ready``, the verdict in that
+       cycle or the next, and the stray AXI beats never. The memory answers within four cycles after the
+       reset, so the first fills return at once. No result comes for a cancelled tag and none twice;
+       register reset values
      - Reset alone, in mid-traffic, and an access on every input port in the first cycle after it
    * - ``full_age_load``
      - Three passes of the small team scene's rays (TLAS only) on four contexts with age limits of 48, 64,
@@ -841,6 +861,13 @@ Tests
      - ``full_scene`` from random two-state values
      - Random initial state
 
+Some invariants leave no trace at the ports of the full build. Packets do not show at the hit port, so the
+arrival order in each bin and packets of one context and epoch are checked at the ports in the sort-only
+build, and by the bin checker (``bhr_bin_chk``) in both builds. A child that the box tester culls shows at the
+ports only when it held the closest hit, so the rule that no child that float64 hits is culled is checked on
+the model by ``model_selftest`` and on the box tester by ``box`` and ``box_limits``. The bin checker also holds
+the accounting of the free list and the lists in every run.
+
 Results
 ~~~~~~~
 
@@ -868,7 +895,7 @@ of the 89 tests passed.
        (``full_age_load``, bin checker)
      - 3 cycles on both seeds (target 40)
    * - Age release of one context while another is aborted with open lists (``full_abort_age``)
-     - at most 22 cycles after the limit, read by polling; the bin checker measures 3 (target 40)
+     - at most 23 cycles after the limit, read by polling; the bin checker measures 3 (target 40)
    * - Resets on every port, sort-only and full build (``sort_reset``, ``full_reset``)
      - 3 of 3 runs passed in each build; 21 resets in the full build, some with verdicts pending or an abort
        busy
@@ -889,23 +916,26 @@ of the 89 tests passed.
      - 0.00 rays with no stall cycle, 0.000 rays held at the port
    * - Worst verdict wait at the port, and owed verdicts let go inside a run of results taken in every
        cycle (``full_abort_load``, seeds 1 and 2)
-     - 91 and 134 cycles (bound 41), in runs of up to 147 and 143 results; the test fails and is listed as
-       a known issue
+     - 7 and 9 cycles (bound 41), in runs of up to 136 and 133 results
    * - Aborted rays that waited for verdicts, from the ABORT write to the result, under the same load
        (``full_abort_load``)
-     - at most 135 cycles on both seeds (bound 776 + 280 + 256)
+     - at most 128 and 126 cycles (bound 776 + 280 + 256)
    * - Covered rays that a flush missed (``sort_flush_intake``, ``full_flush_intake``)
-     - rays accepted up to 12 cycles before the write completes, in every sweep position of both builds.
-       Both builds: FLUSH_BUSY read low 4 cycles after the write with 10
-       rays in front of the full store, which left only at their age limit. Both tests fail and are listed
-       as known issues
+     - none of 235 to 244 covered rays on each seed of both builds. With 10 rays in front of the full store,
+       FLUSH_BUSY read set for the 1,000 cycles that the store stayed full
+   * - Commits that fired while their packet was written to the ring (``sort_commit_issue``)
+     - 12 and 13 of 20, every entry with the epoch and bin of its rays
+   * - Late spill errors (``full_spill_late``)
+     - 64 spill errors, 16 of them after the last spilling ray had returned; no FAULT on context 1, and a
+       count of 64 in the record of context 0
    * - Spine rays beside the team scene, intake to result (``full_deep_load``, seeds 1 to 3)
      - at most 18,233 cycles (bound of the interface specification with the testbench's allowances
        263,837 to 277,177 cycles, *L* 245 to 274 cycles); six refills answered SLVERR on seeds 1 and 2 and
        ended six rays with FAULT
 
-The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake`` and ``full_deep_load`` come from
-runs of those tests alone (``make test TESTS=...``) on the same design, not from the run above.
+The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake``, ``full_abort_age``,
+``sort_commit_issue``, ``full_spill_late`` and ``full_deep_load`` come from runs of those tests alone
+(``make test TESTS=...``), not from the run above. The first six were run on the present design.
 
 Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
 queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
@@ -923,8 +953,8 @@ scene ray.
 
 The bin checker prints the worst age overshoot since the last reset at the end of every run.
 
-A verdict held through reset is taken one cycle after ``ray_ready`` rises. The specification does not ask for
-the same cycle, and ``full_reset`` allows four.
+A verdict held through reset is taken one cycle after ``ray_ready`` rises, which is the latest that the
+specification allows (Reset and initialization), and ``full_reset`` fails a later one.
 
 The sort-only testbench compiles every unit of the full build, because the performance probes in
 ``tb_full_perf.svh`` name the traversal units, which the sort-only top does not instantiate.
