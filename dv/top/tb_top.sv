@@ -1361,6 +1361,7 @@ module tb_top;
   `include "tb_full_tests.svh"
   `include "tb_full_perf.svh"
   `include "tb_flush_tests.svh"
+  `include "tb_release_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
