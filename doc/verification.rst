@@ -848,6 +848,14 @@ Tests
        when a ray in the sweep has left its list, so FLUSH_BUSY is checked against the rays only in front
        of the full store, and the limit on later rays that go with a flush is not checked
      - Flush coverage of rays in every intake stage; a flush that waits for rays in front of a full store
+   * - ``sort_open_lists``, ``full_open_lists``
+     - Contexts 0, 1 and 2 each hold five rays in one open list (bypass, threshold 16, age limit 0xFFFF).
+       A commit of context 2 must drain its old-epoch list as one packet within 2,000 cycles (PERF_3) and
+       no other. An abort of context 1 must return its five rays ABORTED, with no ring entry or traversal,
+       before ABORT_BUSY clears, and drain no packet. The list of context 0 must stay open through both,
+       and leave with its flush
+     - A commit releases the old epoch's lists; every ray one outcome across an abort; commits and aborts
+       leave other contexts' lists alone
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below
@@ -925,6 +933,9 @@ of the 89 tests passed.
        FLUSH_BUSY read set for the 1,000 cycles that the store stayed full
    * - Commits that fired while their packet was written to the ring (``sort_commit_issue``)
      - 12 and 13 of 20, every entry with the epoch and bin of its rays
+   * - Open lists at a commit and an abort (``sort_open_lists``, ``full_open_lists``)
+     - the packet drained 16 cycles after the commit by polling in both builds; its rays returned 2,130
+       and 2,143 cycles after the commit in the full build, on an idle block with a 60 to 200 cycle memory
    * - Late spill errors (``full_spill_late``)
      - 64 spill errors, 16 of them after the last spilling ray had returned; no FAULT on context 1, and a
        count of 64 in the record of context 0
@@ -934,8 +945,9 @@ of the 89 tests passed.
        ended six rays with FAULT
 
 The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake``, ``full_abort_age``,
-``sort_commit_issue``, ``full_spill_late`` and ``full_deep_load`` come from runs of those tests alone
-(``make test TESTS=...``), not from the run above. The first six were run on the present design.
+``sort_commit_issue``, ``full_spill_late``, ``sort_open_lists``, ``full_open_lists`` and ``full_deep_load``
+come from runs of those tests alone (``make test TESTS=...``), not from the run above. All but the last were
+run on the present design.
 
 Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
 queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
