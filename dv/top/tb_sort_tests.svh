@@ -247,6 +247,7 @@
     longint last_ray[$];
     logic [TAG_W-1:0] tag;
     int packet_lists[$];
+    int list;
     int total;
     int mid_write;
     string sizes;
@@ -288,14 +289,12 @@
     foreach (packet_lists[i]) begin
       total = 0;
       sizes = "";
-      if (list_sizes.exists(packet_lists[i])) begin
-        foreach (list_sizes[packet_lists[i]][j]) begin
-          total += list_sizes[packet_lists[i]][j];
-          sizes = {sizes, $sformatf(" %0d", list_sizes[packet_lists[i]][j])};
-          if ((fire[i] >= list_write_from[packet_lists[i]][j]) &&
-              (fire[i] <= list_write_to[packet_lists[i]][j])) begin
-            mid_write++;
-          end
+      list = packet_lists[i];
+      if (list_sizes.exists(list)) begin
+        for (int j = 0; j < list_sizes[list].size(); j++) begin
+          total += list_sizes[list][j];
+          sizes = {sizes, $sformatf(" %0d", list_sizes[list][j])};
+          if ((fire[i] >= list_write_from[list][j]) && (fire[i] <= list_write_to[list][j])) mid_write++;
         end
       end
       note($sformatf("group %0d: commit %0d cycles after its last ray, entries of%s rays", i,
