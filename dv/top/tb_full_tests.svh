@@ -1927,6 +1927,7 @@
       "full_abort_load": full_abort_load();
       "full_flush_intake": full_flush_intake();
       "full_open_lists": full_open_lists();
+      "full_reset_access": full_reset_access();
       "full_deep_load": full_deep_load();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();

@@ -133,3 +133,84 @@
     open_lists();
     full_finish("full_open_lists");
   endtask
+
+  // First cycle of each of two resets with no traffic: a ray and an APB read first presented in the
+  // first cycle after the reset ends, then an APB write held through the second reset. Each is
+  // taken in the cycle in which initialization ends, and the write takes effect.
+  task automatic reset_access();
+    logic [31:0] data;
+    logic slverr;
+    longint apb_first;
+    longint ray_first;
+    ray_t ray;
+    reset_block();
+    wait_init();
+    check_reset_regs();
+
+    // start both accesses just after the last reset edge but one, so that the drivers put them on
+    // the ports at the last edge, in the first cycle with rst_n high
+    ray = u_ray.invalid_ray(u_ray.key_ray(u_ray.random_key(), 1), 1);
+    apb_first = NEVER;
+    ray_first = NEVER;
+    fork
+      reset_block(12, 1'b1);
+      begin
+        repeat (11) @(posedge clk);
+        #1;
+        u_ray.queue_ordered(ray);
+        u_apb.access(1'b0, REG_ID, 32'h0, 4'h0, data, slverr);
+      end
+      begin
+        @(posedge clk iff (rst_n && psel));
+        apb_first = cycle;
+      end
+      begin
+        @(posedge clk iff (rst_n && ray_valid));
+        ray_first = cycle;
+      end
+    join
+    while (!init_done) @(posedge clk);
+    @(posedge clk);
+    note($sformatf("reset ended at cycle %0d: APB read from cycle %0d, ray from cycle %0d, initialization ended at cycle %0d",
+                   reset_release, apb_first, ray_first, init_cycle));
+    if ((apb_first != reset_release) || (ray_first != reset_release)) begin
+      fail("the accesses were not presented in the first cycle after the reset");
+    end
+    if (u_apb.done_cycle != init_cycle) begin
+      fail($sformatf("APB read from the first cycle after reset completed at cycle %0d", u_apb.done_cycle));
+    end
+    if (slverr || (data != BHR_ID_VALUE)) fail($sformatf("ID read after reset gave %h", data));
+    if (first_after_reset != init_cycle) begin
+      fail($sformatf("ray from the first cycle after reset accepted at cycle %0d", first_after_reset));
+    end
+    drain("reset_access ray");
+
+    // a shadow write held through a reset completes as initialization ends and takes effect
+    fork
+      reset_block(12);
+      begin
+        repeat (3) @(posedge clk);
+        u_apb.access(1'b1, creg(1, CREG_AGE_LIMIT), 32'h123, 4'hf, data, slverr);
+      end
+    join
+    while (!init_done) @(posedge clk);
+    while (u_apb.busy) @(posedge clk);
+    note($sformatf("APB write held through reset completed at cycle %0d, initialization ended at cycle %0d",
+                   u_apb.done_cycle, init_cycle));
+    if (u_apb.done_cycle != init_cycle) fail("APB write held through reset did not complete as it ended");
+    if (slverr) fail("APB write held through reset returned PSLVERR");
+    shadow[1][CREG_AGE_LIMIT/4] = 32'h123;
+    u_apb.expect_read(creg(1, CREG_AGE_LIMIT), 32'h123);
+    if (u_apb.errors != 0) fail("APB write held through reset did not take effect");
+    u_apb.errors = 0;
+    repeat (100) @(posedge clk);
+    check_idle_regs();
+  endtask
+
+  task automatic sort_reset_access();
+    reset_access();
+  endtask
+
+  task automatic full_reset_access();
+    reset_access();
+  endtask

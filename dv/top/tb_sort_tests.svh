@@ -844,6 +844,7 @@
       "sort_flush": sort_flush();
       "sort_flush_intake": sort_flush_intake();
       "sort_open_lists": sort_open_lists();
+      "sort_reset_access": sort_reset_access();
       "sort_ring_error": sort_ring_error();
       "sort_ring_full": sort_ring_full();
       "sort_reset": sort_reset();

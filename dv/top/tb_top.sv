@@ -1186,8 +1186,10 @@ module tb_top;
   // Common steps
   // ---------------------------------------------------------------------------
 
-  // Reset the block and the memory with it; outstanding tags are cancelled
-  task automatic reset_block(int cycles = 10);
+  // Reset the block and the memory with it; outstanding tags are cancelled. With keep_queued the
+  // driver keeps its queued rays, so that a ray queued in the last cycle of reset is presented in the
+  // first cycle after it.
+  task automatic reset_block(int cycles = 10, logic keep_queued = 1'b0);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     cancelled += live.size();
@@ -1210,8 +1212,10 @@ module tb_top;
     first_of_seq.delete();
     first_after_reset = NEVER;
     in_block = 0;
-    u_ray.flush_queues();
-    u_ray.release_all_tags();
+    if (!keep_queued) begin
+      u_ray.flush_queues();
+      u_ray.release_all_tags();
+    end
     u_mem.write_log.delete();
     u_sink.hits.delete();
     u_sink.cands.delete();
