@@ -856,6 +856,11 @@ Tests
        and leave with its flush
      - A commit releases the old epoch's lists; every ray one outcome across an abort; commits and aborts
        leave other contexts' lists alone
+   * - ``sort_reset_access``, ``full_reset_access``
+     - Two resets of 12 cycles with no traffic. A ray and an APB read first presented in the first cycle
+       with ``rst_n`` high must be taken in the cycle in which initialization ends, and an APB write held
+       through the second reset must complete in that cycle and take effect
+     - Reset alone, and an access in the first cycle after it that was not held through it
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins
        with sorting, then after a reset with bypass, with a fixed 100-cycle memory; AXI reads with ID below
