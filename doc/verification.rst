@@ -708,10 +708,11 @@ Tests
        cycles of its first ray's intake, not counting cycles in which the write port carried other packets
      - Age target
    * - ``sort_store_full``
-     - One bin in bypass with an unread ring until the store is full and the intake stalls, twice with a
-       drain between. At each stall the rays accepted and not in a written ring entry must be at least the
-       store's 2,048, and the second fill must hold as many as the first. Then a high watermark of 256 with
-       the writes held releases open lists below the threshold
+     - One bin with an unread ring until the store is full and the intake stalls, twice with a drain
+       between: first in bypass, then with every ray of one sort key. At each stall the rays accepted and
+       not in a written ring entry must be at least the store's 2,048 and all in one bin, and the second
+       fill must hold as many as the first. Then a high watermark of 256 with the writes held releases open
+       lists below the threshold
      - All rays hashing to one bin until the store is full; the free list and lists account for every entry
        (also asserted by the bin checker in every run)
    * - ``sort_random_init``

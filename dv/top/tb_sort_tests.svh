@@ -744,15 +744,24 @@
   endtask
 
   // Fill the store through one bin of context 0, whose two-entry ring is left unread, and return
-  // the rays held when the intake has stalled: those accepted and not in a written ring entry
-  task automatic fill_one_bin(int fill, output longint held);
+  // the rays held when the intake has stalled: those accepted and not in a written ring entry. The
+  // rays come in coherent warps for a bypassed bin, or all with one key.
+  task automatic fill_one_bin(int fill, logic one_key, output longint held);
     longint stall_cycles;
     longint accepted_before;
     longint written_before;
+    ray_t same;
+    logic used_bins[int];
+    // start after the cycle in which a ray would keep the epoch before the last commit
+    repeat (4) @(posedge clk);
     accepted_before = accepted_valid;
     written_before = written_rays;
     consume_on[0] = 1'b0;
-    for (int i = 0; i < (STORE_RAYS + 200) / 32; i++) u_ray.queue_coherent_warp(0);
+    same = u_ray.key_ray(u_ray.random_key(), 0);
+    for (int i = 0; i < (STORE_RAYS + 200) / 32; i++) begin
+      if (!one_key) u_ray.queue_coherent_warp(0);
+      else for (int j = 0; j < 32; j++) u_ray.queue_ray(same, 0, j == 31);
+    end
     stall_cycles = 0;
     repeat (STORE_RAYS + 2000) begin
       @(posedge clk);
@@ -768,6 +777,10 @@
          stall_cycles
          ));
     if (stall_cycles == 0) fail("the intake never stalled with the store full");
+    foreach (live[tag]) if (live[tag].valid_ray) used_bins[live[tag].bin] = 1'b1;
+    if (used_bins.size() != 1) begin
+      fail($sformatf("the rays of fill %0d are in %0d bins", fill, used_bins.size()));
+    end
 
     // a stall with fewer rays held than the store has entries means an entry was lost
     if (held < STORE_RAYS)
@@ -795,13 +808,19 @@
     start_consumers();
 
     // context 0 in bypass: the store fills and the intake stops, and after the drain it fills again
-    // to the same level
+    // to the same level, with every ray hashing to one bin
     u_ray.idle_percent = 0;
     u_ray.idle_bursts  = 1'b0;
     consume_gap_min = 10;
     consume_gap_max = 40;
-    fill_one_bin(1, held[0]);
-    fill_one_bin(2, held[1]);
+    fill_one_bin(1, 1'b0, held[0]);
+    set_shadow(0, CREG_RELEASE, 32'h1);
+    begin
+      longint done;
+      wait_bank_idle(0);
+      commit_now(0, done);
+    end
+    fill_one_bin(2, 1'b1, held[1]);
     consume_gap_min = 50;
     consume_gap_max = 400;
     if (held[1] != held[0]) begin
