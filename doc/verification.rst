@@ -882,6 +882,20 @@ ports only when it held the closest hit, so the rule that no child that float64 
 the model by ``model_selftest`` and on the box tester by ``box`` and ``box_limits``. The bin checker also holds
 the accounting of the free list and the lists in every run.
 
+Some checks are weaker than the rules they stand for:
+
+- In the full build, a test that injects memory errors accepts FAULT from any ray that was in the block while
+  the memory gave an error on any ID (``full_errors``, ``full_spill``, ``full_deep_load``). A fault that ends
+  the wrong ray shows there only in the fault counts. ``full_spill_late`` limits the accepted faults to one
+  context, but the slot that a ray takes is not visible at the ports, and no fault in slot reuse has been
+  planted to show that the test catches one.
+- ``full_reset`` holds ``rst_n`` low for 2 to 24 cycles, so some of its resets are shorter than the 10 cycles
+  that the interface specification requires.
+- The simulator reports a violated ``unique case`` in ``rtl/fp/bhr_fp_add.sv`` as a warning, 100 times in
+  every full-build run and 6 times in every sort-only run that was read, all ahead of the testbench's first
+  progress message, and prints no more after 100. The test runner does not count these warnings, so such a
+  violation later in a run would pass unseen.
+
 Results
 ~~~~~~~
 
