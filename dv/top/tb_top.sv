@@ -558,6 +558,8 @@ module tb_top;
   longint serial_next = 0;
   longint list_wait[int][$];
   int list_sizes[int][$];
+  longint list_write_from[int][$];
+  longint list_write_to[int][$];
   logic dropped[longint];
   longint first_of_seq[int];
   longint first_after_reset = NEVER;
@@ -582,6 +584,8 @@ module tb_top;
   logic check_age = 1'b0;
   logic fault_allowed = 1'b0;
   logic overflow_allowed = 1'b0;
+  logic [NUM_CTX-1:0] fault_ctx_mask = '1;
+  longint last_result_cycle[NUM_CTX];
   logic must_hit[logic [TAG_W-1:0]];
   logic tag_cancelled[logic [TAG_W-1:0]];
   logic tag_returned[logic [TAG_W-1:0]];
@@ -749,7 +753,8 @@ module tb_top;
           );
         end else begin
           allowed = entry.valid_ray &&
-              ((fault_allowed && error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
+              ((fault_allowed && fault_ctx_mask[entry.ray.ctx] &&
+                error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
                overflow_allowed ||
                bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq));
         end
@@ -788,6 +793,7 @@ module tb_top;
     end
 
     if (leave_watch.exists(hit.tag)) leave_watch[hit.tag] = when;
+    last_result_cycle[hit.ctx] = when;
 
     // a ray that waited for a verdict when its context was aborted returns ABORTED in bounded time
     if (abort_watch.exists(hit.tag)) begin
@@ -957,7 +963,11 @@ module tb_top;
       written_rays++;
       in_block--;
     end
-    if (entry.list >= 0) list_sizes[entry.list].push_back(count);
+    if (entry.list >= 0) begin
+      list_sizes[entry.list].push_back(count);
+      list_write_from[entry.list].push_back(burst.aw_cycle);
+      list_write_to[entry.list].push_back(burst.last_cycle);
+    end
 
     // age of the oldest ray when its packet is written; cycles in which the one write port carried
     // beats of other packets after the deadline are not the bin's
@@ -1176,8 +1186,10 @@ module tb_top;
   // Common steps
   // ---------------------------------------------------------------------------
 
-  // Reset the block and the memory with it; outstanding tags are cancelled
-  task automatic reset_block(int cycles = 10);
+  // Reset the block and the memory with it; outstanding tags are cancelled. With keep_queued the
+  // driver keeps its queued rays, so that a ray queued in the last cycle of reset is presented in the
+  // first cycle after it.
+  task automatic reset_block(int cycles = 10, logic keep_queued = 1'b0);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     cancelled += live.size();
@@ -1194,12 +1206,16 @@ module tb_top;
     must_hit.delete();
     list_wait.delete();
     list_sizes.delete();
+    list_write_from.delete();
+    list_write_to.delete();
     dropped.delete();
     first_of_seq.delete();
     first_after_reset = NEVER;
     in_block = 0;
-    u_ray.flush_queues();
-    u_ray.release_all_tags();
+    if (!keep_queued) begin
+      u_ray.flush_queues();
+      u_ray.release_all_tags();
+    end
     u_mem.write_log.delete();
     u_sink.hits.delete();
     u_sink.cands.delete();
@@ -1349,6 +1365,7 @@ module tb_top;
   `include "tb_full_tests.svh"
   `include "tb_full_perf.svh"
   `include "tb_flush_tests.svh"
+  `include "tb_release_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
