@@ -940,22 +940,52 @@ Sorting workload
 ~~~~~~~~~~~~~~~~
 
 The sorting target is about reuse of the 32 KB node cache in steady state, so the workload must read far more
-lines than the scene holds. It stands for one pass of diffuse bounce rays from a shader core:
+lines than the scene holds. It stands for one pass of diffuse bounce rays from a shader core, at the pixel
+footprint of the product's frame:
 
 - The scene is the team scene at the generator's defaults: a closed room of 80 x 30 x 80 units with 25
   instances of two spheres and a cube grid, 6,913 lines (432 KB, 13.5 times the cache).
-- The camera image has 64 x 64 pixels. Its primary rays are traced in 8 x 4 pixel tiles, one warp of 32 rays
-  each, and the room is closed, so every primary ray hits.
+- The camera stands at (0, 20, -36) and looks at (0, 2, 0). Its vertical field of view has a half-angle
+  tangent of 0.6, and the frame has 1,920 x 1,080 square pixels, the frame of a flagship phone for which the
+  store's 1,024 rays and 64 bins were sized.
+- Only the 64 x 64 pixel region at the centre of the frame is traced (pixels 928 to 991 across and 508 to
+  571 down). Its primary rays are traced in 8 x 4 pixel tiles, one warp of 32 rays each, and the room is
+  closed, so every primary ray hits. 2,702 of them hit the sphere of instance 112, 1,336 the floor behind
+  and in front of it, and 58 instance 107.
 - Every primary hit sends four cosine-distributed diffuse rays (four samples a pixel). A shader core issues
   them warp by warp: the 32 pixels of a tile trace their first sample, then their second, and so on, and
-  the tiles follow in image order. That gives 16,384 bounce rays.
+  the tiles of the region follow in image order. That gives 16,384 bounce rays.
 - Only the bounce rays are sent, on context 0, in that order and in warps of 32. The primary rays are not
   part of the measurement, because they already arrive coherent in tile order.
 
+The region was fixed before the first run and is not moved. A window of 1,024 bounce rays, the store's
+size, comes from one tile row of the region (64 x 4 pixels), and its origins lie within about 3.4 x 3.5 x
+7.8 units of the room in the generated rays. The depth across is the floor seen past the sphere's edge.
+
+The whole-frame thumbnail is the earlier workload and stays as a second row. It is the same scene, camera
+pose and field of view with a 64 x 64 pixel frame over the whole room, traced whole, so a pixel covers about
+17 times more of the room on each axis and a window of 256 pixels spans a whole tile row of the room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Workload
+     - Make target
+     - Scene generator options
+   * - 1,920 x 1,080 frame, centre 64 x 64 pixels (the measurement)
+     - ``make perf``
+     - ``--frame 1920x1080 --region 64 --bounces 4``
+   * - Whole-frame thumbnail, 64 x 64 pixels
+     - ``make perf PERF_WORKLOAD=thumbnail``
+     - ``--image 64 --bounces 4``
+
 The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
-owns. The shader's tile order already brings origin locality: the 1,024 rays that the store holds come from
-about 256 neighbouring pixels of one tile row. The key's bits are therefore spent on direction alone (octant,
-face, u and v), so that the rays of one window that also leave in one direction share a bin.
+owns, and the setting below was fixed before the first run of the frame workload. The shader's tile order
+already brings origin locality. In the frame, the origins of a window lie within one cell of the finest grid
+(5 units at 4 bits), so origin bits in the key would only split rays of one direction where a cell boundary
+crosses the patch. The key's bits are therefore spent on direction alone (octant, face, u and v), so that
+the rays of one window that also leave in one direction share a bin. Both workloads use this setting, so
+the two rows differ in the pixel footprint alone.
 
 .. list-table::
    :header-rows: 1
@@ -973,13 +1003,14 @@ face, u and v), so that the rays of one window that also leave in one direction 
    * - Hash mask
      - 0x1FF000 (octant, face, u and v)
      - Direction within the store's window of rays, where the arrival order already groups origins. The 384
-       direction keys fold into the 64 bins.
+       direction keys fold into the 64 bins. The fold puts u bit 1 and v onto the octant, so a bin holds
+       cells of one face and one u bit 0 from up to eight octants.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
    * - Release threshold
      - 16
-     - Full packets
+     - Full packets. A window of 1,024 rays over 64 bins gives 16 rays a bin on average.
    * - Age limit
      - 65,535 cycles, the largest
      - Bins are released by their threshold or by the high watermark, not by age, and the end of the pass
@@ -1020,6 +1051,9 @@ For each run the test prints:
      - The release ports of the bin manager
    * - Lookups that follow a lookup of the same line on their bank
      - The cache's lookup ports, at the TLAS root and elsewhere
+   * - Of those, the lookups from the same packet as the one before, and the lookups of any line that
+       follow one of the same packet
+     - The cache's lookup ports and the release ports of the bin manager
    * - Cycles and rays a cycle
      - The testbench
 
@@ -1042,6 +1076,15 @@ Two diagnostics show where node reads are lost. They are options of the test, an
        levels come from a walk of the scene image from the TLAS root: TLAS nodes and instance records (the
        room's own nodes included, because the room lies in the TLAS), BLAS levels 0 and 1, BLAS level 2 and
        below, and triangle records. A read of a line outside the tree fails the test.
+
+The packet of a lookup is found without a new probe into the design. The testbench already watches the
+cache's lookup ports (``port_data``) and the bin manager's release ports, and it takes the slot from the
+lookup's own ``slot`` field. A ray's first lookup, and its only one of the TLAS root line, starts the ray in
+its slot, and packets enter traversal whole and in the order of their releases, so the n-th root lookup
+belongs to the n-th released ray. The slot keeps that packet until its next root lookup. A lookup with no
+packet, or a count of root lookups other than the rays and packets accepted, fails the test. Note that the
+figure takes the interleaving of packets at admission as the design's own. It cannot see two packets whose
+root lookups are mixed, which would show as fewer root lookups after one of their own packet.
 
 For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N`` and ``+perf_threshold=N``
 replace the hash mask, the grid bits and the release threshold of the setting, for example

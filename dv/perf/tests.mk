@@ -2,14 +2,22 @@
 PERF_TESTS :=
 PERF_OUT := $(BUILD)/perf
 
+# Sorting workloads: the centre 64 x 64 pixels of a 1,920 x 1,080 frame (frame, the measurement) or the
+# whole room in a 64 x 64 frame (thumbnail), four diffuse bounce rays a primary hit in both
+PERF_WORKLOAD ?= frame
+PERF_SCENE_frame := --frame 1920x1080 --region 64 --bounces 4
+PERF_SCENE_thumbnail := --image 64 --bounces 4
+ifeq ($(PERF_SCENE_$(PERF_WORKLOAD)),)
+$(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame or thumbnail)
+endif
+
 ifneq ($(wildcard rtl/bhr_full.f),)
-# The sorting workload: 64 x 64 pixels, four diffuse bounce rays a primary hit
 PERF_TESTS += perf_sort
 perf_sort_F := dv/top/tb_full.f
 perf_sort_TOP := tb_top
 perf_sort_SEEDS := 1
 perf_sort_TIMEOUT := 14400
-perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,--image 64 --bounces 4)
+perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,$(PERF_SCENE_$(PERF_WORKLOAD)))
 perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort +perf_target +perf_presort +perf_levels \
   +scene=$(TB_OUT)/perf_sort/scene
 endif

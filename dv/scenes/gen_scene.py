@@ -672,11 +672,20 @@ def team_scene(args, rng):
     right = np.cross(np.array([0.0, 1.0, 0.0]), forward)
     right /= np.linalg.norm(right)
     up = np.cross(forward, right)
-    width = height = args.image
-    pixels = [(x, y) for ty in range(0, height, 4) for tx in range(0, width, 8)
-              for y in range(ty, min(ty + 4, height)) for x in range(tx, min(tx + 8, width))]
+    width, height = args.frame if args.frame else (args.image, args.image)
+    region = args.region or 0
+    left, top = ((width - region) // 2, (height - region) // 2) if region else (0, 0)
+    end_x, end_y = (left + region, top + region) if region else (width, height)
+    if left < 0 or top < 0 or left % 8 or top % 4:
+        sys.exit(f"gen_scene: a region of {region} pixels does not fit the {width} x {height} frame on 8 x 4 tiles")
+    print(f"gen_scene: {width} x {height} frame, pixels {left} to {end_x - 1} by {top} to {end_y - 1} traced")
+
+    # keep the vertical field of view and square pixels, so a wider frame sees more on each side
+    aspect = width / height
+    pixels = [(x, y) for ty in range(top, end_y, 4) for tx in range(left, end_x, 8)
+              for y in range(ty, min(ty + 4, end_y)) for x in range(tx, min(tx + 8, end_x))]
     for x, y in pixels:
-        sx = ((x + 0.5) / width * 2 - 1) * 0.6
+        sx = ((x + 0.5) / width * 2 - 1) * 0.6 * aspect
         sy = (1 - (y + 0.5) / height * 2) * 0.6
         direction = forward + sx * right + sy * up
         rays.add(eye, direction / np.linalg.norm(direction), 0.0, 1e4, "primary")
@@ -815,6 +824,11 @@ def mixed_scene(args, rng):
     return image, scene, rays, hits
 
 
+def frame_size(text):
+    width, height = (int(v) for v in text.lower().split("x"))
+    return width, height
+
+
 SCENES = {"team": team_scene, "edges": edge_scene, "nonopaque": nonopaque_scene, "mixed": mixed_scene}
 
 
@@ -828,6 +842,8 @@ def main():
     parser.add_argument("--room-cells", type=int, default=16)
     parser.add_argument("--instances", type=int, default=25)
     parser.add_argument("--image", type=int, default=32, help="primary rays per image side")
+    parser.add_argument("--frame", type=frame_size, help="frame WIDTHxHEIGHT of the team scene, in place of --image")
+    parser.add_argument("--region", type=int, help="trace only the centred square of this many pixels a side")
     parser.add_argument("--bounces", type=int, default=1, help="diffuse rays per primary hit of the team scene")
     parser.add_argument("--rays", type=int, default=500, help="rays of the non-opaque scene")
     parser.add_argument("--edge-rays", type=int, default=4, help="rays through each edge of the world-space cube")

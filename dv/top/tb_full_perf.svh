@@ -44,6 +44,16 @@
   longint probe_same_line[2][2];
   line_ptr_t probe_root;
 
+  // Packet of every lookup. A ray starts with its only lookup of the TLAS root line, and packets enter
+  // traversal whole and in release order, so the n-th root lookup is the n-th released ray.
+  int probe_packet_size[$];
+  int probe_packets_started;
+  int probe_packet_left;
+  int probe_slot_packet[int];
+  longint probe_unattributed;
+  longint probe_same_packet[2];
+  longint probe_same_line_packet[2][2];
+
   // Tree level of every line of the scene, and node-line reads by level
   int probe_level_of[addr_t];
   longint probe_level_reads[PERF_LEVELS];
@@ -95,6 +105,13 @@
     probe_release_rays = '{default: 0};
     probe_lookups = '{default: '{default: 0}};
     probe_same_line = '{default: '{default: 0}};
+    probe_packet_size.delete();
+    probe_packets_started = 0;
+    probe_packet_left = 0;
+    probe_slot_packet.delete();
+    probe_unattributed = 0;
+    probe_same_packet = '{default: 0};
+    probe_same_line_packet = '{default: '{default: 0}};
     probe_issue = '{default: '{default: 0}};
     probe_box_nodes = 0;
     probe_box_idle = '{default: 0};
@@ -138,6 +155,11 @@
             reason = int'(u_dut.u_bin.release_reason[k]);
             probe_releases[reason]++;
             probe_release_rays[reason] += longint'(u_dut.u_bin.release_count[k]);
+
+            // Split the list into packets of at most 16 rays, full ones first
+            for (int left = int'(u_dut.u_bin.release_count[k]); left > 0; left -= 16) begin
+              probe_packet_size.push_back((left > 16) ? 16 : left);
+            end
           end
         end
       end
@@ -184,6 +206,7 @@
     logic [1:0] port_valid;
     logic [1:0] port_ready;
     line_ptr_t port_line[2];
+    int port_slot[2];
     logic [1:0] search_valid;
     logic [1:0] search_lookup;
     logic [1:0] search_hit;
@@ -207,6 +230,8 @@
     assign port_ready = u_dut.g_traversal.u_ncache.port_ready;
     assign port_line[0] = u_dut.g_traversal.u_ncache.port_data[0].line;
     assign port_line[1] = u_dut.g_traversal.u_ncache.port_data[1].line;
+    assign port_slot[0] = int'(u_dut.g_traversal.u_ncache.port_data[0].slot);
+    assign port_slot[1] = int'(u_dut.g_traversal.u_ncache.port_data[1].slot);
     assign search_hit = u_dut.g_traversal.u_ncache.search_hit;
     assign mshr_busy = u_dut.g_traversal.u_ncache.u_mshr.busy;
     assign candidate_valid = u_dut.g_traversal.u_ncache.candidate_valid;
@@ -233,6 +258,7 @@
     end
 
     line_ptr_t last_line[2];
+    int last_packet[2];
     logic [1:0] last_known = '0;
 
     always @(posedge clk) begin
@@ -245,10 +271,36 @@
         for (int b = 0; b < 2; b++) begin
           if (port_valid[b] && port_ready[b]) begin
             int at_root;
+            int packet;
             at_root = (port_line[b] == probe_root) ? 0 : 1;
             probe_lookups[b][at_root]++;
-            if (last_known[b] && (last_line[b] == port_line[b])) probe_same_line[b][at_root]++;
-            last_line[b]  = port_line[b];
+
+            // Give a root lookup's slot the next released ray's packet
+            if (at_root == 0) begin
+              if (probe_packet_left == 0) begin
+                if (probe_packet_size.size() == 0) begin
+                  probe_unattributed++;
+                  probe_slot_packet.delete(port_slot[b]);
+                end else begin
+                  probe_packet_left = probe_packet_size.pop_front();
+                  probe_packets_started++;
+                end
+              end
+              if (probe_packet_left != 0) begin
+                probe_slot_packet[port_slot[b]] = probe_packets_started;
+                probe_packet_left--;
+              end
+            end
+            packet = probe_slot_packet.exists(port_slot[b]) ? probe_slot_packet[port_slot[b]] : -1;
+            if ((packet < 0) && (at_root != 0)) probe_unattributed++;
+
+            if (last_known[b] && (packet >= 0) && (last_packet[b] == packet)) probe_same_packet[b]++;
+            if (last_known[b] && (last_line[b] == port_line[b])) begin
+              probe_same_line[b][at_root]++;
+              if ((packet >= 0) && (last_packet[b] == packet)) probe_same_line_packet[b][at_root]++;
+            end
+            last_line[b] = port_line[b];
+            last_packet[b] = packet;
             last_known[b] = 1'b1;
           end
         end
@@ -437,6 +489,7 @@
     longint released;
     longint last_result;
     longint last_change;
+    longint lookups;
     string mode;
     ctx_cfg_t sorted_cfg;
     mode = presort ? "presorted" : bypass ? "bypass" : "sorted";
@@ -580,6 +633,31 @@
          probe_same_line[0][1] + probe_same_line[1][1],
          probe_lookups[0][1] + probe_lookups[1][1]
          ));
+    note($sformatf(
+         "%s: of those, from the same packet: %0d (%0.1f%%) at the TLAS root, %0d (%0.1f%%) elsewhere",
+         mode,
+         probe_same_line_packet[0][0] + probe_same_line_packet[1][0],
+         percent(
+             probe_same_line_packet[0][0] + probe_same_line_packet[1][0],
+             probe_same_line[0][0] + probe_same_line[1][0]
+         ),
+         probe_same_line_packet[0][1] + probe_same_line_packet[1][1],
+         percent(
+             probe_same_line_packet[0][1] + probe_same_line_packet[1][1],
+             probe_same_line[0][1] + probe_same_line[1][1]
+         )
+         ));
+    lookups = probe_lookups[0][0] + probe_lookups[0][1] + probe_lookups[1][0] + probe_lookups[1][1];
+    note($sformatf(
+         "%s: lookups after one of the same packet on their bank, any line: %0d of %0d (%0.1f%%), %0d packets started",
+         mode,
+         probe_same_packet[0] + probe_same_packet[1],
+         lookups,
+         percent(
+             probe_same_packet[0] + probe_same_packet[1], lookups
+         ),
+         probe_packets_started
+         ));
 
     if ($test$plusargs("perf_levels")) begin
       for (int level = 0; level < PERF_LEVELS; level++) begin
@@ -598,6 +676,9 @@
     if (longint'(stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES]) != figures.reads)
       fail("PERF_4 differs from the reads the memory saw");
     if (probe_reads != figures.reads) fail("the read probe missed reads");
+    if (probe_unattributed != 0) fail($sformatf("%0d lookups without a packet", probe_unattributed));
+    if (longint'(probe_packets_started) != packets) fail("root lookups do not match the packets counted");
+    if (probe_lookups[0][0] + probe_lookups[1][0] != rays) fail("root lookups do not match the rays accepted");
     if (released != rays) fail($sformatf("%0d rays released, %0d accepted", released, rays));
     if (packets < probe_releases.sum()) fail("fewer packets than releases");
     if (rays != longint'(brute_kind_count(KIND_SECONDARY)))
