@@ -54,6 +54,19 @@
   longint probe_same_packet[2];
   longint probe_same_line_packet[2][2];
 
+  // Bins of the sorted setting in the order of the results, and time from intake to result
+  localparam int PERF_RESULT_WINDOW = 256;
+  ctx_cfg_t probe_sorted_cfg;
+  int probe_bin_of[logic [TAG_W-1:0]];
+  longint probe_intake_at[logic [TAG_W-1:0]];
+  int probe_result_bins[int];
+  int probe_results;
+  int probe_last_bin;
+  longint probe_same_bin_results;
+  longint probe_window_bins;
+  longint probe_windows;
+  longint probe_latency_sum;
+
   // Tree level of every line of the scene, and node-line reads by level
   int probe_level_of[addr_t];
   longint probe_level_reads[PERF_LEVELS];
@@ -112,6 +125,15 @@
     probe_unattributed = 0;
     probe_same_packet = '{default: 0};
     probe_same_line_packet = '{default: '{default: 0}};
+    probe_bin_of.delete();
+    probe_intake_at.delete();
+    probe_result_bins.delete();
+    probe_results = 0;
+    probe_last_bin = -1;
+    probe_same_bin_results = 0;
+    probe_window_bins = 0;
+    probe_windows = 0;
+    probe_latency_sum = 0;
     probe_issue = '{default: '{default: 0}};
     probe_box_nodes = 0;
     probe_box_idle = '{default: 0};
@@ -142,6 +164,34 @@
       probe_level_reads[probe_level_of.exists(line) ? probe_level_of[line] : PERF_LEVELS-1]++;
       if (probe_read_count.exists(line)) probe_read_count[line]++;
       else probe_read_count[line] = 1;
+    end
+  end
+
+  // Rays at the intake and result ports, by their bin under the sorted setting
+  always @(posedge clk) begin
+    if (probe_on && rst_n && ray_valid && ray_ready) begin
+      ray_t ray;
+      ray = ray_t'(ray_data);
+      probe_bin_of[ray.tag] = ray_is_valid(ray) ? int'(ray_bin(ray, probe_sorted_cfg, BUILD)) : -1;
+      probe_intake_at[ray.tag] = cycle;
+    end
+    if (probe_on && rst_n && hit_valid && hit_ready) begin
+      hit_t hit;
+      int bin;
+      hit = hit_t'(hit_data);
+      bin = probe_bin_of.exists(hit.tag) ? probe_bin_of[hit.tag] : -1;
+      if (probe_intake_at.exists(hit.tag)) probe_latency_sum += cycle - probe_intake_at[hit.tag];
+      if ((probe_results != 0) && (bin == probe_last_bin)) probe_same_bin_results++;
+      probe_last_bin = bin;
+      probe_result_bins[bin] = 1;
+      probe_results++;
+
+      // Count the bins of every full window of results
+      if (probe_results % PERF_RESULT_WINDOW == 0) begin
+        probe_window_bins += probe_result_bins.num();
+        probe_windows++;
+        probe_result_bins.delete();
+      end
     end
   end
 
@@ -499,6 +549,7 @@
     perf_sort_setup(bypass);
     sorted_cfg = shadow_cfg(0);
     sorted_cfg.bypass = 1'b0;
+    probe_sorted_cfg = sorted_cfg;
     perf_memory();
     u_mem.clear_stats();
     probe_clear();
@@ -659,6 +710,16 @@
          probe_packets_started
          ));
 
+    note($sformatf(
+         "%s: results by bin of the sorted setting: %0.1f bins in every %0d results, %0d of %0d results after one of the same bin, %0.0f cycles from intake to result on average",
+         mode,
+         (probe_windows == 0) ? 0.0 : real'(probe_window_bins) / real'(probe_windows),
+         PERF_RESULT_WINDOW,
+         probe_same_bin_results,
+         probe_results,
+         (probe_results == 0) ? 0.0 : real'(probe_latency_sum) / real'(probe_results)
+         ));
+
     if ($test$plusargs("perf_levels")) begin
       for (int level = 0; level < PERF_LEVELS; level++) begin
         longint lines;
@@ -676,6 +737,7 @@
     if (longint'(stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES]) != figures.reads)
       fail("PERF_4 differs from the reads the memory saw");
     if (probe_reads != figures.reads) fail("the read probe missed reads");
+    if (longint'(probe_results) != rays) fail("the result probe missed results");
     if (probe_unattributed != 0) fail($sformatf("%0d lookups without a packet", probe_unattributed));
     if (longint'(probe_packets_started) != packets) fail("root lookups do not match the packets counted");
     if (probe_lookups[0][0] + probe_lookups[1][0] != rays) fail("root lookups do not match the rays accepted");
