@@ -502,6 +502,66 @@
     end
   endtask
 
+  // The bounce rays as the model's lists of the sorted setting would leave the store, with only
+  // threshold releases and a flush at the end. By fill order, each list goes as it reaches the
+  // threshold. By first ray, the same lists follow the order of their first ray. The flush sends the
+  // lists still open in the order of their first ray.
+  task automatic queue_replayed(ctx_cfg_t sorted_cfg, int threshold, logic by_first);
+    ray_t rays[$];
+    ray_t ordered[$];
+    ray_t open_list[int][$];
+    int open_first[int];
+    int closed_first[$];
+    ray_t closed[int][$];
+    int firsts[$];
+    int full_lists;
+    int bin;
+    full_lists = 0;
+    for (int i = 0; i < scene.rays.size(); i++) begin
+      if ((i < brute.size()) && (brute[i].kind != KIND_SECONDARY)) continue;
+      rays.push_back(scene.rays[i]);
+      rays[$].ctx = '0;
+    end
+
+    // Fill the lists in arrival order
+    for (int i = 0; i < rays.size(); i++) begin
+      bin = ray_is_valid(rays[i]) ? int'(ray_bin(rays[i], sorted_cfg, BUILD)) : -1;
+      if (!open_list.exists(bin)) open_first[bin] = i;
+      open_list[bin].push_back(rays[i]);
+      if (open_list[bin].size() == threshold) begin
+        full_lists++;
+        if (by_first) begin
+          closed[open_first[bin]] = open_list[bin];
+          closed_first.push_back(open_first[bin]);
+        end else begin
+          foreach (open_list[bin][r]) ordered.push_back(open_list[bin][r]);
+        end
+        open_list.delete(bin);
+      end
+    end
+
+    // Put the full lists in the order of their first ray, then flush the open ones
+    if (by_first) begin
+      closed_first.sort();
+      foreach (closed_first[k]) foreach (closed[closed_first[k]][r]) ordered.push_back(closed[closed_first[k]][r]);
+    end
+    foreach (open_first[b]) if (open_list.exists(b)) firsts.push_back(open_first[b]);
+    firsts.sort();
+    foreach (firsts[k]) begin
+      foreach (open_first[b]) begin
+        if (open_list.exists(b) && (open_first[b] == firsts[k])) begin
+          foreach (open_list[b][r]) ordered.push_back(open_list[b][r]);
+        end
+      end
+    end
+    note($sformatf("replayed order: %0d full lists, %0d lists flushed", full_lists, firsts.size()));
+    if (ordered.size() != rays.size()) fail("the replayed order lost rays");
+    for (int i = 0; i < ordered.size(); i++) begin
+      if (i % 32 == 0) while (u_ray.queued() > 256) @(posedge clk);
+      u_ray.queue_ray(ordered[i], 0, (i % 32 == 31) || (i == ordered.size() - 1));
+    end
+  endtask
+
   // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
   // Diagnostic runs may replace the driver's hash mask, grid bits and threshold by plusargs
   task automatic perf_sort_setup(logic bypass);
@@ -527,7 +587,7 @@
     end
   endtask
 
-  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures);
+  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures, input int replay = 0);
     logic [31:0] start[12];
     logic [31:0] stop[12];
     longint when;
@@ -542,7 +602,8 @@
     longint lookups;
     string mode;
     ctx_cfg_t sorted_cfg;
-    mode = presort ? "presorted" : bypass ? "bypass" : "sorted";
+    mode = (replay == 1) ? "replayed by fill" : (replay == 2) ? "replayed by first ray" : presort ? "presorted" :
+        bypass ? "bypass" : "sorted";
     note($sformatf("%s: reset and set-up", mode));
     reset_block();
     wait_init();
@@ -557,7 +618,8 @@
     for (int i = 0; i < 12; i++) read_perf(i, start[i], when);
     start_cycle = cycle;
     probe_on = 1'b1;
-    if (presort) queue_presorted(sorted_cfg);
+    if (replay != 0) queue_replayed(sorted_cfg, sorted_cfg.threshold16 ? 16 : 8, replay == 2);
+    else if (presort) queue_presorted(sorted_cfg);
     else queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
     note($sformatf("%s: %0d rays queued", mode, u_ray.queued()));
     while ((u_ray.queued() != 0) || ray_valid) begin
@@ -762,7 +824,9 @@
     perf_sort_t sorted;
     perf_sort_t bypassed;
     perf_sort_t presorted;
+    perf_sort_t replayed;
     logic presort;
+    string replay;
     real cut;
     presort = $test$plusargs("perf_presort");
     load_scene("scene");
@@ -771,6 +835,16 @@
     perf_sort_run(1'b0, 1'b0, sorted);
     perf_sort_run(1'b1, 1'b0, bypassed);
     if (presort) perf_sort_run(1'b1, 1'b1, presorted);
+    if ($value$plusargs("perf_replay=%s", replay)) begin
+      if ((replay != "fill") && (replay != "first")) fail($sformatf("perf_replay=%s is not fill or first", replay));
+      perf_sort_run(1'b1, 1'b0, replayed, (replay == "fill") ? 1 : 2);
+      note($sformatf("the model's lists replayed by %s and sent bypassed read %0d lines, a cut of %0.1f%%",
+                     (replay == "fill") ? "fill order" : "first ray", replayed.reads,
+                     cut_of(replayed.reads, bypassed.reads)));
+      for (int level = 0; level < PERF_LEVELS - 1; level++) begin
+        note($sformatf("%s: %0d replayed", PERF_LEVEL_NAME[level], replayed.level_reads[level]));
+      end
+    end
     cut = (bypassed.reads == 0) ? 0.0 : 1.0 - real'(sorted.reads) / real'(bypassed.reads);
     note($sformatf(
          "sorting cut node-line reads by %0.1f%%, %0d against %0d (target at least %0.0f%%); compulsory reads are %0.1f%% of the bypassed reads",
