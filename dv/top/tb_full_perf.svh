@@ -504,9 +504,10 @@
 
   // The bounce rays as the model's lists of the sorted setting would leave the store, with only
   // threshold releases and a flush at the end. By fill order, each list goes as it reaches the
-  // threshold. By first ray, the same lists follow the order of their first ray. The flush sends the
-  // lists still open in the order of their first ray.
-  task automatic queue_replayed(ctx_cfg_t sorted_cfg, int threshold, logic by_first);
+  // threshold. By first ray, the same lists follow the order of their first ray. Grouped, the lists
+  // whose first ray lies in one store window go bin by bin, in the order of each bin's first such
+  // ray. The flush sends the lists still open in the order of their first ray.
+  task automatic queue_replayed(ctx_cfg_t sorted_cfg, int threshold, int order);
     ray_t rays[$];
     ray_t ordered[$];
     ray_t open_list[int][$];
@@ -516,7 +517,14 @@
     int firsts[$];
     int full_lists;
     int bin;
+    logic by_first;
+    int closed_bin[int];
+    int bin_lead[longint];
+    longint rank_of[longint];
+    longint ranks[$];
+    longint group;
     full_lists = 0;
+    by_first = (order != 0);
     for (int i = 0; i < scene.rays.size(); i++) begin
       if ((i < brute.size()) && (brute[i].kind != KIND_SECONDARY)) continue;
       rays.push_back(scene.rays[i]);
@@ -533,6 +541,7 @@
         if (by_first) begin
           closed[open_first[bin]] = open_list[bin];
           closed_first.push_back(open_first[bin]);
+          closed_bin[open_first[bin]] = bin;
         end else begin
           foreach (open_list[bin][r]) ordered.push_back(open_list[bin][r]);
         end
@@ -541,8 +550,18 @@
     end
 
     // Put the full lists in the order of their first ray, then flush the open ones
-    if (by_first) begin
-      closed_first.sort();
+    closed_first.sort();
+    if (order == 2) begin
+      foreach (closed_first[k]) begin
+        group = longint'(closed_first[k] / PERF_STORE_WINDOW) * 1024 + longint'(closed_bin[closed_first[k]] + 1);
+        if (!bin_lead.exists(group)) bin_lead[group] = closed_first[k];
+        rank_of[(longint'(closed_first[k] / PERF_STORE_WINDOW) << 40) | (longint'(bin_lead[group]) << 20) |
+                longint'(closed_first[k])] = closed_first[k];
+      end
+      foreach (rank_of[rank]) ranks.push_back(rank);
+      ranks.sort();
+      foreach (ranks[k]) foreach (closed[rank_of[ranks[k]]][r]) ordered.push_back(closed[rank_of[ranks[k]]][r]);
+    end else if (by_first) begin
       foreach (closed_first[k]) foreach (closed[closed_first[k]][r]) ordered.push_back(closed[closed_first[k]][r]);
     end
     foreach (open_first[b]) if (open_list.exists(b)) firsts.push_back(open_first[b]);
@@ -602,7 +621,8 @@
     longint lookups;
     string mode;
     ctx_cfg_t sorted_cfg;
-    mode = (replay == 1) ? "replayed by fill" : (replay == 2) ? "replayed by first ray" : presort ? "presorted" :
+    mode = (replay == 1) ? "replayed by fill" : (replay == 2) ? "replayed by first ray" :
+        (replay == 3) ? "replayed grouped" : presort ? "presorted" :
         bypass ? "bypass" : "sorted";
     note($sformatf("%s: reset and set-up", mode));
     reset_block();
@@ -618,7 +638,7 @@
     for (int i = 0; i < 12; i++) read_perf(i, start[i], when);
     start_cycle = cycle;
     probe_on = 1'b1;
-    if (replay != 0) queue_replayed(sorted_cfg, sorted_cfg.threshold16 ? 16 : 8, replay == 2);
+    if (replay != 0) queue_replayed(sorted_cfg, sorted_cfg.threshold16 ? 16 : 8, replay - 1);
     else if (presort) queue_presorted(sorted_cfg);
     else queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
     note($sformatf("%s: %0d rays queued", mode, u_ray.queued()));
@@ -836,11 +856,13 @@
     perf_sort_run(1'b1, 1'b0, bypassed);
     if (presort) perf_sort_run(1'b1, 1'b1, presorted);
     if ($value$plusargs("perf_replay=%s", replay)) begin
-      if ((replay != "fill") && (replay != "first")) fail($sformatf("perf_replay=%s is not fill or first", replay));
-      perf_sort_run(1'b1, 1'b0, replayed, (replay == "fill") ? 1 : 2);
-      note($sformatf("the model's lists replayed by %s and sent bypassed read %0d lines, a cut of %0.1f%%",
-                     (replay == "fill") ? "fill order" : "first ray", replayed.reads,
-                     cut_of(replayed.reads, bypassed.reads)));
+      if ((replay != "fill") && (replay != "first") && (replay != "grouped")) begin
+        fail($sformatf("perf_replay=%s is not fill, first or grouped", replay));
+      end
+      perf_sort_run(1'b1, 1'b0, replayed, (replay == "fill") ? 1 : (replay == "first") ? 2 : 3);
+      note($sformatf("the model's lists replayed %s and sent bypassed read %0d lines, a cut of %0.1f%%",
+                     (replay == "fill") ? "by fill order" : (replay == "first") ? "by first ray" :
+                     "grouped by bin in windows", replayed.reads, cut_of(replayed.reads, bypassed.reads)));
       for (int level = 0; level < PERF_LEVELS - 1; level++) begin
         note($sformatf("%s: %0d replayed", PERF_LEVEL_NAME[level], replayed.level_reads[level]));
       end
