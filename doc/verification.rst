@@ -1054,6 +1054,9 @@ For each run the test prints:
    * - Of those, the lookups from the same packet as the one before, and the lookups of any line that
        follow one of the same packet
      - The cache's lookup ports and the release ports of the bin manager
+   * - Bins of the sorted setting among every 256 results, results that follow one of the same bin, and
+       the mean time from intake to result
+     - The intake and hit ports, with the model's bin of each ray under the sorted setting
    * - Cycles and rays a cycle
      - The testbench
 
@@ -1076,6 +1079,16 @@ Two diagnostics show where node reads are lost. They are options of the test, an
        levels come from a walk of the scene image from the TLAS root: TLAS nodes and instance records (the
        room's own nodes included, because the room lies in the TLAS), BLAS levels 0 and 1, BLAS level 2 and
        below, and triangle records. A read of a line outside the tree fails the test.
+   * - ``+perf_replay=fill``, ``first`` or ``grouped``
+     - A further run sends, with the bypass bit set, the model's lists of the sorted setting as the
+       specification's release rule forms them with threshold releases alone: each list holds the next
+       threshold rays of its bin in arrival order. With ``fill`` a list goes as soon as it is full, which
+       is the order of the design's threshold releases. With ``first`` the full lists follow the order of
+       their first ray. With ``grouped`` the full lists whose first ray lies in one window of 1,024
+       arrivals go bin by bin, in the order of each bin's first list, as the presorted run does with its
+       rays. The lists still open at the end follow, in the order of their first ray. A replay in fill
+       order that reads what the sorted run reads shows that the admission, the issue order and the cache
+       add nothing to the loss of the release rule.
 
 The packet of a lookup is found without a new probe into the design. The testbench already watches the
 cache's lookup ports (``port_data``) and the bin manager's release ports, and it takes the slot from the
@@ -1091,8 +1104,8 @@ replace the hash mask, the grid bits and the release threshold of the setting, f
 ``make perf BUILD=build/diag perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
 +perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``.
 
-The measurement runs for about 900,000 cycles with the presorted run, which took 25 minutes of wall-clock
-time on a heavily loaded machine, so it is its own make target, ``make perf`` (test ``perf_sort``), outside
+The measurement runs for about 1,200,000 cycles with the presorted run, which took 8 minutes of wall-clock
+time beside two other runs of the same length, so it is its own make target, ``make perf`` (test ``perf_sort``), outside
 ``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two
 bounce rays a hit, checks every result, the counters and the release accounting, and prints the same
 figures, but does not check the target.
@@ -1100,15 +1113,278 @@ figures, but does not check the target.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the design with the face coordinates
-in its key, with the setting given above. It is the measurement. Sorting reads 10.6% more node lines than
-the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
+These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the setting
+given above. It is the measurement. Sorting reads 7.8% more node lines than the arrival order (50,314 against
+46,688), so the target of a 30% cut is missed. The same rays grouped by the model's bin in windows of 1,024
+read 1.8% more (47,513), so the key of this setting allows no cut either. The three runs read the same 5,631
+distinct lines, 12.1% of the bypassed reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Workload (``make perf``, ``perf_sort``)
+     - Sorted reads
+     - Bypassed reads
+     - Presorted reads
+     - Cut, presorted cut (target at least 30%)
+   * - 1,920 x 1,080 frame, centre 64 x 64 pixels (``make perf``), the measurement
+     - 50,314
+     - 46,688
+     - 47,513
+     - -7.8%, -1.8%
+   * - Whole-frame thumbnail (``make perf`` before the workload moved to the frame)
+     - 54,141
+     - 48,971
+     - 53,193
+     - -10.6%, -8.6%
+   * - Whole-frame thumbnail, run again with this testbench (``make perf PERF_WORKLOAD=thumbnail``)
+     - 54,063
+     - 48,937
+     - 53,190
+     - -10.5%, -8.7%
+
+The second run of the thumbnail is a diagnostic. Its reads differ from the earlier measurement by up to 78.
+The cause was not looked for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, frame (``make perf``, ``perf_sort``)
+     - Sorted
+     - Bypassed
+     - Presorted, bypassed
+   * - Node-line reads
+     - 50,314
+     - 46,688
+     - 47,513
+   * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
+     - 332, 16,694, 27,657
+     - 265, 14,110, 26,682
+     - 372, 14,950, 26,560
+   * - Lines read 20 or more times, and their reads
+     - 648, 19,526
+     - 608, 17,888
+     - 562, 16,452
+   * - Reads of the TLAS root line
+     - 52
+     - 46
+     - 56
+   * - Cache hit rate of new lookups
+     - 82.5%
+     - 84.9%
+     - 83.2%
+   * - Packets, mean rays a packet
+     - 1,059, 15.47
+     - 1,029, 15.92
+     - 1,029, 15.92
+   * - Releases by threshold, by flush (mean rays)
+     - 1,001 (16.00), 58 (6.34)
+     - 1,023 (16.00), 6 (2.67)
+     - 1,023 (16.00), 6 (2.67)
+   * - Root lookups after one of the same line on their bank, and of those from the same packet
+     - 9,352 of 16,384, 99.9%
+     - 9,263 of 16,384, 100.0%
+     - 9,493 of 16,384, 100.0%
+   * - Other lookups after one of the same line on their bank, and of those from the same packet
+     - 59,366 of 350,839, 94.8%
+     - 65,245 of 350,839, 94.4%
+     - 59,334 of 350,839, 93.9%
+   * - Lookups after one of the same packet on their bank, any line
+     - 36.8%
+     - 38.1%
+     - 36.8%
+   * - Bins of the sorted setting in every 256 results
+     - 20.0
+     - 47.1
+     - 15.2
+   * - Results after one of the same bin
+     - 7,024
+     - 637
+     - 8,665
+   * - Mean cycles from intake to result
+     - 26,132
+     - 25,196
+     - 25,799
+   * - Rays a cycle
+     - 0.040
+     - 0.042
+     - 0.041
+
+The rows of bins, results and time from intake to result come from a second run of ``make perf`` with the
+result probe added to the testbench, which read exactly the same lines in all three runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level, frame (``make perf``, ``perf_sort``)
+     - Distinct lines
+     - Sorted
+     - Bypassed
+     - Presorted
+     - Cut sorted, presorted
+   * - TLAS nodes and instance records
+     - 753
+     - 12,137
+     - 11,718
+     - 11,363
+     - -3.6%, 3.0%
+   * - BLAS levels 0 and 1
+     - 15
+     - 525
+     - 445
+     - 499
+     - -18.0%, -12.1%
+   * - BLAS level 2 and below
+     - 582
+     - 7,972
+     - 6,819
+     - 7,580
+     - -16.9%, -11.2%
+   * - Triangle records
+     - 4,281
+     - 29,680
+     - 27,706
+     - 28,071
+     - -7.1%, -1.3%
+
+Packets stay together in traversal. Of the lookups that follow a lookup of the same line on their bank,
+94.8% come from the same packet in the sorted run and 94.4% in the bypassed run, and at the TLAS root
+99.9% and 100.0%, so the root lookups of two packets are not mixed at admission. The thumbnail gives 94.0%
+and 94.2% (``make perf PERF_WORKLOAD=thumbnail``). What differs is how many lines a packet's own rays
+share. A sorted packet's lookups follow one of the same line 59,366 times, against 65,245 for a packet of
+16 neighbouring pixels in arrival order.
+
+The key of this setting gathers rays of many directions in one bin. The XOR fold puts u bit 1 and v onto the
+octant, so a bin of a window holds rays from 5.2 octants on average (weighted by rays), against one for the
+masks 0x1F000 and 0x3F000, which fold no field onto another. These counts come from a short Python script,
+not part of the project, that computes the key from the generated rays as the interface specification
+defines it. It was not compared with the model's ``ray_bin``.
+
+Where the design loses
+~~~~~~~~~~~~~~~~~~~~~~
+
+The design loses 6.0 points of the presorted cut on the frame (50,314 against 47,513 reads). The replays
+of ``+perf_replay`` split the loss. Each replay is a diagnostic of ``make perf`` with plusargs, run with its
+own sorted and bypassed run, which read exactly what the measurement read for the setting. The mask 0x1F000,
+whose presorted cut is larger, was replayed the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order of the rays, frame (``make perf`` with plusargs)
+     - Setting, reads and cut
+     - Mask 0x1F000, reads and cut
+   * - Sorted by the design
+     - 50,314, -7.8%
+     - 49,127, -5.4%
+   * - Model's lists in fill order, bypassed (``+perf_replay=fill``)
+     - 50,324, -7.8%
+     - 48,968, -5.0%
+   * - Model's lists by first ray, bypassed (``+perf_replay=first``)
+     - 49,988, -7.1%
+     - 49,510, -6.2%
+   * - Model's lists grouped by bin in each window, bypassed (``+perf_replay=grouped``)
+     - 47,320, -1.4%
+     - 40,641, 12.8%
+   * - Presorted in windows of 1,024, bypassed (``+perf_presort``)
+     - 47,513, -1.8%
+     - 39,619, 15.0%
+   * - Bins of the sorted setting in every 256 results, sorted, fill order, grouped, presorted
+     - 20.0, 20.0, 14.8, 15.2
+     - 12.5, 12.5, 6.2, 7.3
+
+The design's own lists, sent in bypass in the order of their threshold releases, read within 10 lines of
+the sorted run for the setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
+lines, and the sorted run also released 12 lists by age, which the replay leaves out. So the admission, the
+interleaving of packets, the issue order and the replacement add nothing measurable. The replacement was
+also not where repeated reads came from, because under 1% of them come within 1,000 cycles of the previous
+read of the line in every run.
+
+The loss lies in the order of the releases. The same lists, sent bin by bin within each window, come close
+to the presorted cut (-1.4% against -1.8% for the setting, 12.8% against 15.0% for the mask 0x1F000), so
+what a list holds costs little. A bin's lists are released one at a time, each when it fills, so the packets of one
+key in a window leave spread over the window with other keys between them, and its lines are replaced
+before the key's next packet comes. In the grouped order the packets of a key leave back to back and share
+the cache while they are in traversal, which shows in the results as 6.2 bins in every 256 against 12.5.
+Ordering the lists by first ray does not help, because the next list of a bin opens only when the one
+before it fills.
+
+The cases below are for the designers. Each is a diagnostic of this workload, and none is a failing check
+of the specification, whose release rule the design follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen
+   * - Release order of a bin's lists, octant and face key
+     - Frame workload, hash mask 0x1F000, threshold 16, sorted (``make perf`` with
+       ``+perf_hash_mask=01f000 +perf_replay=grouped``)
+     - The reads of the design's own lists sent bin by bin within each window, 40,641 (12.8%)
+     - 49,127 reads (-5.4%), as the same lists read in fill order (48,968). 12.5 bins of the key in every
+       256 results, against 6.2.
+   * - Release order of a bin's lists, the setting
+     - Frame workload, hash mask 0x1FF000, threshold 16, sorted (``make perf`` with
+       ``+perf_replay=grouped``)
+     - 47,320 reads (-1.4%)
+     - 50,314 reads (-7.8%), as the same lists read in fill order (50,324). 20.0 bins in every 256 results,
+       against 14.8.
+   * - Partial lists at the end of the pass
+     - Frame workload, setting, flush after the last ray
+     - Flush releases of the few lists still open, as in the bypassed run (6 of 2.67 rays)
+     - 58 flush releases of 6.34 rays on average, 1,059 packets against 1,029. The effect on the reads was
+       not measured on its own.
+
+Other settings on the frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures are diagnostics, run after the measurement, not the measurement. Each replaces the setting's
+hash mask by plusarg and is compared with its own bypassed run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hash mask, threshold 16 (``make perf`` with plusargs)
+     - Sorted reads
+     - Bypassed reads
+     - Cut
+     - Presorted reads, cut
+   * - 0x1FF000, the setting
+     - 50,314
+     - 46,688
+     - -7.8%
+     - 47,513, -1.8%
+   * - 0x1F000 (octant and face)
+     - 49,127
+     - 46,631
+     - -5.4%
+     - 39,619, 15.0%
+   * - 0x3F000 (octant, face and u bit 0)
+     - 49,312
+     - 46,601
+     - -5.8%
+     - 42,393, 9.0%
+
+No mask tried reaches the target, sorted or presorted. The two masks that fold no field onto another allow
+a cut when presorted (15.0% for octant and face, 9.0% with u bit 0 as well), and the design reads 5.4% and
+5.8% more than the arrival order. With these masks the lists of the rarest keys reach the age limit of
+65,535 cycles (12 and 51 age releases), which the setting's mask never did.
+
+Whole-frame thumbnail results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the whole-frame thumbnail, on the design
+with the face coordinates in its key, with the setting given above. They were the measurement before the
+workload moved to the frame, and ``make perf PERF_WORKLOAD=thumbnail`` repeats them. Sorting reads 10.6% more
+node lines than the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
 same 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory reads are a small part of the total.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure (``make perf``, ``perf_sort``)
+   * - Figure, thumbnail (``make perf``, ``perf_sort``)
      - Sorted
      - Bypassed
      - Presorted, bypassed
@@ -1162,7 +1438,7 @@ The same run splits the reads by tree level:
 .. list-table::
    :header-rows: 1
 
-   * - Level (``make perf``, ``perf_sort``)
+   * - Level, thumbnail (``make perf``, ``perf_sort``)
      - Distinct lines
      - Sorted
      - Bypassed
@@ -1211,10 +1487,10 @@ cycles of the previous read of the line, and the TLAS root line was read 16 to 2
 packets at admission and the issue order were not probed on their own. They work the same way in the
 presorted and the sorted run, so they cannot account for the difference between the two.
 
-Other settings and earlier designs
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other settings and earlier designs on the thumbnail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are diagnostics, run after the measurement, not the measurement. The first three rows are the
+These figures are diagnostics on the whole-frame thumbnail, run after its measurement. The first three rows are the
 present design with the setting's hash mask or threshold replaced by plusarg, each against its own bypassed
 run, whose reads differ by a few tens because the testbench's random draws fall differently. Two of them
 were run again with ``+perf_presort``, which repeats the sorted and bypassed runs exactly.
