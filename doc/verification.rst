@@ -1249,7 +1249,7 @@ result probe added to the testbench, which read exactly the same lines in all th
 
 Packets stay together in traversal. Of the lookups that follow a lookup of the same line on their bank,
 94.8% come from the same packet in the sorted run and 94.4% in the bypassed run, and at the TLAS root
-99.9% and 100.0%, so the root lookups of two packets are not mixed at admission. The thumbnail gives 94.0%
+99.9% and 100.0%. The thumbnail gives 94.0%
 and 94.2% (``make perf PERF_WORKLOAD=thumbnail``). What differs is how many lines a packet's own rays
 share. A sorted packet's lookups follow one of the same line 59,366 times, against 65,245 for a packet of
 16 neighbouring pixels in arrival order.
@@ -1295,10 +1295,11 @@ whose presorted cut is larger, was replayed the same way.
 
 The design's own lists, sent in bypass in the order of their threshold releases, read within 10 lines of
 the sorted run for the setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
-lines, and the sorted run also released 12 lists by age, which the replay leaves out. So the admission, the
-interleaving of packets, the issue order and the replacement add nothing measurable. The replacement was
-also not where repeated reads came from, because under 1% of them come within 1,000 cycles of the previous
-read of the line in every run.
+lines, and the sorted run also released 12 lists by age, which the replay leaves out. So the stages after
+the release (the admission and its interleaving of packets, the issue order and the replacement) treat the
+sorted run's packets as they treat the same packets in bypass, and the loss against the presorted order
+does not lie in them. The replacement was also not where repeated reads came from, because under 1% of them
+come within 1,000 cycles of the previous read of the line in every run.
 
 The loss lies in the order of the releases. The same lists, sent bin by bin within each window, come close
 to the presorted cut (-1.4% against -1.8% for the setting, 12.8% against 15.0% for the mask 0x1F000), so
@@ -1377,7 +1378,7 @@ Whole-frame thumbnail results
 
 These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the whole-frame thumbnail, on the design
 with the face coordinates in its key, with the setting given above. They were the measurement before the
-workload moved to the frame, and ``make perf PERF_WORKLOAD=thumbnail`` repeats them. Sorting reads 10.6% more
+workload moved to the frame, and ``make perf PERF_WORKLOAD=thumbnail`` runs the same workload again. Sorting reads 10.6% more
 node lines than the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
 same 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory reads are a small part of the total.
 
