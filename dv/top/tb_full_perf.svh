@@ -44,6 +44,29 @@
   longint probe_same_line[2][2];
   line_ptr_t probe_root;
 
+  // Packet of every lookup. A ray starts with its only lookup of the TLAS root line, and packets enter
+  // traversal whole and in release order, so the n-th root lookup is the n-th released ray.
+  int probe_packet_size[$];
+  int probe_packets_started;
+  int probe_packet_left;
+  int probe_slot_packet[int];
+  longint probe_unattributed;
+  longint probe_same_packet[2];
+  longint probe_same_line_packet[2][2];
+
+  // Bins of the sorted setting in the order of the results, and time from intake to result
+  localparam int PERF_RESULT_WINDOW = 256;
+  ctx_cfg_t probe_sorted_cfg;
+  int probe_bin_of[logic [TAG_W-1:0]];
+  longint probe_intake_at[logic [TAG_W-1:0]];
+  int probe_result_bins[int];
+  int probe_results;
+  int probe_last_bin;
+  longint probe_same_bin_results;
+  longint probe_window_bins;
+  longint probe_windows;
+  longint probe_latency_sum;
+
   // Tree level of every line of the scene, and node-line reads by level
   int probe_level_of[addr_t];
   longint probe_level_reads[PERF_LEVELS];
@@ -95,6 +118,22 @@
     probe_release_rays = '{default: 0};
     probe_lookups = '{default: '{default: 0}};
     probe_same_line = '{default: '{default: 0}};
+    probe_packet_size.delete();
+    probe_packets_started = 0;
+    probe_packet_left = 0;
+    probe_slot_packet.delete();
+    probe_unattributed = 0;
+    probe_same_packet = '{default: 0};
+    probe_same_line_packet = '{default: '{default: 0}};
+    probe_bin_of.delete();
+    probe_intake_at.delete();
+    probe_result_bins.delete();
+    probe_results = 0;
+    probe_last_bin = -1;
+    probe_same_bin_results = 0;
+    probe_window_bins = 0;
+    probe_windows = 0;
+    probe_latency_sum = 0;
     probe_issue = '{default: '{default: 0}};
     probe_box_nodes = 0;
     probe_box_idle = '{default: 0};
@@ -128,6 +167,34 @@
     end
   end
 
+  // Rays at the intake and result ports, by their bin under the sorted setting
+  always @(posedge clk) begin
+    if (probe_on && rst_n && ray_valid && ray_ready) begin
+      ray_t ray;
+      ray = ray_t'(ray_data);
+      probe_bin_of[ray.tag] = ray_is_valid(ray) ? int'(ray_bin(ray, probe_sorted_cfg, BUILD)) : -1;
+      probe_intake_at[ray.tag] = cycle;
+    end
+    if (probe_on && rst_n && hit_valid && hit_ready) begin
+      hit_t hit;
+      int bin;
+      hit = hit_t'(hit_data);
+      bin = probe_bin_of.exists(hit.tag) ? probe_bin_of[hit.tag] : -1;
+      if (probe_intake_at.exists(hit.tag)) probe_latency_sum += cycle - probe_intake_at[hit.tag];
+      if ((probe_results != 0) && (bin == probe_last_bin)) probe_same_bin_results++;
+      probe_last_bin = bin;
+      probe_result_bins[bin] = 1;
+      probe_results++;
+
+      // Count the bins of every full window of results
+      if (probe_results % PERF_RESULT_WINDOW == 0) begin
+        probe_window_bins += probe_result_bins.num();
+        probe_windows++;
+        probe_result_bins.delete();
+      end
+    end
+  end
+
   // Releases of the bin manager by reason
   if (!NETLIST) begin : g_release_probe
     always @(posedge clk) begin
@@ -138,6 +205,11 @@
             reason = int'(u_dut.u_bin.release_reason[k]);
             probe_releases[reason]++;
             probe_release_rays[reason] += longint'(u_dut.u_bin.release_count[k]);
+
+            // Split the list into packets of at most 16 rays, full ones first
+            for (int left = int'(u_dut.u_bin.release_count[k]); left > 0; left -= 16) begin
+              probe_packet_size.push_back((left > 16) ? 16 : left);
+            end
           end
         end
       end
@@ -184,6 +256,7 @@
     logic [1:0] port_valid;
     logic [1:0] port_ready;
     line_ptr_t port_line[2];
+    int port_slot[2];
     logic [1:0] search_valid;
     logic [1:0] search_lookup;
     logic [1:0] search_hit;
@@ -207,6 +280,8 @@
     assign port_ready = u_dut.g_traversal.u_ncache.port_ready;
     assign port_line[0] = u_dut.g_traversal.u_ncache.port_data[0].line;
     assign port_line[1] = u_dut.g_traversal.u_ncache.port_data[1].line;
+    assign port_slot[0] = int'(u_dut.g_traversal.u_ncache.port_data[0].slot);
+    assign port_slot[1] = int'(u_dut.g_traversal.u_ncache.port_data[1].slot);
     assign search_hit = u_dut.g_traversal.u_ncache.search_hit;
     assign mshr_busy = u_dut.g_traversal.u_ncache.u_mshr.busy;
     assign candidate_valid = u_dut.g_traversal.u_ncache.candidate_valid;
@@ -233,6 +308,7 @@
     end
 
     line_ptr_t last_line[2];
+    int last_packet[2];
     logic [1:0] last_known = '0;
 
     always @(posedge clk) begin
@@ -245,10 +321,36 @@
         for (int b = 0; b < 2; b++) begin
           if (port_valid[b] && port_ready[b]) begin
             int at_root;
+            int packet;
             at_root = (port_line[b] == probe_root) ? 0 : 1;
             probe_lookups[b][at_root]++;
-            if (last_known[b] && (last_line[b] == port_line[b])) probe_same_line[b][at_root]++;
-            last_line[b]  = port_line[b];
+
+            // Give a root lookup's slot the next released ray's packet
+            if (at_root == 0) begin
+              if (probe_packet_left == 0) begin
+                if (probe_packet_size.size() == 0) begin
+                  probe_unattributed++;
+                  probe_slot_packet.delete(port_slot[b]);
+                end else begin
+                  probe_packet_left = probe_packet_size.pop_front();
+                  probe_packets_started++;
+                end
+              end
+              if (probe_packet_left != 0) begin
+                probe_slot_packet[port_slot[b]] = probe_packets_started;
+                probe_packet_left--;
+              end
+            end
+            packet = probe_slot_packet.exists(port_slot[b]) ? probe_slot_packet[port_slot[b]] : -1;
+            if ((packet < 0) && (at_root != 0)) probe_unattributed++;
+
+            if (last_known[b] && (packet >= 0) && (last_packet[b] == packet)) probe_same_packet[b]++;
+            if (last_known[b] && (last_line[b] == port_line[b])) begin
+              probe_same_line[b][at_root]++;
+              if ((packet >= 0) && (last_packet[b] == packet)) probe_same_line_packet[b][at_root]++;
+            end
+            last_line[b] = port_line[b];
+            last_packet[b] = packet;
             last_known[b] = 1'b1;
           end
         end
@@ -400,6 +502,85 @@
     end
   endtask
 
+  // The bounce rays as the model's lists of the sorted setting would leave the store, with only
+  // threshold releases and a flush at the end. By fill order, each list goes as it reaches the
+  // threshold. By first ray, the same lists follow the order of their first ray. Grouped, the lists
+  // whose first ray lies in one store window go bin by bin, in the order of each bin's first such
+  // ray. The flush sends the lists still open in the order of their first ray.
+  task automatic queue_replayed(ctx_cfg_t sorted_cfg, int threshold, int order);
+    ray_t rays[$];
+    ray_t ordered[$];
+    ray_t open_list[int][$];
+    int open_first[int];
+    int closed_first[$];
+    ray_t closed[int][$];
+    int firsts[$];
+    int full_lists;
+    int bin;
+    logic by_first;
+    int closed_bin[int];
+    int bin_lead[longint];
+    longint rank_of[longint];
+    longint ranks[$];
+    longint group;
+    full_lists = 0;
+    by_first = (order != 0);
+    for (int i = 0; i < scene.rays.size(); i++) begin
+      if ((i < brute.size()) && (brute[i].kind != KIND_SECONDARY)) continue;
+      rays.push_back(scene.rays[i]);
+      rays[$].ctx = '0;
+    end
+
+    // Fill the lists in arrival order
+    for (int i = 0; i < rays.size(); i++) begin
+      bin = ray_is_valid(rays[i]) ? int'(ray_bin(rays[i], sorted_cfg, BUILD)) : -1;
+      if (!open_list.exists(bin)) open_first[bin] = i;
+      open_list[bin].push_back(rays[i]);
+      if (open_list[bin].size() == threshold) begin
+        full_lists++;
+        if (by_first) begin
+          closed[open_first[bin]] = open_list[bin];
+          closed_first.push_back(open_first[bin]);
+          closed_bin[open_first[bin]] = bin;
+        end else begin
+          foreach (open_list[bin][r]) ordered.push_back(open_list[bin][r]);
+        end
+        open_list.delete(bin);
+      end
+    end
+
+    // Put the full lists in the order of their first ray, then flush the open ones
+    closed_first.sort();
+    if (order == 2) begin
+      foreach (closed_first[k]) begin
+        group = longint'(closed_first[k] / PERF_STORE_WINDOW) * 1024 + longint'(closed_bin[closed_first[k]] + 1);
+        if (!bin_lead.exists(group)) bin_lead[group] = closed_first[k];
+        rank_of[(longint'(closed_first[k] / PERF_STORE_WINDOW) << 40) | (longint'(bin_lead[group]) << 20) |
+                longint'(closed_first[k])] = closed_first[k];
+      end
+      foreach (rank_of[rank]) ranks.push_back(rank);
+      ranks.sort();
+      foreach (ranks[k]) foreach (closed[rank_of[ranks[k]]][r]) ordered.push_back(closed[rank_of[ranks[k]]][r]);
+    end else if (by_first) begin
+      foreach (closed_first[k]) foreach (closed[closed_first[k]][r]) ordered.push_back(closed[closed_first[k]][r]);
+    end
+    foreach (open_first[b]) if (open_list.exists(b)) firsts.push_back(open_first[b]);
+    firsts.sort();
+    foreach (firsts[k]) begin
+      foreach (open_first[b]) begin
+        if (open_list.exists(b) && (open_first[b] == firsts[k])) begin
+          foreach (open_list[b][r]) ordered.push_back(open_list[b][r]);
+        end
+      end
+    end
+    note($sformatf("replayed order: %0d full lists, %0d lists flushed", full_lists, firsts.size()));
+    if (ordered.size() != rays.size()) fail("the replayed order lost rays");
+    for (int i = 0; i < ordered.size(); i++) begin
+      if (i % 32 == 0) while (u_ray.queued() > 256) @(posedge clk);
+      u_ray.queue_ray(ordered[i], 0, (i % 32 == 31) || (i == ordered.size() - 1));
+    end
+  endtask
+
   // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
   // Diagnostic runs may replace the driver's hash mask, grid bits and threshold by plusargs
   task automatic perf_sort_setup(logic bypass);
@@ -425,7 +606,7 @@
     end
   endtask
 
-  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures);
+  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures, input int replay = 0);
     logic [31:0] start[12];
     logic [31:0] stop[12];
     longint when;
@@ -437,15 +618,19 @@
     longint released;
     longint last_result;
     longint last_change;
+    longint lookups;
     string mode;
     ctx_cfg_t sorted_cfg;
-    mode = presort ? "presorted" : bypass ? "bypass" : "sorted";
+    mode = (replay == 1) ? "replayed by fill" : (replay == 2) ? "replayed by first ray" :
+        (replay == 3) ? "replayed grouped" : presort ? "presorted" :
+        bypass ? "bypass" : "sorted";
     note($sformatf("%s: reset and set-up", mode));
     reset_block();
     wait_init();
     perf_sort_setup(bypass);
     sorted_cfg = shadow_cfg(0);
     sorted_cfg.bypass = 1'b0;
+    probe_sorted_cfg = sorted_cfg;
     perf_memory();
     u_mem.clear_stats();
     probe_clear();
@@ -453,7 +638,8 @@
     for (int i = 0; i < 12; i++) read_perf(i, start[i], when);
     start_cycle = cycle;
     probe_on = 1'b1;
-    if (presort) queue_presorted(sorted_cfg);
+    if (replay != 0) queue_replayed(sorted_cfg, sorted_cfg.threshold16 ? 16 : 8, replay - 1);
+    else if (presort) queue_presorted(sorted_cfg);
     else queue_scene(0, -1, 0, 4'b0001, KIND_SECONDARY);
     note($sformatf("%s: %0d rays queued", mode, u_ray.queued()));
     while ((u_ray.queued() != 0) || ray_valid) begin
@@ -580,6 +766,41 @@
          probe_same_line[0][1] + probe_same_line[1][1],
          probe_lookups[0][1] + probe_lookups[1][1]
          ));
+    note($sformatf(
+         "%s: of those, from the same packet: %0d (%0.1f%%) at the TLAS root, %0d (%0.1f%%) elsewhere",
+         mode,
+         probe_same_line_packet[0][0] + probe_same_line_packet[1][0],
+         percent(
+             probe_same_line_packet[0][0] + probe_same_line_packet[1][0],
+             probe_same_line[0][0] + probe_same_line[1][0]
+         ),
+         probe_same_line_packet[0][1] + probe_same_line_packet[1][1],
+         percent(
+             probe_same_line_packet[0][1] + probe_same_line_packet[1][1],
+             probe_same_line[0][1] + probe_same_line[1][1]
+         )
+         ));
+    lookups = probe_lookups[0][0] + probe_lookups[0][1] + probe_lookups[1][0] + probe_lookups[1][1];
+    note($sformatf(
+         "%s: lookups after one of the same packet on their bank, any line: %0d of %0d (%0.1f%%), %0d packets started",
+         mode,
+         probe_same_packet[0] + probe_same_packet[1],
+         lookups,
+         percent(
+             probe_same_packet[0] + probe_same_packet[1], lookups
+         ),
+         probe_packets_started
+         ));
+
+    note($sformatf(
+         "%s: results by bin of the sorted setting: %0.1f bins in every %0d results, %0d of %0d results after one of the same bin, %0.0f cycles from intake to result on average",
+         mode,
+         (probe_windows == 0) ? 0.0 : real'(probe_window_bins) / real'(probe_windows),
+         PERF_RESULT_WINDOW,
+         probe_same_bin_results,
+         probe_results,
+         (probe_results == 0) ? 0.0 : real'(probe_latency_sum) / real'(probe_results)
+         ));
 
     if ($test$plusargs("perf_levels")) begin
       for (int level = 0; level < PERF_LEVELS; level++) begin
@@ -598,6 +819,10 @@
     if (longint'(stop[PERF_NODE_FETCHES] - start[PERF_NODE_FETCHES]) != figures.reads)
       fail("PERF_4 differs from the reads the memory saw");
     if (probe_reads != figures.reads) fail("the read probe missed reads");
+    if (longint'(probe_results) != rays) fail("the result probe missed results");
+    if (probe_unattributed != 0) fail($sformatf("%0d lookups without a packet", probe_unattributed));
+    if (longint'(probe_packets_started) != packets) fail("root lookups do not match the packets counted");
+    if (probe_lookups[0][0] + probe_lookups[1][0] != rays) fail("root lookups do not match the rays accepted");
     if (released != rays) fail($sformatf("%0d rays released, %0d accepted", released, rays));
     if (packets < probe_releases.sum()) fail("fewer packets than releases");
     if (rays != longint'(brute_kind_count(KIND_SECONDARY)))
@@ -619,7 +844,9 @@
     perf_sort_t sorted;
     perf_sort_t bypassed;
     perf_sort_t presorted;
+    perf_sort_t replayed;
     logic presort;
+    string replay;
     real cut;
     presort = $test$plusargs("perf_presort");
     load_scene("scene");
@@ -628,6 +855,18 @@
     perf_sort_run(1'b0, 1'b0, sorted);
     perf_sort_run(1'b1, 1'b0, bypassed);
     if (presort) perf_sort_run(1'b1, 1'b1, presorted);
+    if ($value$plusargs("perf_replay=%s", replay)) begin
+      if ((replay != "fill") && (replay != "first") && (replay != "grouped")) begin
+        fail($sformatf("perf_replay=%s is not fill, first or grouped", replay));
+      end
+      perf_sort_run(1'b1, 1'b0, replayed, (replay == "fill") ? 1 : (replay == "first") ? 2 : 3);
+      note($sformatf("the model's lists replayed %s and sent bypassed read %0d lines, a cut of %0.1f%%",
+                     (replay == "fill") ? "by fill order" : (replay == "first") ? "by first ray" :
+                     "grouped by bin in windows", replayed.reads, cut_of(replayed.reads, bypassed.reads)));
+      for (int level = 0; level < PERF_LEVELS - 1; level++) begin
+        note($sformatf("%s: %0d replayed", PERF_LEVEL_NAME[level], replayed.level_reads[level]));
+      end
+    end
     cut = (bypassed.reads == 0) ? 0.0 : 1.0 - real'(sorted.reads) / real'(bypassed.reads);
     note($sformatf(
          "sorting cut node-line reads by %0.1f%%, %0d against %0d (target at least %0.0f%%); compulsory reads are %0.1f%% of the bypassed reads",
