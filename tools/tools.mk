@@ -22,6 +22,13 @@ elab_cmd = gatesyn lint --top $(2) --rules chip --no-latches -f $(1) \
 # Lines of an elaboration log that report a warning
 ELAB_WARNING_PATTERN := ^Warning:
 
+# Equivalence of a mutant with the RTL, run in FOLDER with the sources in gold/ and gate/, after make
+# has written MUTANT_EQ_ENV: $(call mutant_eq_cmd,FOLDER,TOP,SOURCES)
+MUTANT_EQ_ENV = $(SYNTH_OUT)/flow.env
+MUTANT_EQ_WALL_S ?= 300
+mutant_eq_cmd = EQ_MUTANT_WALL_S=$(MUTANT_EQ_WALL_S) EQ_MUTANT_THREADS=$(JOBS) \
+  bash $(CURDIR)/tools/mutant_eq.sh $(abspath $(MUTANT_EQ_ENV)) $(1) $(2) $(3)
+
 # Versions of the in-house tools
 TOOL_VERSION_COMMANDS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
 
