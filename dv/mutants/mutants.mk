@@ -28,10 +28,20 @@ mutants: mutants-tests
 	@if [ -z '$(value sim_elab_cmd)' ]; then \
 	  echo "mutants: the tool include defines no sim_elab_cmd, so no mutant build can be checked"; \
 	  echo "0 passed, 1 failed"; exit 1; fi
-	@$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
+	@checker=''; \
+	if [ -n '$(value mutant_eq_cmd)' ]; then \
+	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(MUTANT_EQ_ENV) \
+	      > $(MUTANT_OUT)/checker_settings.log 2>&1; then \
+	    checker='$(call mutant_eq_cmd,{folder},{top},{sources})'; \
+	  else \
+	    echo "mutants: the equivalence checker's settings could not be read, see" \
+	      "$(MUTANT_OUT)/checker_settings.log, so the open provers decide every proof"; \
+	  fi; \
+	fi; \
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
 	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) --known $(KNOWN_ISSUES) \
 	  $(if $(strip $(MUTANT_PASSED)),--passed $(MUTANT_PASSED)) \
-	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})'
+	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})' $${checker:+--checker "$$checker"}
 
 endif

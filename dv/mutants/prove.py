@@ -2,6 +2,7 @@
 """Equivalence proofs of mutants"""
 
 import argparse
+import os
 import re
 import shutil
 import subprocess
@@ -11,8 +12,8 @@ from pathlib import Path
 TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
 PACKAGE = Path("rtl/common/bhr_pkg.sv")
 HARNESSES = Path("dv/mutants/harness")
-# Partitions proved at a time
-JOBS = 2
+# Partitions proved at a time, on the cores that this process may use
+JOBS = len(os.sched_getaffinity(0))
 
 # Registers of the two designs are matched by name, so a partition between matched registers is
 # combinational and a proof of depth 1 covers every cycle. Modules of other units are black boxes,
@@ -93,6 +94,8 @@ stat
 write_aiger -I -B -zinit miter.aig
 """
 FROM_RESET = "equivalent: from reset"
+MACRO_SWITCH = "BHR_USE_MACROS"
+CHECKER_TIMEOUT = 1500
 
 
 def find_line(lines, row):
@@ -193,6 +196,21 @@ def run_logged(command, folder, log_name, timeout=None):
     return result
 
 
+def prove_checker(row, folder, sources, top, number, checker):
+    """The equivalence checker on the mutant's synthesized netlist against the design's reference;
+    True, False, or None where it gave no answer or could not run."""
+    command = (checker.replace("{folder}", str(folder.resolve())).replace("{top}", top)
+               .replace("{sources}", " ".join(source.name for source in sources)))
+    print(f"prove {row['id']}: {top} against its mutant with the equivalence checker, "
+          f"{row['file']}:{number}", flush=True)
+    result = run_logged(["bash", "-c", command], folder, "checker.log", timeout=CHECKER_TIMEOUT)
+    if result is None or result.returncode not in (0, 1):
+        code = "ran out of time" if result is None else f"exit {result.returncode}"
+        print(f"prove {row['id']}: the equivalence checker gave no answer ({code})", flush=True)
+        return None
+    return result.returncode == 0
+
+
 def prove_registers(row, folder, sources, top, number, blackboxes):
     """Register-matched proof with eqy, or with the Yosys equivalence passes when eqy errs or runs
     out of time."""
@@ -275,7 +293,7 @@ def prove_from_reset(row, folder, sources, number, blackboxes):
     return result is not None and "Networks are equivalent" in result.stdout, "dprove.log"
 
 
-def prove(row, out):
+def prove(row, out, checker=None):
     folder = out / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
@@ -297,9 +315,14 @@ def prove(row, out):
 
     # Keep the unit and the harness, black-box the other units
     blackboxes = black_boxes(sources, Path(row["file"]).parent)
+    # The checker reads the RAM wrappers with their macros, so it never proves a mutant of a wrapper.
+    # Where it gives no answer, the open provers decide.
+    proved = None
     if row["status"].startswith(FROM_RESET):
         proved, log = prove_from_reset(row, folder, sources, number, blackboxes)
-    else:
+    elif checker and MACRO_SWITCH not in Path(row["file"]).read_text():
+        proved, log = prove_checker(row, folder, sources, top, number, checker), "checker.log"
+    if proved is None:
         proved, log = prove_registers(row, folder, sources, top, number, blackboxes)
     where = f", log {folder / log}" if log else ""
     print(f"prove {row['id']}: {'equivalent' if proved else 'NOT proved equivalent'}{where}", flush=True)
@@ -311,6 +334,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--out", default="build/mutants/prove")
     parser.add_argument("--ids", nargs="*", help="rows to prove (default every equivalent row)")
+    parser.add_argument("--checker", help="equivalence checker command with {folder}, {top} and {sources}")
     options = parser.parse_args()
 
     rows = read_table(options.table)
@@ -319,11 +343,10 @@ def main():
     else:
         rows = [row for row in rows if row["status"].startswith("equivalent")]
     if not rows:
-        print("prove: no equivalent rows")
-        print("0 passed, 0 failed")
+        print("prove: no equivalent rows, so nothing was proved")
         return 0
     out = Path(options.out)
-    passed = sum(1 for row in rows if prove(row, out))
+    passed = sum(1 for row in rows if prove(row, out, options.checker))
     print(f"{passed} passed, {len(rows) - passed} failed")
     return 0 if passed == len(rows) else 1
 

@@ -117,10 +117,12 @@ def build_check(folder, tests, names, elab, log):
     return None
 
 
-def run_tests(folder, runs, timeout, jobs, log):
-    """Run tests in folder with make test; returns a list of (test, seed, failure or None)."""
+def run_tests(folder, runs, timeout, jobs, log, stop_at_kill=False):
+    """Run tests in folder with make test; returns a list of (test, seed, failure or None). A mutant
+    stops at its first failing run, so its seeds run one at a time."""
     results = []
-    for name, seeds in runs:
+    batches = [(name, [seed]) for name, seeds in runs for seed in seeds] if stop_at_kill else runs
+    for name, seeds in batches:
         command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={name}",
                    f"{name}_SEEDS={' '.join(seeds)}", "BUILD=out", f"JOBS={jobs}",
                    f"TEST_TIMEOUT={timeout}"]
@@ -142,7 +144,7 @@ def run_tests(folder, runs, timeout, jobs, log):
                 results.append((name, match.group(3), failure))
         if found != len(seeds):
             results.append((name, "-", f"error: {found} of {len(seeds)} runs reported by make test"))
-        if any(failure for test, _, failure in results if test == name):
+        if stop_at_kill and any(failure for _, _, failure in results):
             break
     return results
 
@@ -181,7 +183,7 @@ def run_mutant(row, tests, options):
         if failing:
             return ("build error", failing, "",
                     "the simulator does not build the mutated bench, see mutant.log")
-        results = run_tests(folder, row["runs"], options.timeout, 1, log)
+        results = run_tests(folder, row["runs"], options.timeout, 1, log, stop_at_kill=True)
     return judge(results)
 
 
@@ -195,6 +197,8 @@ def main():
     parser.add_argument("--elab", required=True,
                         help="build command with {file_list}, {top} and {params} in it")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
+    parser.add_argument("--checker", help="equivalence checker command for the proofs, with {folder}, "
+                        "{top} and {sources} in it")
     parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
     parser.add_argument("--passed", help="results of an earlier make test of the same sources, whose "
                         "passing runs the baseline does not repeat")
@@ -282,7 +286,7 @@ def main():
             outcome = run_mutant(row, tests, options)
             # An equivalent row holds only while its proof passes, a waived one on its reason
             if outcome[0] == "survived" and row["status"].startswith("equivalent"):
-                if prove.prove(row, out / "prove"):
+                if prove.prove(row, out / "prove", options.checker):
                     outcome = ("equivalent", "", "", outcome[3] + ", proved equivalent")
                 else:
                     outcome = ("survived", "", "", outcome[3] + ", equivalence proof failed")
@@ -299,8 +303,9 @@ def main():
                   f"{row['file']}:{row['line']}{by} ({detail}) {time.monotonic() - begin:.0f} s",
                   flush=True)
 
+    # Start the rows that need a proof first, because their proofs take longest
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        list(pool.map(work, rows))
+        list(pool.map(work, sorted(rows, key=lambda row: row["status"] == "live")))
 
     # Results table
     with open(out / "results.tsv", "w") as stream:
