@@ -203,7 +203,10 @@ def main():
                 print(f"failed {name} seed {seed}: {failure}, log {out / name}")
     if known_failures:
         print(f"{known_failures} runs of known issues failed and are not counted")
-    print(f"{passed} passed, {failed} failed")
+    if passed or failed:
+        print(f"{passed} passed, {failed} failed")
+    else:
+        print("no run was counted, so none passed or failed")
     return 1 if failed else 0
 
 
