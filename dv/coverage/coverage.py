@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the RTL under Verilator: the plan of builds and runs,
-the compile settings of a build, and the report of the merged data."""
+"""Line, branch and cover-point coverage of the RTL under Verilator."""
 
 import argparse
 import os
@@ -50,8 +49,7 @@ def flatten(file_list, seen=()):
     tokens = iter(" ".join(line.split("//")[0] for line in text if not line.startswith("#")).split())
     for token in tokens:
         if token == "-f":
-            nested = flatten(next(tokens), (*seen, file_list))
-            for mine, theirs in zip((options, sources, lists), nested):
+            for mine, theirs in zip((options, sources, lists), flatten(next(tokens), (*seen, file_list))):
                 mine += [item for item in theirs if item not in mine]
         elif token.startswith(("+incdir+", "+define+")):
             options += [token] if token not in options else []
@@ -62,17 +60,15 @@ def flatten(file_list, seen=()):
     return options, sources, lists
 
 
-# Plan
-
 def plan(options):
-    """Write a makefile of the Verilator builds and runs, a test manifest of each run and the plan."""
+    """Write a makefile with a rule for every Verilator build and run, and the fate of every test."""
     out = Path(options.out)
     builds, signatures, rows, runs = {}, {}, [], {}
     for number, line in enumerate(Path(options.manifest).read_text().splitlines(), 1):
-        # Make puts a space between the items of a foreach
-        fields = [field.strip() for field in line.lstrip(" ").split("\t")]
         if not line.strip():
             continue
+        # Make puts a space between the items of a foreach
+        fields = [field.strip() for field in line.lstrip(" ").split("\t")]
         if fields[0] != "test" or len(fields) != 9:
             sys.exit(f"coverage: cannot read line {number} of {options.manifest}")
         name, file_list, top, seeds, timeout, args, pre, _ = fields[1:]
@@ -96,7 +92,7 @@ def plan(options):
             rows.append((name, "skip", "its file list holds no design module"))
             continue
 
-        # A run that differs from an earlier one only by its seed and own output folder adds nothing
+        # Skip a run that differs from an earlier one only by its seed and own output folder
         key = (file_list, top, parameters)
         own = f"/{name}/"
         signature = (key, " ".join(plusargs).replace(own, "/*/"), pre.replace(own, "/*/"))
@@ -104,19 +100,24 @@ def plan(options):
         if first != name:
             rows.append((name, "skip", f"the bench, arguments and pre-step of {first} with another seed"))
             continue
+
+        # Build each bench and parameter set once, with the checkers of the modules it holds. Coverage
+        # is off in the testbench, models and BFMs, because only the RTL is measured and their points
+        # only add C++ to compile.
         if key not in builds:
             stems = {Path(source).stem for source in sources}
             checkers = [str(path) for path in sorted(COVER_DIR.glob("*_cover.sv"))
                         if set(re.findall(r"^\s*bind\s+(\w+)", path.read_text(), re.M)) <= stems]
+            config = out / "obj" / f"{name}.vlt"
+            config.parent.mkdir(parents=True, exist_ok=True)
+            config.write_text("`verilator_config\n" + "".join(
+                f'coverage_off -file "{source}"\n' for source in sources if not source.startswith("rtl/")))
             builds[key] = {"name": name, "top": top, "inputs": [*lists, *sources, *checkers],
-                           "command": ["verilator", *VERILATOR_FLAGS, *flags, *sources, *checkers,
-                                       "--top-module", top, *[f"-G{item}" for item in parameters]]}
+                           "command": ["verilator", *VERILATOR_FLAGS, str(config), *flags, *sources,
+                                       *checkers, "--top-module", top, *[f"-G{item}" for item in parameters]]}
         build = builds[key]
-        binary = out / "obj" / build["name"] / f"V{top}"
-        seed = seeds.split()[0]
 
-        # A bench of a unit that takes the build as a parameter runs the full build when it sets
-        # none, and such tests are named *_full
+        # A unit bench that takes the build as a parameter runs the full build when it sets none
         words = re.split(r"[_./]", f"{name} {Path(file_list).name}")
         if re.search(r"BUILD\w*=1\b", args) or "sort" in words:
             shipped = "sort"
@@ -125,13 +126,12 @@ def plan(options):
         else:
             shipped = "full sort"
         rows.append((name, "run", build["name"], shipped))
-        command = shlex.join([str(binary), f"+verilator+seed+{seed}",
+        command = shlex.join([str(out / "obj" / build["name"] / f"V{top}"), f"+verilator+seed+{seeds.split()[0]}",
                               f"+verilator+coverage+file+{out / 'data' / f'{name}.dat'}", *plusargs])
         runs[name] = (build, f"test\t{name}\t{file_list}\t{top}\t{timeout}\t{pre}\n"
-                      f"run\t{name}\t{seed}\t{command}\n")
+                      f"run\t{name}\t{seeds.split()[0]}\t{command}\n")
 
-    # A rule for each build and each run, so that make runs a test as soon as its model is built,
-    # shares its job slots with the C++ compiles, and builds a model again only when a source changed
+    # Start the runs of the largest models first, so that the longest builds start early
     size = {build["name"]: sum(map(os.path.getsize, build["inputs"])) for build in builds.values()}
     order = sorted(runs, key=lambda name: -size[runs[name][0]["name"]])
     logs = out / "logs"
@@ -140,17 +140,18 @@ def plan(options):
              f".PHONY: all {' '.join(f'run-{name}' for name in order)}", ""]
     for build in builds.values():
         folder = out / "obj" / build["name"]
+        name = build["name"]
         rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT}",
-                  f"\t@echo 'coverage: building {build['name']}'",
+                  f"\t@echo 'coverage: building {name}'",
                   f"\t@rm -rf {folder} && mkdir -p {folder} {logs}",
-                  f"\t@{shlex.join(build['command'])} --Mdir {folder} > {logs}/build_{build['name']}.log 2>&1"
-                  f" || {{ tail -n 20 {logs}/build_{build['name']}.log; exit 1; }}",
+                  f"\t@{shlex.join(build['command'])} --Mdir {folder} > {logs}/build_{name}.log 2>&1"
+                  f" || {{ tail -n 20 {logs}/build_{name}.log; exit 1; }}",
                   f"\t@$(PYTHON) {SCRIPT} settings {folder} {build['top']}",
                   f"\t@$(MAKE) --no-print-directory -C {folder} -f V{build['top']}.mk -f coverage_settings.mk"
-                  f" default > {logs}/compile_{build['name']}.log 2>&1"
-                  f" || {{ tail -n 20 {logs}/compile_{build['name']}.log; exit 1; }}",
+                  f" default > {logs}/compile_{name}.log 2>&1"
+                  f" || {{ tail -n 20 {logs}/compile_{name}.log; exit 1; }}",
                   "\t@touch $@",
-                  f"\t@echo 'coverage: built {build['name']}'", ""]
+                  f"\t@echo 'coverage: built {name}'", ""]
     (out / "runs").mkdir(parents=True, exist_ok=True)
     for name in order:
         build, manifest = runs[name]
@@ -168,7 +169,7 @@ def plan(options):
 
 def settings(options):
     """Compile at -O1, and a file with a function too long for that at -O0, with the plain header
-    because the precompiled one is built at -O1. -Os takes several times longer for no faster run."""
+    because the precompiled one is built at -O1."""
     folder = Path(options.folder)
     lines = ["OPT_FAST = -O1"]
     for source in sorted(folder.glob("*.cpp")):
@@ -189,8 +190,6 @@ def settings(options):
     (folder / "coverage_settings.mk").write_text("\n".join(lines) + "\n")
     return 0
 
-
-# Measurement
 
 def read_points(path):
     """The records of a coverage data file, as dictionaries of their fields and count."""
@@ -261,6 +260,11 @@ def excluded(entries, point):
     return False
 
 
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
 def measure(points, files, exclusions):
     """Lines and branches per unit, with every instance of a source point merged. A line ran when
     every block holding it ran or, where only conditional operators hold it, either arm."""
@@ -296,33 +300,25 @@ def measure(points, files, exclusions):
     return units, sorted(missed), {point["file"] for point in merged.values()}
 
 
-def unit_of(path):
-    parts = path.split("/")
-    return parts[1] if len(parts) > 2 else "top"
-
-
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
 def row(name, unit):
-    return (f"{name:<8} {unit['code']:>6} {unit['lines_hit']:>6}/{unit['lines']:<6} "
+    return (f"{name:<8} {unit['lines_hit']:>6}/{unit['lines']:<6} "
             f"{percent(unit['lines_hit'], unit['lines']):>6.1f}% {unit['branches_hit']:>6}/"
             f"{unit['branches']:<6} {percent(unit['branches_hit'], unit['branches']):>7.1f}%")
 
 
 def report_build(build, points, exclusions, known, out, lines):
-    """The table of one build; True when the goal is missed and not a known issue."""
+    """The table of one build; the verdict met, known or missed."""
     files = {os.path.normpath(source) for source in flatten(BUILDS[build])[1] if is_design_file(source)}
     units, missed, measured = measure(points, files, exclusions)
     (out / f"missed_{build}.txt").write_text("".join(f"{text}\n" for text in missed))
-    lines.append(f"{'unit':<8} {'code':>6} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}")
+    lines.append(f"{'unit':<8} {'lines':>13} {'line %':>7} {'branches':>13} {'branch %':>8}")
     total = defaultdict(int)
     for name in sorted({unit_of(file_name) for file_name in files}):
-        units[name]["code"] = sum(1 for file_name in files if unit_of(file_name) == name
-                                  for line in source_text(file_name).splitlines()
-                                  if line.strip() and not line.strip().startswith("//"))
-        for field in ("code", "lines", "lines_hit", "branches", "branches_hit"):
+        for field in ("lines", "lines_hit", "branches", "branches_hit"):
             total[field] += units[name][field]
         lines.append(row(name, units[name]))
     lines.append(row("total", total))
@@ -334,14 +330,12 @@ def report_build(build, points, exclusions, known, out, lines):
         lines.append(f"in the file list but instantiated by no passing run: {', '.join(absent)}")
     line_pct = percent(total["lines_hit"], total["lines"])
     branch_pct = percent(total["branches_hit"], total["branches"])
-    figure = f"build {build}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, goal {GOAL:.0f}%"
     listed = known.get(f"coverage_{build}")
-    met = line_pct >= GOAL and branch_pct >= GOAL
-    lines.append(f"{figure} {'met' if met else f'known issue ({listed})' if listed else 'missed'}")
-    return not met and not listed
+    verdict = "met" if line_pct >= GOAL and branch_pct >= GOAL else "known" if listed else "missed"
+    lines.append(f"build {build}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, goal {GOAL:.0f}% "
+                 + {"met": "met", "known": f"known issue ({listed})", "missed": "missed"}[verdict])
+    return verdict
 
-
-# Test plan
 
 def read_plan():
     """Rows of the list-table under 'Cover points' in the test plan, checked against the labels of
@@ -381,8 +375,8 @@ def read_plan():
 
 
 def cover_counts(points):
-    """Hits of each cover property and covergroup bin by checker module and name, instances summed.
-    Verilator names a parameterized module's copies module__PARAMETERS."""
+    """Hits of each cover property by checker module and name, instances summed. Verilator names a
+    parameterized module's copies module__PARAMETERS."""
     counts = defaultdict(int)
     for point in points:
         if point.get("t") in ("user", "covergroup"):
@@ -391,72 +385,70 @@ def cover_counts(points):
     return counts
 
 
-def report_covers(points, counts, known, lines):
-    misses, problems = [], []
-    for build in BUILDS:
-        rows = []
-        for point in (point for point in points if build in point["builds"]):
-            count = counts[build].get((point["checker"].removesuffix(".sv"), point["name"]))
-            listed = known.get(point["name"])
-            if count is None:
-                problems.append(f"cover point {point['name']} is in no passing run of build {build}")
-                rows.append(f"  ABSENT {point['name']} (in no passing run of the build)")
-            elif count:
-                rows.append(f"  hit    {point['name']} ({count})")
-            elif listed:
-                rows.append(f"  KNOWN  {point['name']} (0), {listed}")
-            else:
-                rows.append(f"  MISSED {point['name']} (0)")
-                misses.append(f"{point['name']} ({build})")
-        lines += [f"cover points of build {build}: {sum(text.startswith('  hit') for text in rows)} of "
-                  f"{len(rows)} hit", *rows]
-    planned = {(point["checker"].removesuffix(".sv"), point["name"]) for point in points}
+def report_covers(build, plan_points, counts, known, lines):
+    """The cover points of one build; the names of those missed that are not known issues, and the
+    problems."""
+    misses, problems, rows = [], [], []
+    for point in (point for point in plan_points if build in point["builds"]):
+        count = counts.get((point["checker"].removesuffix(".sv"), point["name"]))
+        listed = known.get(point["name"])
+        if count is None:
+            problems.append(f"cover point {point['name']} is in no passing run of build {build}")
+            rows.append(f"  ABSENT {point['name']} (in no passing run of the build)")
+        elif count:
+            rows.append(f"  hit    {point['name']} ({count})")
+        elif listed:
+            rows.append(f"  KNOWN  {point['name']} (0), {listed}")
+        else:
+            rows.append(f"  MISSED {point['name']} (0)")
+            misses.append(f"{point['name']} ({build})")
+    planned = {(point["checker"].removesuffix(".sv"), point["name"]) for point in plan_points}
     problems += [f"cover point {name} of {module} is not in the test plan"
-                 for module, name in sorted({key for build in BUILDS for key in counts[build]} - planned)]
+                 for module, name in sorted(set(counts) - planned)]
+    lines += [f"cover points of build {build}: {sum(text.startswith('  hit') for text in rows)} of "
+              f"{len(rows)} hit", *rows]
     return misses, problems
 
-
-# Report
 
 def report(options):
     out = Path(options.out)
     known = read_known_issues(options.known)
     exclusions, problems = read_exclusions(options.exclusions)
+    plan_points, plan_problems = read_plan()
+    problems += plan_problems
+
+    # Results of the runs and builds
     rows = [(line + "\t").split("\t")[:4] for line in (out / "plan.tsv").read_text().splitlines()]
     results = {name: (verdict, failure) for path in (out / "runs").glob("*/results.tsv")
                for name, _, verdict, failure in (line.split("\t") for line in path.read_text().splitlines())}
-    tests = [(name, detail) for name, state, detail, _ in rows if state == "run"]
+    tests = [(name, build) for name, state, build, _ in rows if state == "run"]
     failed = [f"{name}: {detail}" for name, state, detail, _ in rows if state == "problem"]
     failed += [f"{name}: {results[name][1] if name in results else 'not run'}" for name, _ in tests
                if results.get(name, ("FAIL",))[0] == "FAIL"]
-    failed += [f"{name}: build failed, log {out / 'logs'}" for name in {build for _, build in tests}
+    failed += [f"{name}: build failed, log {out / 'logs'}" for name in sorted({build for _, build in tests})
                if not (out / "obj" / name / "built").is_file()]
     passed = [name for name, _ in tests if results.get(name, ("",))[0] == "PASS"]
 
-    points_plan, plan_problems = read_plan()
-    problems += plan_problems
-    lines = ["code: non-blank lines of the design files; lines: lines inside a procedural block or a "
-             "conditional operator, reached of measured; branches: arms of if, case and ?:, taken of "
-             "measured"]
-    goal_misses, counts = [], {}
+    # Merge and measure each build
+    lines = ["lines: lines inside a procedural block or a conditional operator, reached of measured; "
+             "branches: arms of if, case and ?:, taken of measured"]
+    verdicts, cover_misses = {}, []
     for build in BUILDS:
-        names = [name for name, state, _, shipped in rows
-                 if name in passed and build in shipped.split()]
+        names = [name for name, state, _, shipped in rows if name in passed and build in shipped.split()]
         merged = out / f"merged_{build}.dat"
         merged.unlink(missing_ok=True)
         if names:
-            command = ["verilator_coverage", "--write", str(merged),
-                       *[str(out / "data" / f"{name}.dat") for name in names]]
-            result = subprocess.run(command, capture_output=True, text=True)
+            result = subprocess.run(["verilator_coverage", "--write", str(merged),
+                                     *[str(out / "data" / f"{name}.dat") for name in names]],
+                                    capture_output=True, text=True)
             if result.returncode != 0 or not merged.is_file():
-                print(f"coverage: merging the data of build {build} failed\n{result.stdout}{result.stderr}")
-                print(f"coverage: {len(passed)} passed, {len(tests) - len(passed)} failed")
-                return 1
-        points = read_points(merged) if names else []
-        counts[build] = cover_counts(points)
+                problems.append(f"merging the data of build {build} failed\n{result.stdout}{result.stderr}")
+        points = read_points(merged) if merged.is_file() else []
         lines += ["", f"build {build} ({BUILDS[build]}), {len(names)} passing runs"]
-        if report_build(build, points, exclusions, known, out, lines):
-            goal_misses.append(build)
+        verdicts[build] = report_build(build, points, exclusions, known, out, lines)
+        misses, build_problems = report_covers(build, plan_points, cover_counts(points), known, lines)
+        cover_misses += misses
+        problems += build_problems
 
     # Annotate the design sources of both builds
     design = out / "design.dat"
@@ -469,34 +461,43 @@ def report(options):
                        str(design)], capture_output=True).returncode != 0:
         problems.append("annotating the sources failed")
 
-    lines.append("")
-    cover_misses, cover_problems = report_covers(points_plan, counts, known, lines)
-    problems += cover_problems
+    # Exclusions and tests left out
     problems += [f"{options.exclusions} line {entry['line']}: {entry['target']} matches no coverage point"
                  for entry in exclusions if not entry["points"]]
-    lines.append(f"exclusions: {len(exclusions)} entries from {options.exclusions}, points summed over "
-                 "the builds")
+    lines += ["", f"exclusions: {len(exclusions)} entries from {options.exclusions}, points summed over "
+              "the builds"]
     lines += [f"  {entry['target']}: {entry['points']} points ({entry['reason']})" for entry in exclusions]
     lines += [f"not run: {name} ({detail})" for name, state, detail, _ in rows if state == "skip"]
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
-
     print("coverage: line and branch coverage of rtl/ per shipped build, checkers excluded, first "
           "seed of each test, and the cover points of the test plan")
     print("\n".join(lines))
     print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt, "
           f"annotated sources in {out / 'annotated'}")
+
+    # Verdicts: every run, the checks of the exclusions and the plan, and with --enforce the goal
+    # and the cover points of each build
     for name, _ in tests:
         if results.get(name, ("",))[0] == "KNOWN":
             print(f"known issue {name}: failed under Verilator ({known[name]}), its data is not merged")
-    print("".join(f"failed {text}\n" for text in failed)
-          + "".join(f"coverage: {problem}\n" for problem in problems)
-          + "".join(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue\n"
-                    for build in goal_misses)
-          + "".join(f"coverage: cover point {name} is missed and not a known issue\n"
-                    for name in cover_misses), end="")
-    print(f"coverage: {len(passed)} passed, {len(failed)} failed")
-    enforced = options.enforce and (goal_misses or cover_misses)
-    return 1 if failed or problems or enforced else 0
+    for text in failed:
+        print(f"failed {text}")
+    for problem in problems:
+        print(f"coverage: {problem}")
+    checks = {"exclusions and test plan": not problems}
+    for build in BUILDS:
+        if verdicts[build] == "missed":
+            print(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue")
+        if options.enforce:
+            checks[f"goal of build {build}"] = verdicts[build] != "missed"
+            checks[f"cover points of build {build}"] = not any(miss.endswith(f"({build})")
+                                                               for miss in cover_misses)
+    for name in cover_misses:
+        print(f"coverage: cover point {name} is missed and not a known issue")
+    print(f"coverage: {len(passed)} runs passed, {len(failed)} failed; checks failed: "
+          f"{', '.join(name for name, ok in checks.items() if not ok) or 'none'}")
+    print(f"{len(passed) + sum(checks.values())} passed, {len(failed) + len(checks) - sum(checks.values())} failed")
+    return 1 if failed or not all(checks.values()) else 0
 
 
 def main():
