@@ -101,7 +101,7 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     options = parser.parse_args()
 
     tests, runs = read_manifest(options.manifest)
