@@ -192,7 +192,7 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--tests", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=300)
     parser.add_argument("--elab", required=True,
                         help="build command with {file_list}, {top} and {params} in it")
