@@ -7,7 +7,7 @@ set -uo pipefail
 
 flow_env=$1 folder=$2 top=$3
 shift 3
-budget=${EQ_MUTANT_WALL_S:-900}
+budget=${EQ_MUTANT_WALL_S:-600}
 threads=${EQ_MUTANT_THREADS:-2}
 
 set -f

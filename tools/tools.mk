@@ -25,7 +25,7 @@ ELAB_WARNING_PATTERN := ^Warning:
 # Equivalence of a mutant with the RTL, run in FOLDER with the sources in gold/ and gate/, after make
 # has written MUTANT_EQ_ENV: $(call mutant_eq_cmd,FOLDER,TOP,SOURCES)
 MUTANT_EQ_ENV = $(SYNTH_OUT)/flow.env
-MUTANT_EQ_WALL_S ?= 300
+MUTANT_EQ_WALL_S ?= 600
 mutant_eq_cmd = EQ_MUTANT_WALL_S=$(MUTANT_EQ_WALL_S) EQ_MUTANT_THREADS=$(JOBS) \
   bash $(CURDIR)/tools/mutant_eq.sh $(abspath $(MUTANT_EQ_ENV)) $(1) $(2) $(3)
 
