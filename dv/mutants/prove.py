@@ -94,6 +94,7 @@ stat
 write_aiger -I -B -zinit miter.aig
 """
 FROM_RESET = "equivalent: from reset"
+BY_REGISTERS = "equivalent: register for register"
 MACRO_SWITCH = "BHR_USE_MACROS"
 CHECKER_TIMEOUT = 1500
 
@@ -213,9 +214,13 @@ def prove_checker(row, folder, sources, top, number, checker):
 
 def prove_registers(row, folder, sources, top, number, blackboxes):
     """Register-matched proof with eqy, or with the Yosys equivalence passes when eqy errs or runs
-    out of time."""
+    out of time. A row whose status asks for it goes to the equivalence passes at once."""
     gold = " ".join(f"gold/{source.name}" for source in sources)
     gate = " ".join(f"gate/{source.name}" for source in sources)
+    if row["status"].startswith(BY_REGISTERS):
+        print(f"prove {row['id']}: {top} against its mutant with the Yosys equivalence passes, "
+              f"{row['file']}:{number}", flush=True)
+        return prove_passes(row, folder, gold, gate, top, blackboxes)
     config = CONFIG.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes)
     (folder / f"{row['id']}.eqy").write_text(config)
     print(f"prove {row['id']}: {top} against its mutant, {row['file']}:{number}", flush=True)
@@ -235,6 +240,11 @@ def prove_registers(row, folder, sources, top, number, blackboxes):
         return False, "eqy.log"
     print(f"prove {row['id']}: eqy {'stopped on an error of the tool' if errored else 'ran out of time'}, "
           f"proving with the Yosys equivalence passes", flush=True)
+    return prove_passes(row, folder, gold, gate, top, blackboxes)
+
+
+def prove_passes(row, folder, gold, gate, top, blackboxes):
+    """Register-matched proof with the Yosys equivalence passes."""
     (folder / "equiv.ys").write_text(EQUIV_SCRIPT.format(gold=gold, gate=gate, top=top, blackboxes=blackboxes,
                                                          module=Path(row["file"]).stem))
     result = run_logged(["yosys", "-l", "equiv.log", "-q", "equiv.ys"], folder, "equiv.out", timeout=1800)
@@ -320,7 +330,7 @@ def prove(row, out, checker=None):
     proved = None
     if row["status"].startswith(FROM_RESET):
         proved, log = prove_from_reset(row, folder, sources, number, blackboxes)
-    elif checker and MACRO_SWITCH not in Path(row["file"]).read_text():
+    elif checker and not row["status"].startswith(BY_REGISTERS) and MACRO_SWITCH not in Path(row["file"]).read_text():
         proved, log = prove_checker(row, folder, sources, top, number, checker), "checker.log"
     if proved is None:
         proved, log = prove_registers(row, folder, sources, top, number, blackboxes)
