@@ -60,6 +60,34 @@ def flatten(file_list, seen=()):
     return options, sources, lists
 
 
+def plan_test(fields, options, signatures):
+    """The fate of one declared test: ('skip' or 'problem', reason), or ('run', key, files, plusargs)."""
+    name, file_list, top, seeds, _, args, pre, _ = fields
+    if options.skip and name.startswith(tuple(options.skip.split())):
+        return "skip", "named in COVERAGE_SKIP"
+    if not (file_list and top and seeds):
+        return "problem", f"{name}_F, {name}_TOP and {name}_SEEDS must all be set"
+    try:
+        tokens = shlex.split(args.replace("-G ", "-G"))
+        parameters = tuple(token[2:] for token in tokens if token.startswith("-G"))
+        plusargs = [token for token in tokens if token.startswith("+")]
+        if len(parameters) + len(plusargs) != len(tokens):
+            raise ValueError(f"arguments {args!r} are not all -GNAME=VALUE or plusargs")
+        files = flatten(file_list)
+    except ValueError as error:
+        return "problem", str(error)
+    if not any(is_design_file(source) and MODULE.search(source_text(source)) for source in files[1]):
+        return "skip", "its file list holds no design module"
+
+    # Skip a run that differs from an earlier one only by its seed and own output folder
+    key = (file_list, top, parameters)
+    own = f"/{name}/"
+    first = signatures.setdefault((key, " ".join(plusargs).replace(own, "/*/"), pre.replace(own, "/*/")), name)
+    if first != name:
+        return "skip", f"the bench, arguments and pre-step of {first} with another seed"
+    return "run", key, files, plusargs
+
+
 def plan(options):
     """Write a makefile with a rule for every Verilator build and run, and the fate of every test."""
     out = Path(options.out)
@@ -72,34 +100,11 @@ def plan(options):
         if fields[0] != "test" or len(fields) != 9:
             sys.exit(f"coverage: cannot read line {number} of {options.manifest}")
         name, file_list, top, seeds, timeout, args, pre, _ = fields[1:]
-        if options.skip and name.startswith(tuple(options.skip.split())):
-            rows.append((name, "skip", "named in COVERAGE_SKIP"))
+        fate = plan_test(fields[1:], options, signatures)
+        if fate[0] != "run":
+            rows.append((name, *fate))
             continue
-        if not (file_list and top and seeds):
-            rows.append((name, "problem", f"{name}_F, {name}_TOP and {name}_SEEDS must all be set"))
-            continue
-        try:
-            tokens = shlex.split(args.replace("-G ", "-G"))
-            parameters = tuple(token[2:] for token in tokens if token.startswith("-G"))
-            plusargs = [token for token in tokens if token.startswith("+")]
-            if len(parameters) + len(plusargs) != len(tokens):
-                raise ValueError(f"arguments {args!r} are not all -GNAME=VALUE or plusargs")
-            flags, sources, lists = flatten(file_list)
-        except ValueError as error:
-            rows.append((name, "problem", str(error)))
-            continue
-        if not any(is_design_file(source) and MODULE.search(source_text(source)) for source in sources):
-            rows.append((name, "skip", "its file list holds no design module"))
-            continue
-
-        # Skip a run that differs from an earlier one only by its seed and own output folder
-        key = (file_list, top, parameters)
-        own = f"/{name}/"
-        signature = (key, " ".join(plusargs).replace(own, "/*/"), pre.replace(own, "/*/"))
-        first = signatures.setdefault(signature, name)
-        if first != name:
-            rows.append((name, "skip", f"the bench, arguments and pre-step of {first} with another seed"))
-            continue
+        _, key, (flags, sources, lists), plusargs = fate
 
         # Build each bench and parameter set once, with the checkers of the modules it holds. Coverage
         # is off in the testbench, models and BFMs, because only the RTL is measured and their points
@@ -114,7 +119,7 @@ def plan(options):
                 f'coverage_off -file "{source}"\n' for source in sources if not source.startswith("rtl/")))
             builds[key] = {"name": name, "top": top, "inputs": [*lists, *sources, *checkers],
                            "command": ["verilator", *VERILATOR_FLAGS, str(config), *flags, *sources,
-                                       *checkers, "--top-module", top, *[f"-G{item}" for item in parameters]]}
+                                       *checkers, "--top-module", top, *[f"-G{item}" for item in key[2]]]}
         build = builds[key]
 
         # A unit bench that takes the build as a parameter runs the full build when it sets none
@@ -126,10 +131,11 @@ def plan(options):
         else:
             shipped = "full sort"
         rows.append((name, "run", build["name"], shipped))
-        command = shlex.join([str(out / "obj" / build["name"] / f"V{top}"), f"+verilator+seed+{seeds.split()[0]}",
+        seed = seeds.split()[0]
+        command = shlex.join([str(out / "obj" / build["name"] / f"V{top}"), f"+verilator+seed+{seed}",
                               f"+verilator+coverage+file+{out / 'data' / f'{name}.dat'}", *plusargs])
         runs[name] = (build, f"test\t{name}\t{file_list}\t{top}\t{timeout}\t{pre}\n"
-                      f"run\t{name}\t{seeds.split()[0]}\t{command}\n")
+                      f"run\t{name}\t{seed}\t{command}\n")
 
     # Start the runs of the largest models first, so that the longest builds start early
     size = {build["name"]: sum(map(os.path.getsize, build["inputs"])) for build in builds.values()}
@@ -139,8 +145,7 @@ def plan(options):
              f"all: {' '.join(f'run-{name}' for name in order)}", "",
              f".PHONY: all {' '.join(f'run-{name}' for name in order)}", ""]
     for build in builds.values():
-        folder = out / "obj" / build["name"]
-        name = build["name"]
+        folder, name = out / "obj" / build["name"], build["name"]
         rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT}",
                   f"\t@echo 'coverage: building {name}'",
                   f"\t@rm -rf {folder} && mkdir -p {folder} {logs}",
@@ -300,18 +305,15 @@ def measure(points, files, exclusions):
     return units, sorted(missed), {point["file"] for point in merged.values()}
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
-
-
 def row(name, unit):
-    return (f"{name:<8} {unit['lines_hit']:>6}/{unit['lines']:<6} "
-            f"{percent(unit['lines_hit'], unit['lines']):>6.1f}% {unit['branches_hit']:>6}/"
-            f"{unit['branches']:<6} {percent(unit['branches_hit'], unit['branches']):>7.1f}%")
+    line = 100.0 * unit["lines_hit"] / unit["lines"] if unit["lines"] else 0.0
+    branch = 100.0 * unit["branches_hit"] / unit["branches"] if unit["branches"] else 0.0
+    return (f"{name:<8} {unit['lines_hit']:>6}/{unit['lines']:<6} {line:>6.1f}% "
+            f"{unit['branches_hit']:>6}/{unit['branches']:<6} {branch:>7.1f}%"), line, branch
 
 
 def report_build(build, points, exclusions, known, out, lines):
-    """The table of one build; the verdict met, known or missed."""
+    """The table of one build; its verdict, met, known or missed."""
     files = {os.path.normpath(source) for source in flatten(BUILDS[build])[1] if is_design_file(source)}
     units, missed, measured = measure(points, files, exclusions)
     (out / f"missed_{build}.txt").write_text("".join(f"{text}\n" for text in missed))
@@ -320,20 +322,19 @@ def report_build(build, points, exclusions, known, out, lines):
     for name in sorted({unit_of(file_name) for file_name in files}):
         for field in ("lines", "lines_hit", "branches", "branches_hit"):
             total[field] += units[name][field]
-        lines.append(row(name, units[name]))
-    lines.append(row("total", total))
+        lines.append(row(name, units[name])[0])
+    text, line, branch = row("total", total)
+    lines.append(text)
 
     # A file of the list with no points at all is instantiated by no run of the build
     absent = sorted(file_name for file_name in files - measured if MODULE.search(source_text(file_name))
                     and re.search(r"\b(always\w*|initial|function|task)\b", source_text(file_name)))
     if absent:
         lines.append(f"in the file list but instantiated by no passing run: {', '.join(absent)}")
-    line_pct = percent(total["lines_hit"], total["lines"])
-    branch_pct = percent(total["branches_hit"], total["branches"])
     listed = known.get(f"coverage_{build}")
-    verdict = "met" if line_pct >= GOAL and branch_pct >= GOAL else "known" if listed else "missed"
-    lines.append(f"build {build}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, goal {GOAL:.0f}% "
-                 + {"met": "met", "known": f"known issue ({listed})", "missed": "missed"}[verdict])
+    verdict = "met" if line >= GOAL and branch >= GOAL else "known" if listed else "missed"
+    lines.append(f"build {build}: lines {line:.1f}%, branches {branch:.1f}%, goal {GOAL:.0f}% "
+                 + (f"known issue ({listed})" if verdict == "known" else verdict))
     return verdict
 
 
@@ -374,20 +375,15 @@ def read_plan():
     return points, problems
 
 
-def cover_counts(points):
-    """Hits of each cover property by checker module and name, instances summed. Verilator names a
-    parameterized module's copies module__PARAMETERS."""
+def report_covers(build, plan_points, points, known, lines):
+    """The cover points of one build, with the hits of every instance summed; the points missed that
+    are not known issues, and the problems. Verilator names a parameterized module's copies
+    module__PARAMETERS."""
     counts = defaultdict(int)
     for point in points:
         if point.get("t") in ("user", "covergroup"):
             module = point.get("page", "").split("/")[-1].split("__")[0]
             counts[module, point.get("h" if point["t"] == "covergroup" else "o", "")] += point["count"]
-    return counts
-
-
-def report_covers(build, plan_points, counts, known, lines):
-    """The cover points of one build; the names of those missed that are not known issues, and the
-    problems."""
     misses, problems, rows = [], [], []
     for point in (point for point in plan_points if build in point["builds"]):
         count = counts.get((point["checker"].removesuffix(".sv"), point["name"]))
@@ -432,7 +428,7 @@ def report(options):
     # Merge and measure each build
     lines = ["lines: lines inside a procedural block or a conditional operator, reached of measured; "
              "branches: arms of if, case and ?:, taken of measured"]
-    verdicts, cover_misses = {}, []
+    verdicts, cover_misses, design = {}, [], []
     for build in BUILDS:
         names = [name for name, state, _, shipped in rows if name in passed and build in shipped.split()]
         merged = out / f"merged_{build}.dat"
@@ -443,22 +439,20 @@ def report(options):
                                     capture_output=True, text=True)
             if result.returncode != 0 or not merged.is_file():
                 problems.append(f"merging the data of build {build} failed\n{result.stdout}{result.stderr}")
+        records = merged.read_text(errors="replace").splitlines() if merged.is_file() else []
+        design += [line for line in records if (match := re.search("\x01f\x02([^\x01']*)", line))
+                   and is_design_file(os.path.normpath(match.group(1)))]
         points = read_points(merged) if merged.is_file() else []
         lines += ["", f"build {build} ({BUILDS[build]}), {len(names)} passing runs"]
         verdicts[build] = report_build(build, points, exclusions, known, out, lines)
-        misses, build_problems = report_covers(build, plan_points, cover_counts(points), known, lines)
+        misses, build_problems = report_covers(build, plan_points, points, known, lines)
         cover_misses += misses
-        problems += build_problems
+        problems += [problem for problem in build_problems if problem not in problems]
 
     # Annotate the design sources of both builds
-    design = out / "design.dat"
-    design.write_text("# SystemC::Coverage-3\n" + "".join(
-        f"{line}\n" for build in BUILDS if (out / f"merged_{build}.dat").is_file()
-        for line in (out / f"merged_{build}.dat").read_text(errors="replace").splitlines()
-        if (match := re.search("\x01f\x02([^\x01']*)", line))
-        and is_design_file(os.path.normpath(match.group(1)))))
+    (out / "design.dat").write_text("# SystemC::Coverage-3\n" + "".join(f"{line}\n" for line in design))
     if subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
-                       str(design)], capture_output=True).returncode != 0:
+                       str(out / "design.dat")], capture_output=True).returncode != 0:
         problems.append("annotating the sources failed")
 
     # Exclusions and tests left out
@@ -475,29 +469,25 @@ def report(options):
     print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt, "
           f"annotated sources in {out / 'annotated'}")
 
-    # Verdicts: every run, the checks of the exclusions and the plan, and with --enforce the goal
-    # and the cover points of each build
+    # Count every run, the check of the exclusions and the plan, and with --enforce the goal and the
+    # cover points of each build
     for name, _ in tests:
         if results.get(name, ("",))[0] == "KNOWN":
             print(f"known issue {name}: failed under Verilator ({known[name]}), its data is not merged")
-    for text in failed:
-        print(f"failed {text}")
-    for problem in problems:
-        print(f"coverage: {problem}")
+    print("".join(f"failed {text}\n" for text in failed)
+          + "".join(f"coverage: {problem}\n" for problem in problems)
+          + "".join(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue\n"
+                    for build in BUILDS if verdicts[build] == "missed")
+          + "".join(f"coverage: cover point {name} is missed and not a known issue\n"
+                    for name in cover_misses), end="")
     checks = {"exclusions and test plan": not problems}
-    for build in BUILDS:
-        if verdicts[build] == "missed":
-            print(f"coverage: build {build} misses the {GOAL:.0f}% goal and is not a known issue")
-        if options.enforce:
-            checks[f"goal of build {build}"] = verdicts[build] != "missed"
-            checks[f"cover points of build {build}"] = not any(miss.endswith(f"({build})")
-                                                               for miss in cover_misses)
-    for name in cover_misses:
-        print(f"coverage: cover point {name} is missed and not a known issue")
-    print(f"coverage: {len(passed)} runs passed, {len(failed)} failed; checks failed: "
-          f"{', '.join(name for name, ok in checks.items() if not ok) or 'none'}")
-    print(f"{len(passed) + sum(checks.values())} passed, {len(failed) + len(checks) - sum(checks.values())} failed")
-    return 1 if failed or not all(checks.values()) else 0
+    for build in BUILDS if options.enforce else ():
+        checks[f"goal of build {build}"] = verdicts[build] != "missed"
+        checks[f"cover points of build {build}"] = not any(name.endswith(f"({build})") for name in cover_misses)
+    bad = [name for name, good in checks.items() if not good]
+    print(f"coverage: {len(passed)} runs passed, {len(failed)} failed; checks failed: {', '.join(bad) or 'none'}")
+    print(f"{len(passed) + len(checks) - len(bad)} passed, {len(failed) + len(bad)} failed")
+    return 1 if failed or bad else 0
 
 
 def main():
