@@ -59,7 +59,9 @@ if {$unit_budgets} {
   # layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal clocks, where both
   # references are the same edge.
   set clock_pins [all_registers -clock_pins]
-  if {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1" && [llength $clock_pins] > 0} {
+  set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
+    && [llength $clock_pins] > 0}]
+  if {$from_tree} {
     set tree_pin [lindex $clock_pins 0]
     set_output_delay -max $unit_output_max -clock clk -reference_pin $tree_pin [all_outputs]
     set_output_delay -min $io_min -clock clk -reference_pin $tree_pin [all_outputs]
@@ -79,5 +81,18 @@ if {$unit_budgets} {
   if {[llength $top_inputs] > 0} {
     set_max_delay -from $top_inputs -to [all_outputs] \
       [expr {$io_max + $feed_through + $unit_output_max + $uncertainty}]
+  }
+
+  # From the tree, the timer adds the reference pin's clock arrival to an input's arrival but not to
+  # the limit above, so a feed-through would lose the whole insertion delay. Launch the unit inputs'
+  # setup arrival from a virtual clock as well, which has no tree, and cut the feed-throughs that clk
+  # launches, so that the limit leaves exactly the budget. The virtual launch of an input to register
+  # path is earlier than that of clk by the insertion delay, so clk's launch still decides it. Hold
+  # stays timed from the tree.
+  if {$from_tree && [llength $unit_inputs] > 0} {
+    create_clock -name clk_port -period $clock_period
+    set_clock_uncertainty $uncertainty [get_clocks clk_port]
+    set_input_delay -max $unit_input_max -clock clk_port -add_delay $unit_inputs
+    set_false_path -setup -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
   }
 }
