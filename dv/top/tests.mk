@@ -6,11 +6,11 @@ bfm_loop_F := dv/bfm/tb_bfm_loop.f
 bfm_loop_TOP := tb_bfm_loop
 bfm_loop_SEEDS := 1 2 3
 
-# Modules started from random state in the random-initial-state runs. bhr_top is left unknown: its only
-# flop is the registered reset, and a random 1 there lets the units take one step from random state in
-# the first reset cycle, which their bound checkers report while the ports are still held off.
-TOP_RANDOM_INIT_SORT := bhr_ctx bhr_key bhr_bin bhr_mem bhr_hit bhr_fifo bhr_skid bhr_rr_arb \
-  bhr_age_matrix bhr_pipe
+# Modules started from random state in the random-initial-state runs. A random 1 in the top's
+# registered reset lets the units take one step from random state in the first cycle, while rst_n
+# holds the ports off. The bin manager's checker therefore starts at the first reset.
+TOP_RANDOM_INIT_SORT := bhr_top bhr_ctx bhr_key bhr_bin bhr_mem bhr_hit bhr_fifo bhr_skid \
+  bhr_rr_arb bhr_age_matrix bhr_pipe
 TOP_RANDOM_INIT_FULL := $(TOP_RANDOM_INIT_SORT) bhr_sched bhr_ncache bhr_box bhr_tri bhr_inst
 
 # Scenes: a small team scene for the functional tests, the full one for the targets
@@ -54,7 +54,7 @@ $(eval $(call sort_test,sort_store_full,1))
 TESTS += sort_random_init
 sort_random_init_F := dv/top/tb_sort.f
 sort_random_init_TOP := tb_top
-sort_random_init_SEEDS := 4 5
+sort_random_init_SEEDS := 3 4 5
 sort_random_init_ARGS := -GBUILD_SEL=1 +test=sort_basic
 sort_random_init_RANDOM_INIT := $(TOP_RANDOM_INIT_SORT)
 else

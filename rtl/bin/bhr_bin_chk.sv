@@ -103,6 +103,14 @@ module bhr_bin_chk
   int           last_decided;
   logic         last_decided_valid;
 
+  // Check from the first reset on. The shadow starts at a reset, and a random start of the top's
+  // reset register lets the store take one step from unknown state before it. As a 2-state
+  // variable, reset_seen starts at 0.
+  bit           reset_seen;
+  logic         checking;
+
+  assign checking = rst_n && reset_seen;
+
   function automatic int key_of(word_t word);
     return (int'(word.ray.ctx) * 2 + int'(word.epoch)) * (1 << BIN_W) + int'(word.bin);
   endfunction
@@ -195,10 +203,11 @@ module bhr_bin_chk
     age_ok = 1'b1;
     listed_last = listed_total;
     if (!rst_n) begin
+      reset_seen = 1'b1;
       cycle = 0;
       worst_over = -1;
       reset_shadow();
-    end else begin
+    end else if (reset_seen) begin
       cycle++;
       if (in_valid && in_ready) arrivals.push_back(cycle);
 
@@ -281,17 +290,17 @@ module bhr_bin_chk
 
   // Store accounting
   a_free_bank0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       store_ready |-> int'(free_count[0]) == free_shadow[0])
   else $error("bank 0 has %0d free entries, shadow %0d", free_count[0], free_shadow[0]);
 
   a_free_bank1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       store_ready |-> int'(free_count[1]) == free_shadow[1])
   else $error("bank 1 has %0d free entries, shadow %0d", free_count[1], free_shadow[1]);
 
   a_accounting :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       store_ready |-> int'(free_count[0]) + int'(free_count[1]) + listed_total + chained_total + draining_total ==
       DEPTH)
   else
@@ -304,57 +313,56 @@ module bhr_bin_chk
     );
 
   a_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       store_ready |-> int'(used) == listed_total + chained_total + draining_total)
   else $error("used %0d does not match the shadow", used);
 
   // The watermark's count is the listed rays, a cycle late
   a_open_rays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       store_ready |-> int'(open_rays) == listed_last)
   else $error("open ray count %0d, shadow %0d", open_rays, listed_last);
 
   // Exclusive ownership of entries, list lengths, order and packets
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 alloc_free_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 alloc_free_ok)
   else $error("an entry was allocated twice");
 
   a_append :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 append_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 append_ok)
   else $error("an append broke its list");
 
   a_release :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 release_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 release_ok)
   else $error("a release differs from its list");
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 order_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 order_ok)
   else $error("a bin lost arrival order");
 
   a_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 packet_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 packet_ok)
   else $error("a packet broke its chain or mixed keys");
 
   a_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 read_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 read_ok)
   else $error("a store read was not the last decision");
 
   // Report the oldest any list grew past its age limit since the last reset, for the age-bound tests
   final begin
     if (worst_over >= 0) begin
       $display("bin checker: worst age overshoot %0d cycles (bound %0d)", worst_over, AGE_MARGIN);
-    end
-    else begin
+    end else begin
       $display("bin checker: no list reached its age limit");
     end
   end
 
   a_age_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 age_ok)
+  assert property (@(posedge clk) disable iff (!checking) ##1 age_ok)
   else $error("a list stayed past its age limit plus %0d cycles", AGE_MARGIN);
 
   a_decide_front :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       decide |-> int'(decide_entry) == chain_front[decide_ctx])
   else $error("decision of entry %0d, chain front %0d", decide_entry, chain_front[decide_ctx]);
 
@@ -362,36 +370,36 @@ module bhr_bin_chk
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     for (genvar t = s + 1; t < SLOTS; t++) begin : g_other
       a_distinct_lists :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           release_valid[s] && release_valid[t] |-> release_list[s] != release_list[t])
       else $error("slots %0d and %0d release list %0d together", s, t, release_list[s]);
     end
 
     if (s == SLOTS - 1) begin : g_intake
       a_intake_reason :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           release_valid[s] |-> release_reason[s] inside {REASON_AGE, REASON_ABORT,
                                                           REASON_THRESHOLD, REASON_CONFLICT})
       else $error("intake release for reason %0d", release_reason[s]);
     end else begin : g_picked
       a_picked_reason :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checking)
           release_valid[s] |-> !(release_reason[s] inside {REASON_THRESHOLD, REASON_CONFLICT}))
       else $error("picked release for reason %0d", release_reason[s]);
     end
 
     a_release_size :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checking)
         release_valid[s] |-> release_count[s] != '0 && 32'(release_count[s]) <= PACKET_MAX)
     else $error("release of %0d rays", release_count[s]);
   end
 
   a_due_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) !due_overflow)
+  assert property (@(posedge clk) disable iff (!checking) !due_overflow)
   else $error("deadline queue overflow");
 
   a_order_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) !order_overflow)
+  assert property (@(posedge clk) disable iff (!checking) !order_overflow)
   else $error("opening order queue overflow");
 
   // A ray is taken only with a store entry for it, so the intake waits only for the free lists'
@@ -406,31 +414,31 @@ module bhr_bin_chk
   end
 
   a_intake_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) intake_waited <= INTAKE_WAIT_MAX)
+  assert property (@(posedge clk) disable iff (!checking) intake_waited <= INTAKE_WAIT_MAX)
   else $error("the intake has waited %0d cycles for a store entry", intake_waited);
 
   // Port handshakes
   a_pkt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       pkt_valid && !pkt_ready |=> pkt_valid && $stable(
       pkt_data
   ))
   else $error("packet beat changed before it was taken");
 
   a_aborted_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       aborted_valid && !aborted_ready |=> aborted_valid && $stable(
       aborted_data
   ))
   else $error("aborted result changed before it was taken");
 
   a_pkt_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
       pkt_valid |-> pkt_data.count != '0 && 32'(pkt_data.count) <= PACKET_MAX)
   else $error("packet count %0d", pkt_data.count);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown(
       {write_valid, release_valid, decide, read_valid, pkt_valid, aborted_valid}
   ))
   else $error("unknown control");
