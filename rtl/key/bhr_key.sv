@@ -141,11 +141,12 @@ module bhr_key
     else s1_valid <= accept;
   end
 
+  // Load the ray in every cycle, and let s1_valid alone mark it. As a port of the top, ray_valid is
+  // timed from the clock port and needs hold delay to its registers, and as the enable of every ray
+  // bit it carried that delay into its setup paths.
   always_ff @(posedge clk) begin
-    if (accept) begin
-      s1_ray   <= ray_in.data;
-      s1_epoch <= accept_epoch;
-    end
+    s1_ray   <= ray_in.data;
+    s1_epoch <= accept_epoch;
   end
 
   // Check the ray
