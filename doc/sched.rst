@@ -213,7 +213,9 @@ read of the last group is sent only when every spill write of the slot has its r
 read IDs is free. The read address enters its skid buffer two cycles after the pop, because the group's
 offset in the spill area (slot times SPILL_STRIDE plus the group) is registered before SPILL_BASE is added.
 The group is written as the bottom of the stack in the cycle after its buffers are read, and the slot's pop
-continues in the leaf lane. SPILL_BASE
+continues in the leaf lane. The slot's new group count (one less than its count) is registered with the group
+in the cycle the buffers are read, so that the write to slot state does not pass through a select of the
+256 slots. No other operation of the slot can change the count while its refill is outstanding. SPILL_BASE
 and SPILL_STRIDE must not change while rays are in traversal, because a refill finds its group by the same
 address.
 
@@ -349,9 +351,9 @@ request against the model's sequence, the context carried by every lookup, the s
 once, the quotas, that spills and refills address the slot's groups in last-in first-out order, that no
 refill is read before the spill responses of its slot and no slot is reused with spill writes outstanding,
 and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
-on a second operation in flight, checks stack depth and spill area bounds, RAM read and write collisions,
-the lookup handshakes and the internal queues, that nothing is admitted while the free-slot queue is being
-filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and the
+on a second operation in flight, checks stack depth and spill area bounds, the group count that a refill
+writes, RAM read and write collisions, the lookup handshakes and the internal queues, that nothing is
+admitted while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and the
 progress bounds. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
 
 .. list-table::

@@ -47,6 +47,8 @@ module bhr_sched_chk
     input logic        [        SLOT_W-1:0]                    refill_write_slot,
     input logic                                                refill_set_depth,
     input logic        [       DEPTH_W-1:0]                    refill_depth,
+    input logic                                                refill_set_groups,
+    input logic        [       GROUP_W-1:0]                    refill_groups,
     input logic                                                leaf_act_valid,
     input logic        [               1:0]                    lookup_valid,
     input logic        [               1:0]                    lookup_ready,
@@ -573,6 +575,17 @@ module bhr_sched_chk
       state[refill_write_slot].groups != '0)
   else $error("refill of slot %0d into a stack that is not empty", refill_write_slot);
 
+  // The refill registers the group count a cycle before it writes it
+  a_refill_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refill_write_valid && refill_set_groups |->
+      refill_groups == state[refill_write_slot].groups - 1'b1)
+  else
+    $error(
+        "refill of slot %0d writes a group count that is not one below the slot's",
+        refill_write_slot
+    );
+
   a_refill_after_spills :
   assert property (@(posedge clk) disable iff (!rst_n)
       refill_pop |-> state[refill_head].spills == '0 && state[refill_head].groups != '0)
@@ -710,6 +723,8 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .refill_write_slot (refill_write.slot),
     .refill_set_depth  (refill_write.set_depth),
     .refill_depth      (refill_write.depth),
+    .refill_set_groups (refill_write.set_groups),
+    .refill_groups     (refill_write.groups),
     .leaf_act_valid    (u_leaf.act_valid),
     .lookup_valid      ({lookup[1].valid, lookup[0].valid}),
     .lookup_ready      ({lookup[1].ready, lookup[0].ready}),

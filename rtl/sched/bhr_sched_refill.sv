@@ -16,12 +16,12 @@ module bhr_sched_refill
     bhr_axi_rd_if.req axi,
 
     // Refilled group, written beside the stack
-    output logic                     stack_we,
-    output logic        [SLOT_W-1:0] stack_waddr,
-    output spill_group_t             stack_wdata,
-    output slot_write_t              slot_write,
-    output push_t                    push,
-    output logic                     perf_refill
+    output logic                      stack_we,
+    output logic         [SLOT_W-1:0] stack_waddr,
+    output spill_group_t              stack_wdata,
+    output slot_write_t               slot_write,
+    output push_t                     push,
+    output logic                      perf_refill
 );
 
   localparam int DONE_DEPTH = NUM_REFILL_IDS;
@@ -283,19 +283,28 @@ module bhr_sched_refill
   end
 
   logic         [REFILL_ID_W-1:0] fetch_id;
+  logic         [     SLOT_W-1:0] fetch_slot;
+  logic         [    GROUP_W-1:0] hold_groups;
   spill_group_t                   hold_group;
 
   always_ff @(posedge clk) begin
-    if (done_pop) fetch_id <= done_id;
+    if (done_pop) begin
+      fetch_id   <= done_id;
+      fetch_slot <= id_slot[done_id];
+    end
   end
 
+  // Register the slot's remaining group count here rather than read it through the slot select in
+  // the write cycle, where the select and the write to every slot do not fit one cycle. The slot
+  // has no other operation while its refill is outstanding, so the count does not change meanwhile.
   always_ff @(posedge clk) begin
     if (fetch_valid) begin
-      hold_id    <= fetch_id;
-      hold_slot  <= id_slot[fetch_id];
-      hold_error <= id_error[fetch_id];
-      hold_resp  <= id_resp[fetch_id];
-      hold_group <= spill_group_t'(buffer_rdata);
+      hold_id     <= fetch_id;
+      hold_slot   <= fetch_slot;
+      hold_groups <= state[fetch_slot].groups - 1'b1;
+      hold_error  <= id_error[fetch_id];
+      hold_resp   <= id_resp[fetch_id];
+      hold_group  <= spill_group_t'(buffer_rdata);
     end
   end
 
@@ -315,7 +324,7 @@ module bhr_sched_refill
     slot_write.set_depth  = !hold_error;
     slot_write.depth      = DEPTH_W'(SPILL_GROUP);
     slot_write.set_groups = !hold_error;
-    slot_write.groups     = state[hold_slot].groups - 1'b1;
+    slot_write.groups     = hold_groups;
     slot_write.set_event  = 1'b1;
     slot_write.event_kind = hold_error ? EVENT_REFILL_ERROR : EVENT_REFILL_DONE;
     slot_write.event_arg  = hold_resp;
