@@ -39,7 +39,10 @@ Ports
      - ``perf_tri_test``, one pulse per triangle taken
 
 The input queue, credits and ray RAMs work as in the box tester (see Box tester, Flow control and Ray
-RAMs), except that ``hold`` skips a pop. The queue and the credits in front of it absorb the missed pop. The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
+RAMs), except that ``hold`` skips a pop. The queue and the credits in front of it absorb the missed pop.
+The queue holds only the fields of a record that the tester reads (slot, level, vertices, ``prim_id``
+and the OPAQUE flag), 330 bits an entry, and drops the reserved bits and the other flags at its input.
+The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
 the ray flags and the instance index and flags. A world ray carries the instance index 0xFFFFFFFF and
 no instance flags.
 

@@ -25,6 +25,19 @@ module bhr_tri
 
   typedef fp32_t [2:0] tri3_t;
 
+  // The queue keeps only the fields that the tester reads. The reserved bits and the other flags of
+  // the record would fill four register file macros whose outputs nothing reads, which synthesis
+  // removes and the equivalence checker then cannot pair.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              level;
+    logic              opaque;
+    logic [31:0]       prim_id;
+    vec3_t             v2;
+    vec3_t             v1;
+    vec3_t             v0;
+  } queue_entry_t;
+
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [31:0]       prim_id;
@@ -64,20 +77,27 @@ module bhr_tri
 
   // Input queue
 
-  logic                        in_valid;
-  tri_in_t                     in_data;
-  logic                        queue_ready;
-  logic                        queue_valid;
-  tri_in_t                     queue_data;
-  logic    [QUEUE_COUNT_W-1:0] queue_count;
-  logic    [QUEUE_COUNT_W-1:0] queue_free;
-  logic                        pop;
+  logic                             in_valid;
+  queue_entry_t                     in_data;
+  logic                             queue_ready;
+  logic                             queue_valid;
+  queue_entry_t                     queue_data;
+  logic         [QUEUE_COUNT_W-1:0] queue_count;
+  logic         [QUEUE_COUNT_W-1:0] queue_free;
+  logic                             pop;
 
-  assign in_valid = tri_in.valid;
-  assign in_data  = tri_in.data;
+  // Drop the fields that no stage reads
+  assign in_valid        = tri_in.valid;
+  assign in_data.slot    = tri_in.data.slot;
+  assign in_data.level   = tri_in.data.level;
+  assign in_data.opaque  = tri_in.data.rec.flags[TRI_FLAG_OPAQUE];
+  assign in_data.prim_id = tri_in.data.rec.prim_id;
+  assign in_data.v2      = tri_in.data.rec.v2;
+  assign in_data.v1      = tri_in.data.rec.v1;
+  assign in_data.v0      = tri_in.data.rec.v0;
 
   bhr_fifo #(
-      .T    (tri_in_t),
+      .T    (queue_entry_t),
       .DEPTH(TESTER_QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
@@ -169,11 +189,11 @@ module bhr_tri
     if (pop) begin
       read_slot        <= queue_data.slot;
       read_level       <= queue_data.level;
-      read_vertex[0]   <= queue_data.rec.v0;
-      read_vertex[1]   <= queue_data.rec.v1;
-      read_vertex[2]   <= queue_data.rec.v2;
-      read_prim_id     <= queue_data.rec.prim_id;
-      read_opaque_flag <= queue_data.rec.flags[TRI_FLAG_OPAQUE];
+      read_vertex[0]   <= queue_data.v0;
+      read_vertex[1]   <= queue_data.v1;
+      read_vertex[2]   <= queue_data.v2;
+      read_prim_id     <= queue_data.prim_id;
+      read_opaque_flag <= queue_data.opaque;
     end
   end
 
