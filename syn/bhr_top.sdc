@@ -59,7 +59,9 @@ if {$unit_budgets} {
   # layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal clocks, where both
   # references are the same edge.
   set clock_pins [all_registers -clock_pins]
-  if {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1" && [llength $clock_pins] > 0} {
+  set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
+    && [llength $clock_pins] > 0}]
+  if {$from_tree} {
     set tree_pin [lindex $clock_pins 0]
     set_output_delay -max $unit_output_max -clock clk -reference_pin $tree_pin [all_outputs]
     set_output_delay -min $io_min -clock clk -reference_pin $tree_pin [all_outputs]
@@ -72,9 +74,26 @@ if {$unit_budgets} {
   # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
   # because the units on either side of it keep the rest of the cycle. The limit counts the input and
   # output delays and the uncertainty, which the timer adds to the path.
-  if {[llength $unit_inputs] > 0} {
-    set_max_delay -from $unit_inputs -to [all_outputs] \
-      [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]
+  set feed_limit [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]
+  if {[llength $unit_inputs] > 0 && !$from_tree} {
+    set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
+  }
+
+  # Timed from the tree, an input's arrival holds the clock's insertion delay at the reference pin,
+  # but the limit of set_max_delay does not, so a feed-through would lose that delay (about 400 ps)
+  # from its 250 ps. Time the feed-throughs instead from a virtual clock of the same period without a
+  # tree (clk_ports), with the same port delays, and keep the paths of each clock apart.
+  if {[llength $unit_inputs] > 0 && $from_tree} {
+    create_clock -name clk_ports -period $clock_period
+    set_clock_uncertainty $uncertainty [get_clocks clk_ports]
+    set_input_delay -add_delay -max $unit_input_max -clock clk_ports $unit_inputs
+    set_input_delay -add_delay -min $io_min -clock clk_ports $unit_inputs
+    set_output_delay -add_delay -max $unit_output_max -clock clk_ports [all_outputs]
+    set_output_delay -add_delay -min $io_min -clock clk_ports [all_outputs]
+    set_false_path -from [get_clocks clk] -to [get_clocks clk_ports]
+    set_false_path -from [get_clocks clk_ports] -to [get_clocks clk]
+    set_false_path -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
+    set_max_delay -from [get_clocks clk_ports] -to [get_clocks clk_ports] $feed_limit
   }
   if {[llength $top_inputs] > 0} {
     set_max_delay -from $top_inputs -to [all_outputs] \
