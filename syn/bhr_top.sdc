@@ -81,18 +81,18 @@ if {$unit_budgets} {
 
   # Timed from the tree, an input's arrival holds the clock's insertion delay at the reference pin,
   # but the limit of set_max_delay does not, so a feed-through would lose that delay (about 400 ps)
-  # from its 250 ps. Time the feed-throughs instead from a virtual clock of the same period without a
-  # tree (clk_ports), with the same port delays, and keep the paths of each clock apart.
+  # from its 250 ps. Time the feed-throughs for setup instead from a virtual clock of the same period
+  # without a tree (clk_ports), with the same maximum port delays, and keep the paths of each clock
+  # apart. The virtual clock gets no minimum delays, because the router's hold repair buffers its
+  # paths to registers despite the false path, so feed-through hold stays with the tree-timed ports.
   if {[llength $unit_inputs] > 0 && $from_tree} {
     create_clock -name clk_ports -period $clock_period
     set_clock_uncertainty $uncertainty [get_clocks clk_ports]
     set_input_delay -add_delay -max $unit_input_max -clock clk_ports $unit_inputs
-    set_input_delay -add_delay -min $io_min -clock clk_ports $unit_inputs
     set_output_delay -add_delay -max $unit_output_max -clock clk_ports [all_outputs]
-    set_output_delay -add_delay -min $io_min -clock clk_ports [all_outputs]
     set_false_path -from [get_clocks clk] -to [get_clocks clk_ports]
     set_false_path -from [get_clocks clk_ports] -to [get_clocks clk]
-    set_false_path -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
+    set_false_path -setup -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
     set_max_delay -from [get_clocks clk_ports] -to [get_clocks clk_ports] $feed_limit
   }
   if {[llength $top_inputs] > 0} {
