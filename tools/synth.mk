@@ -152,7 +152,9 @@ pnr-layout-%:
 PNR_FLOW_TARGET ?= finish
 
 # Equivalence of the routed netlist with the RTL. The checker refuses inputs in its working folder, so
-# they go one folder below it, and only its exit code 0 passes.
+# they go one folder below it, and only its exit code 0 passes. Where the reference has x values (such as
+# the read data that the RAM models spoil outside a read), undriven nets or case directives, synthesis
+# was free to choose their values, so the job takes them as don't care, as gatesyn help ref advises.
 pnr-eq-%: $(SYNTH_OUT)/flow.env
 	@top=$(call synth_top,$*); eq=$(PNR_OUT)/$*/eq; \
 	  netlist=$(PNR_OUT)/$*/results/asap7/$$top/$*/6_final.v; \
@@ -168,6 +170,8 @@ pnr-eq-%: $(SYNTH_OUT)/flow.env
 	    $(addprefix -G ,$(call pnr_params,$*)) -f $(call synth_f,$*) > $$eq/ref.log 2>&1 \
 	  || { tail -5 $$eq/ref.log; echo "pnr $*: equivalence failed, no reference"; \
 	    echo "failed, no reference" > $$eq/result.txt; exit 1; }; \
+	  golden_x=free; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $$eq/in/findings.txt; then golden_x=dont_care; fi; \
 	  { echo "input_paths:"; \
 	    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -175,7 +179,7 @@ pnr-eq-%: $(SYNTH_OUT)/flow.env
 	    echo "verilog_design2_top: '$$top'"; \
 	    echo "liberty_files: [$$(for lib in $$WC_LIB_FILES; do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
 	    echo "mode: replace"; \
-	    echo "golden_x: free"; \
+	    echo "golden_x: $$golden_x"; \
 	    echo "coarse_cells: true"; \
 	    echo "clock: ['clk']"; \
 	    echo "hints: ['in/stages']"; \
