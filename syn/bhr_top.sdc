@@ -69,6 +69,14 @@ if {$unit_budgets} {
       set_input_delay -max $unit_input_max -clock clk -reference_pin $tree_pin $unit_inputs
       set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $unit_inputs
     }
+
+    # A unit's rst_n comes from the top's reset register on the same tree, so its minimum delay counts
+    # from the tree too. Timed from the clock port, every register with a reset needs hold buffers
+    # for the whole insertion delay, which in the node cache used up the router's buffer limit before
+    # the hold paths between registers were repaired.
+    if {[llength $reset_port] > 0} {
+      set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $reset_port
+    }
   }
 
   # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
