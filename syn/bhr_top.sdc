@@ -55,9 +55,9 @@ if {$unit_budgets} {
   # of this unit (-reference_pin) rather than from the clock port. The register at the far end of such
   # a port sits on the same clock tree, so its clock arrives after the same insertion delay. Timed from
   # the clock port, a register to output path would pay the whole insertion delay out of its 950 ps,
-  # and an input to register path would gain it. Ports of the top and rst_n keep the clock port. Only
-  # layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal clocks, where both
-  # references are the same edge.
+  # and an input to register path would gain it. Ports of the top and the maximum delay of rst_n keep
+  # the clock port. Only layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal
+  # clocks, where both references are the same edge.
   set clock_pins [all_registers -clock_pins]
   set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
     && [llength $clock_pins] > 0}]
@@ -91,8 +91,8 @@ if {$unit_budgets} {
   # but the limit of set_max_delay does not, so a feed-through would lose that delay (about 400 ps)
   # from its 250 ps. Time the feed-throughs for setup instead from a virtual clock of the same period
   # without a tree (clk_ports), with the same maximum port delays, and keep the paths of each clock
-  # apart. The virtual clock gets no minimum delays, because the router's hold repair buffers its
-  # paths to registers despite the false path, so feed-through hold stays with the tree-timed ports.
+  # apart. The virtual clock gets maximum delays alone, so the hold of a feed-through is checked on
+  # the tree-timed ports, as that of every other port.
   if {[llength $unit_inputs] > 0 && $from_tree} {
     create_clock -name clk_ports -period $clock_period
     set_clock_uncertainty $uncertainty [get_clocks clk_ports]
