@@ -55,8 +55,7 @@ if {$unit_budgets} {
   # of this unit (-reference_pin) rather than from the clock port. The register at the far end of such
   # a port sits on the same clock tree, so its clock arrives after the same insertion delay. Timed from
   # the clock port, a register to output path would pay the whole insertion delay out of its 950 ps,
-  # and an input to register path would gain it. Ports of the top and the maximum delay of rst_n keep
-  # the clock port. Only layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal
+  # and an input to register path would gain it. Ports of the top keep the clock port. Only layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal
   # clocks, where both references are the same edge.
   set clock_pins [all_registers -clock_pins]
   set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
@@ -70,11 +69,13 @@ if {$unit_budgets} {
       set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $unit_inputs
     }
 
-    # A unit's rst_n comes from the top's reset register on the same tree, so its minimum delay counts
+    # A unit's rst_n comes from the top's reset register on the same tree, so both its delays count
     # from the tree too. Timed from the clock port, every register with a reset needs hold buffers
     # for the whole insertion delay, which in the node cache used up the router's buffer limit before
-    # the hold paths between registers were repaired.
+    # the hold paths between registers were repaired, and a path from the reset to an output would
+    # gain the insertion delay.
     if {[llength $reset_port] > 0} {
+      set_input_delay -max [expr {$clock_period * 0.2}] -clock clk -reference_pin $tree_pin $reset_port
       set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $reset_port
     }
   }
@@ -106,18 +107,5 @@ if {$unit_budgets} {
   if {[llength $top_inputs] > 0} {
     set_max_delay -from $top_inputs -to [all_outputs] \
       [expr {$io_max + $feed_through + $unit_output_max + $uncertainty}]
-  }
-
-  # From the tree, the timer adds the reference pin's clock arrival to an input's arrival but not to
-  # the limit above, so a feed-through would lose the whole insertion delay. Launch the unit inputs'
-  # setup arrival from a virtual clock as well, which has no tree, and cut the feed-throughs that clk
-  # launches, so that the limit leaves exactly the budget. The virtual launch of an input to register
-  # path is earlier than that of clk by the insertion delay, so clk's launch still decides it. Hold
-  # stays timed from the tree.
-  if {$from_tree && [llength $unit_inputs] > 0} {
-    create_clock -name clk_port -period $clock_period
-    set_clock_uncertainty $uncertainty [get_clocks clk_port]
-    set_input_delay -max $unit_input_max -clock clk_port -add_delay $unit_inputs
-    set_false_path -setup -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
   }
 }
