@@ -60,13 +60,20 @@ environment in `doc/verification.rst`, and synthesis results in `doc/timing.rst`
 
 The test command is `make lint test elab mutants`. `.ci/run` installs the Python packages the tests import
 (NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is missing,
-and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is. It runs
-`make lint elab` and `make test` as a first stage, then `make formal` alone and `make coverage` with
-`make mutants` and `make perf` beside it at a lower priority as a second stage (their logs are in
-`build/ci/`), and fails if any of them fails. The mutant baseline repeats only the runs that `make test` did not pass. `make help` lists
-every target, among them `make model` (protocol models of the node cache), `make synth`, `make pnr`, and
+and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is, and it sets
+`JOBS` to the cores that it may use (`nproc`, which follows an affinity mask such as that of `taskset`), not
+to the cores of the machine. It runs `make lint elab` and `make test` as a first stage, then `make formal`
+alone and `make coverage` with `make mutants` beside it as a second stage, and prints
+the time of each target and stage. Every target runs even where an earlier one failed, and the logs are in
+`build/ci/`. The run ends with the mutants' counts on a line of their own and then one line
+`N passed, N failed` over every lint and elab target, test run, proof, coverage run and coverage check, and
+it exits non-zero if any of them failed. The mutant baseline repeats only the runs that `make test` did
+not pass, and each mutant stops at its first failing run. `make perf`, the long performance run, is not
+part of CI, and its functional version `full_perf_sort` runs in `make test`. `make help` lists every
+target, among them `make model` (protocol models of the node cache), `make synth`, `make pnr`, and
 `make gls` and `make gls-reset` (simulation of the synthesized netlists), which run outside CI. Everything
-that names a particular simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for software is `include/bhr_regs.h`.
+that names a particular simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The
+register header for software is `include/bhr_regs.h`.
 
 ## Measured results
 
@@ -143,8 +150,12 @@ lie too close to its pins for the router.
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- `.ci/run` is past its half-hour aim. On a clean clone, on a machine that also ran layout and synthesis,
-  the first stage took 707 s, and a second stage with coverage, mutants, the performance run and the proofs
-  side by side took about 32 minutes, which is no shorter than the same targets one after the other. Run
-  alone afterwards, `make formal` took 210 s and `make coverage` 741 s. The second stage now runs the proofs
-  first and alone, because five of them ran past their solver limits beside coverage.
+- `.ci/run` has not been seen to fit two cores. On a clean clone of commit 21d9509 run on two cores
+  (`taskset -c 0,1 bash .ci/run`), `make lint elab` took 151 s, `make test` 941 s (a first stage of
+  1,092 s) and `make formal` 216 s. `make coverage` then built 20 of its 30 Verilator models in 38 minutes,
+  with `make mutants` beside it at a lower priority, and the run failed 62 minutes after its start when the
+  machine's disk filled, before any of the 80 coverage runs. Neither the whole run on two cores nor the
+  eight-core time was measured. Later commits run the mutants beside coverage at the same priority,
+  because a proof started at the lower priority ran out of its wall-clock limit, and prove `m045` with the
+  Yosys equivalence passes alone. A mutant stops at its first failing run, so the other listed seeds of a
+  killed mutant are not run.
