@@ -51,61 +51,73 @@ if {$unit_budgets} {
     set_input_delay -max $unit_input_max -clock clk $unit_inputs
   }
 
-  # In layout, every unit port that meets another unit is timed from the clock's arrival at a register
-  # of this unit (-reference_pin) rather than from the clock port. The register at the far end of such
-  # a port sits on the same clock tree, so its clock arrives after the same insertion delay. Timed from
-  # the clock port, a register to output path would pay the whole insertion delay out of its 950 ps,
-  # and an input to register path would gain it. Ports of the top keep the clock port. Only layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal
+  # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
+  # because the units on either side of it keep the rest of the cycle. The limit counts the input and
+  # output delays and the uncertainty, which the timer adds to the path.
+  set feed_limit [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]
+  set top_feed_limit [expr {$io_max + $feed_through + $unit_output_max + $uncertainty}]
+
+  # In layout, every port is timed from the clock's arrival at a register of this unit (-reference_pin)
+  # rather than from the clock port. The register at the far end of a port, in another unit or in the
+  # shader core that shares the clock, sits on the same balanced clock tree, so its clock arrives after
+  # about the same insertion delay. Timed from the clock port, a register to output path would pay the
+  # whole insertion delay out of its 950 ps, an input to register path would gain it, and every input
+  # would need hold buffers for the whole tree. The same holds for a unit's rst_n, which the top's reset
+  # register drives. Only layout sets SDC_FROM_TREE, because synthesis times setup alone on ideal
   # clocks, where both references are the same edge.
   set clock_pins [all_registers -clock_pins]
   set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
     && [llength $clock_pins] > 0}]
-  if {$from_tree} {
+  if {!$from_tree} {
+    if {[llength $unit_inputs] > 0} {
+      set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
+    }
+    if {[llength $top_inputs] > 0} {
+      set_max_delay -from $top_inputs -to [all_outputs] $top_feed_limit
+    }
+  } else {
     set tree_pin [lindex $clock_pins 0]
     set_output_delay -max $unit_output_max -clock clk -reference_pin $tree_pin [all_outputs]
     set_output_delay -min $io_min -clock clk -reference_pin $tree_pin [all_outputs]
     if {[llength $unit_inputs] > 0} {
       set_input_delay -max $unit_input_max -clock clk -reference_pin $tree_pin $unit_inputs
-      set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $unit_inputs
     }
-
-    # A unit's rst_n comes from the top's reset register on the same tree, so both its delays count
-    # from the tree too. Timed from the clock port, every register with a reset needs hold buffers
-    # for the whole insertion delay, which in the node cache used up the router's buffer limit before
-    # the hold paths between registers were repaired, and a path from the reset to an output would
-    # gain the insertion delay.
+    if {[llength $top_inputs] > 0} {
+      set_input_delay -max $io_max -clock clk -reference_pin $tree_pin $top_inputs
+    }
+    if {[llength $data_inputs] > 0} {
+      set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $data_inputs
+    }
     if {[llength $reset_port] > 0} {
       set_input_delay -max [expr {$clock_period * 0.2}] -clock clk -reference_pin $tree_pin $reset_port
       set_input_delay -min $io_min -clock clk -reference_pin $tree_pin $reset_port
     }
-  }
 
-  # A feed-through from an input to an output gets 250 ps inside the unit (200 ps in the scheduler),
-  # because the units on either side of it keep the rest of the cycle. The limit counts the input and
-  # output delays and the uncertainty, which the timer adds to the path.
-  set feed_limit [expr {$unit_input_max + $feed_through + $unit_output_max + $uncertainty}]
-  if {[llength $unit_inputs] > 0 && !$from_tree} {
-    set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
-  }
-
-  # Timed from the tree, an input's arrival holds the clock's insertion delay at the reference pin,
-  # but the limit of set_max_delay does not, so a feed-through would lose that delay (about 400 ps)
-  # from its 250 ps. Time the feed-throughs for setup instead from a virtual clock of the same period
-  # without a tree (clk_ports), with the same maximum port delays, and keep the paths of each clock
-  # apart. The virtual clock gets maximum delays alone, so the hold of a feed-through is checked on
-  # the tree-timed ports, as that of every other port.
-  if {[llength $unit_inputs] > 0 && $from_tree} {
-    create_clock -name clk_ports -period $clock_period
-    set_clock_uncertainty $uncertainty [get_clocks clk_ports]
-    set_input_delay -add_delay -max $unit_input_max -clock clk_ports $unit_inputs
-    set_output_delay -add_delay -max $unit_output_max -clock clk_ports [all_outputs]
-    set_false_path -from [get_clocks clk] -to [get_clocks clk_ports]
-    set_false_path -from [get_clocks clk_ports] -to [get_clocks clk]
-    set_false_path -setup -from [get_clocks clk] -through $unit_inputs -to [all_outputs]
-    set_max_delay -from [get_clocks clk_ports] -to [get_clocks clk_ports] $feed_limit
-  }
-  if {[llength $top_inputs] > 0} {
-    set_max_delay -from $top_inputs -to [all_outputs] \
-      [expr {$io_max + $feed_through + $unit_output_max + $uncertainty}]
+    # The timer adds the reference pin's clock arrival to an input's arrival but not to the limit of
+    # set_max_delay, so a feed-through timed from the tree would lose the insertion delay (about
+    # 400 ps) from its 250 ps. Time the feed-throughs for setup instead from a virtual clock of the
+    # same period without a tree (clk_ports), with the same maximum port delays, and keep the paths of
+    # each clock apart. The virtual clock gets maximum delays alone, so the hold of a feed-through is
+    # checked on the tree-timed ports, as that of every other port.
+    if {[llength $data_inputs] > 0} {
+      create_clock -name clk_ports -period $clock_period
+      set_clock_uncertainty $uncertainty [get_clocks clk_ports]
+      if {[llength $unit_inputs] > 0} {
+        set_input_delay -add_delay -max $unit_input_max -clock clk_ports $unit_inputs
+      }
+      if {[llength $top_inputs] > 0} {
+        set_input_delay -add_delay -max $io_max -clock clk_ports $top_inputs
+      }
+      set_output_delay -add_delay -max $unit_output_max -clock clk_ports [all_outputs]
+      set_false_path -from [get_clocks clk] -to [get_clocks clk_ports]
+      set_false_path -from [get_clocks clk_ports] -to [get_clocks clk]
+      set_false_path -setup -from [get_clocks clk] -through $data_inputs -to [all_outputs]
+      if {[llength $unit_inputs] > 0} {
+        set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
+      }
+      if {[llength $top_inputs] > 0} {
+        set_max_delay -from $top_inputs -to [all_outputs] $top_feed_limit
+      }
+    }
   }
 }
