@@ -42,6 +42,9 @@ module bhr_bin_sb
 );
 
   localparam int HISTORY = 8;
+
+  // Rays released after a list that may leave ahead of it, as the bin manager document bounds them
+  localparam int PASSED_MAX = 2 * DEPTH;
   localparam int LIST_BIN_W = $clog2(BINS);
 
   typedef struct {
@@ -52,9 +55,13 @@ module bhr_bin_sb
   // Rays not yet released, per (epoch, bin) in arrival order
   model_ray_t                      waiting            [      2] [BINS] [$];
 
-  // Released lists per context, in release order
+  // Released rays per context in release order, and the lists they came in, still waiting
   model_ray_t                      released           [NUM_CTX] [   $];
   int                              released_size      [NUM_CTX] [   $];
+  int                              released_key       [NUM_CTX] [   $];
+  int                              released_passed    [NUM_CTX] [   $];
+  int                              packet_key         [NUM_CTX];
+  int                              worst_passed;
   int                              aborted_left       [NUM_CTX];
   logic                            aborted_seen       [NUM_CTX];
 
@@ -146,6 +153,9 @@ module bhr_bin_sb
     for (int c = 0; c < NUM_CTX; c++) begin
       released[c].delete();
       released_size[c].delete();
+      released_key[c].delete();
+      released_passed[c].delete();
+      packet_key[c]   = -1;
       aborted_left[c] = 0;
       aborted_seen[c] = 1'b0;
       flush_cycle[c]  = -1;
@@ -164,6 +174,7 @@ module bhr_bin_sb
     aborted_count = 0;
     packets = 0;
     worst_overshoot = -1;
+    worst_passed = 0;
     for (int r = 0; r < 8; r++) reason_count[r] = 0;
     release_log_list.delete();
     release_log_reason.delete();
@@ -276,17 +287,76 @@ module bhr_bin_sb
     release_log_arrival.push_back(first.arrival);
     release_log_cycle.push_back(cycle);
     released_size[c].push_back(n);
+    released_key[c].push_back(e * BINS + b);
+    released_passed[c].push_back(0);
     for (int i = 0; i < n; i++) released[c].push_back(waiting[e][b].pop_front());
+  endfunction
+
+  function automatic int key_of(keyed_ray_t ray);
+    return int'(ray.epoch) * BINS + list_bin(ray);
+  endfunction
+
+  // Start a packet of a key: it must be the oldest released list of that key, and every list
+  // released before it that still waits is passed by its rays
+  function automatic int start_list(int c, int key);
+    int at;
+    int size;
+    at = -1;
+    for (int i = 0; i < released_key[c].size(); i++) begin
+      if (released_key[c][i] == key) begin
+        at = i;
+        break;
+      end
+    end
+    if (at < 0) begin
+      fail($sformatf("packet of context %0d with no list of its bin released", c));
+      return 0;
+    end
+    size = released_size[c][at];
+    for (int i = 0; i < at; i++) begin
+      released_passed[c][i] += size;
+      if (released_passed[c][i] > worst_passed) worst_passed = released_passed[c][i];
+      if (released_passed[c][i] > PASSED_MAX) begin
+        fail($sformatf(
+             "list of bin %0d of context %0d passed by %0d rays released after it",
+             released_key[c][i] % BINS,
+             c,
+             released_passed[c][i]
+             ));
+      end
+    end
+    released_size[c].delete(at);
+    released_key[c].delete(at);
+    released_passed[c].delete(at);
+    packet_key[c] = key;
+    return size;
+  endfunction
+
+  // Key of the released ray with a tag, for aborted results, which carry no bin
+  function automatic int key_of_tag(int c, logic [TAG_W-1:0] tag);
+    for (int i = 0; i < released[c].size(); i++) begin
+      if (released[c][i].ray.ray.tag == tag) return key_of(released[c][i].ray);
+    end
+    return -1;
   endfunction
 
   // Check a ray leaving the unit against the front of its context's queue
   function automatic void take_ray(int c, keyed_ray_t ray, logic whole);
     model_ray_t expect_ray;
-    if (released[c].size() == 0) begin
-      fail($sformatf("ray of context %0d leaves with none released", c));
+    int at;
+    at = -1;
+    for (int i = 0; i < released[c].size(); i++) begin
+      if (key_of(released[c][i].ray) == packet_key[c]) begin
+        at = i;
+        break;
+      end
+    end
+    if (at < 0) begin
+      fail($sformatf("ray of context %0d leaves with none of its bin released", c));
       return;
     end
-    expect_ray = released[c].pop_front();
+    expect_ray = released[c][at];
+    released[c].delete(at);
     if (whole ? (expect_ray.ray !== ray) :
         (expect_ray.ray.ray.tag !== ray.ray.tag || expect_ray.ray.epoch !== ray.epoch)) begin
       fail($sformatf(
@@ -333,11 +403,9 @@ module bhr_bin_sb
         if (pkt_data.sop) begin
           if (packet_left != 0) fail("packet start inside a packet");
           if (aborted_seen[c]) fail($sformatf("packet of context %0d after its aborted rays", c));
-          if (released_size[c].size() == 0) begin
-            fail($sformatf("packet of context %0d with no list released", c));
-          end else begin
+          begin
             int size;
-            size = released_size[c].pop_front();
+            size = start_list(c, key_of(got));
             if (size != int'(pkt_data.count)) begin
               fail($sformatf("packet of %0d rays, list of %0d", pkt_data.count, size));
             end
@@ -378,8 +446,10 @@ module bhr_bin_sb
         end
         aborted_seen[c] = 1'b1;
         if (aborted_left[c] == 0) begin
-          if (released_size[c].size() == 0) fail("aborted ray without a released list");
-          else aborted_left[c] = released_size[c].pop_front();
+          int key;
+          key = key_of_tag(c, aborted_data.tag);
+          if (key < 0) fail("aborted ray without a released list");
+          else aborted_left[c] = start_list(c, key);
         end
         aborted_left[c]--;
         if (!reference.drop(aborted_data.ctx, aborted_data.tag)) begin
@@ -434,16 +504,24 @@ module bhr_bin_sb
       open_history[0]  = open_count();
       abort_history[0] = abort;
 
-      // Offers only for contexts with a packet, never while in reset
+      // Offers only for contexts with a packet, never while in reset, and only the size of the
+      // oldest released list of some bin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (head_count[c] != '0 && (released_size[c].size() == 0 ||
-                                    released_size[c][0] != int'(head_count[c]))) begin
-          fail($sformatf(
-               "head count %0d for context %0d, next released list %0d",
-               head_count[c],
-               c,
-               released_size[c].size() != 0 ? released_size[c][0] : 0
-               ));
+        if (head_count[c] != '0) begin
+          logic found;
+          logic seen  [int];
+          found = 1'b0;
+          seen.delete();
+          for (int i = 0; i < released_key[c].size(); i++) begin
+            if (!seen.exists(released_key[c][i])) begin
+              seen[released_key[c][i]] = 1'b1;
+              if (released_size[c][i] == int'(head_count[c])) found = 1'b1;
+            end
+          end
+          if (!found) begin
+            fail($sformatf(
+                 "head count %0d for context %0d matches no released list", head_count[c], c));
+          end
         end
       end
     end

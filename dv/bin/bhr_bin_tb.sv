@@ -415,6 +415,68 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Released packets of one context leave grouped by bin: a list waits behind an earlier list of its
+  // bin that the drain has not started, and never behind one that it has
+  int packet_bins[$];
+
+  always @(posedge clk) begin
+    if (pkt.valid && pkt.ready && pkt.data.sop) packet_bins.push_back(int'(pkt.data.bin) % BINS);
+  end
+
+  task automatic release_full(int c, int b);
+    int released_before;
+    released_before = u_sb.reason_count[REASON_THRESHOLD];
+    for (int i = 0; i < THRESHOLD_LARGE; i++) send(c, b);
+    while (u_sb.reason_count[REASON_THRESHOLD] == released_before) @(posedge clk);
+  endtask
+
+  function automatic void expect_bins(string what, int expected[$]);
+    string seen;
+    seen = "";
+    foreach (packet_bins[i]) seen = {seen, $sformatf(" %0d", packet_bins[i])};
+    expect_that(packet_bins == expected, $sformatf("%s: packets of bins%s", what, seen));
+    $display("[%0d] %s: packets of bins%s", cycle, what, seen);
+  endfunction
+
+  task automatic test_drain_order();
+    localparam int BinA = 3;
+    localparam int BinB = 9;
+    begin_test("drain_order");
+    for (int c = 0; c < NUM_CTX; c++) bank[c][0] <= make_cfg(1'b1, 16'hffff);
+    send_percent  <= 100;
+    take_percent  <= 100;
+    ready_percent <= 100;
+
+    // Stop the drain, release A, B, A
+    drain_on <= 1'b0;
+    packet_bins.delete();
+    release_full(0, BinA);
+    release_full(0, BinB);
+    release_full(0, BinA);
+    drain_on <= 1'b1;
+    while (packet_bins.size() < 3) @(posedge clk);
+    repeat (40) @(posedge clk);
+    expect_bins("A, B, A released with the drain stopped", '{BinA, BinA, BinB});
+
+    // Stop the drain inside A's packet, then release A twice more
+    drain_on <= 1'b0;
+    repeat (40) @(posedge clk);
+    packet_bins.delete();
+    release_full(0, BinA);
+    release_full(0, BinB);
+    drain_on <= 1'b1;
+    while (packet_bins.size() == 0) @(posedge clk);
+    drain_on <= 1'b0;
+    release_full(0, BinA);
+    release_full(0, BinA);
+    drain_on <= 1'b1;
+    while (packet_bins.size() < 4) @(posedge clk);
+    repeat (40) @(posedge clk);
+    expect_bins("A, B released, A started, A, A released", '{BinA, BinB, BinA, BinA});
+    drain_all();
+    end_test();
+  endtask
+
   // Random traffic over bins, contexts and commands
   int   limit_low;
   int   limit_high;
@@ -1014,6 +1076,7 @@ module bhr_bin_tb
       begin
         if (which == "all" || which == "one_bin") test_one_bin();
         if (which == "all" || which == "threshold") test_threshold();
+        if (which == "all" || which == "drain_order") test_drain_order();
         if (which == "all" || which == "order") test_order();
         if (which == "all" || which == "flush") test_flush();
         if (which == "all" || which == "flush_intake") test_flush_intake();

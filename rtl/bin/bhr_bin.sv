@@ -58,6 +58,8 @@ module bhr_bin
   logic    [  CTX_W-1:0]                             decide_ctx;
   logic    [INDEX_W-1:0]                             decide_entry;
   logic                                              decide_sop;
+  logic    [  SLOTS-1:0]                             link_release;
+  logic    [  SLOTS-1:0]                             link_join;
 
   // Release settings of each (context, epoch) bank
   logic    [NUM_CTX-1:0][            1:0]            threshold16;
@@ -132,6 +134,7 @@ module bhr_bin
 
   bhr_bin_chain #(
       .DEPTH   (DEPTH),
+      .BINS    (BINS),
       .RELEASES(RELEASES)
   ) u_chain (
       .clk          (clk),
@@ -144,6 +147,7 @@ module bhr_bin
       .release_head (release_head),
       .release_tail (release_tail),
       .release_count(release_count),
+      .release_list (release_list),
       .abort        (cfg.abort),
       .intake_wait  (intake_wait),
       .read_valid   (read_valid),
@@ -161,6 +165,8 @@ module bhr_bin
       .decide_ctx   (decide_ctx),
       .decide_entry (decide_entry),
       .decide_sop   (decide_sop),
+      .link_release (link_release),
+      .link_join    (link_join),
       .perf_packet  (evt.perf_packet)
   );
 

@@ -4,8 +4,11 @@ module bhr_bin_chain
   import bhr_bin_pkg::*;
 #(
     parameter int DEPTH = STORE_DEPTH_FULL,
+    parameter int BINS = NUM_BINS_FULL,
     parameter int RELEASES = 2,
     localparam int INDEX_W = $clog2(DEPTH),
+    localparam int LISTS = 2 * BINS,
+    localparam int LIST_W = $clog2(LISTS),
     localparam int SLOTS = RELEASES + 1
 ) (
     input logic clk,
@@ -22,6 +25,7 @@ module bhr_bin_chain
     input logic [SLOTS-1:0][    INDEX_W-1:0] release_head,
     input logic [SLOTS-1:0][    INDEX_W-1:0] release_tail,
     input logic [SLOTS-1:0][PKT_COUNT_W-1:0] release_count,
+    input logic [SLOTS-1:0][     LIST_W-1:0] release_list,
 
     input logic [NUM_CTX-1:0] abort,
     input logic               intake_wait,
@@ -48,6 +52,10 @@ module bhr_bin_chain
     output logic [  CTX_W-1:0] decide_ctx,
     output logic [INDEX_W-1:0] decide_entry,
     output logic               decide_sop,
+
+    // Links of the releases of the cycle before, and which joined a waiting group
+    output logic [SLOTS-1:0] link_release,
+    output logic [SLOTS-1:0] link_join,
 
     output logic perf_packet
 );
@@ -138,11 +146,12 @@ module bhr_bin_chain
   // Releases enter the chains one cycle late, behind a register, so that the list reads of the
   // release stage do not reach the next-pointer write decoders. The drain therefore reads a late
   // append two cycles after the list's release at the earliest, once it is written.
-  logic   [SLOTS-1:0]            release_valid_q;
-  logic   [SLOTS-1:0][CTX_W-1:0] release_ctx_q;
-  entry_t [SLOTS-1:0]            release_head_q;
-  entry_t [SLOTS-1:0]            release_tail_q;
-  count_t [SLOTS-1:0]            release_count_q;
+  logic   [SLOTS-1:0]             release_valid_q;
+  logic   [SLOTS-1:0][ CTX_W-1:0] release_ctx_q;
+  entry_t [SLOTS-1:0]             release_head_q;
+  entry_t [SLOTS-1:0]             release_tail_q;
+  count_t [SLOTS-1:0]             release_count_q;
+  logic   [SLOTS-1:0][LIST_W-1:0] release_list_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) release_valid_q <= '0;
@@ -154,6 +163,7 @@ module bhr_bin_chain
     release_head_q  <= release_head;
     release_tail_q  <= release_tail;
     release_count_q <= release_count;
+    release_list_q  <= release_list;
   end
 
   assign decide_ctx   = active_ctx;
@@ -218,48 +228,145 @@ module bhr_bin_chain
     end
   end
 
-  // Link each release behind the last entry of its context's chain, or start the chain
-  logic   [  SLOTS-1:0] link_valid;
-  entry_t [  SLOTS-1:0] link_entry;
-  logic   [NUM_CTX-1:0] valid_next;
+  // Waiting groups, one per list, of the packets of that list that wait together in a chain.
+  // A group is open from its first packet until the drain picks that packet, or until the drain
+  // has decided WINDOW rays since, whichever comes first.
+  localparam int WINDOW = DEPTH;
+
+  logic   [  LISTS-1:0]             group_open;
+  logic   [  LISTS-1:0][ CTX_W-1:0] group_ctx;
+  entry_t [  LISTS-1:0]             group_first;
+  entry_t [  LISTS-1:0]             group_tail;
+  entry_t [  LISTS-1:0]             follow_head;
+  count_t [  LISTS-1:0]             follow_size;
+  logic   [NUM_CTX-1:0]             tail_group_valid;
+  logic   [NUM_CTX-1:0][LIST_W-1:0] tail_group;
+
+  // Count drained rays for the window
+  logic   [INDEX_W-1:0]             window_count;
+  logic                             window_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) window_count <= '0;
+    else if (decide) window_count <= window_count + 1'b1;
+  end
+
+  assign window_end = decide && (window_count == INDEX_W'(WINDOW - 1));
+
+  // Place each release behind its open group, or at the chain's end as a new group
+  logic [SLOTS-1:0] link_valid;
+  entry_t [SLOTS-1:0] link_entry;
+  logic [SLOTS-1:0] carry_valid;
+  entry_t [SLOTS-1:0] carry_head;
+  count_t [SLOTS-1:0] carry_size;
+  logic [SLOTS-1:0] joined;
+  logic [SLOTS-1:0] behind_valid;
+  logic [SLOTS-1:0][LIST_W-1:0] behind_group;
+  logic [NUM_CTX-1:0] valid_next;
   entry_t [NUM_CTX-1:0] head_next;
   entry_t [NUM_CTX-1:0] tail_next;
   count_t [NUM_CTX-1:0] size_next;
+  logic [NUM_CTX-1:0] tail_group_valid_next;
+  logic [NUM_CTX-1:0][LIST_W-1:0] tail_group_next;
 
   always_comb begin
+    logic   [NUM_CTX-1:0] empty;
+    logic   [NUM_CTX-1:0] tail_fresh;
+    logic                 tail_kept;
+    entry_t [  SLOTS-1:0] group_tail_now;
+    entry_t [  SLOTS-1:0] follow_head_now;
+    count_t [  SLOTS-1:0] follow_size_now;
+
     link_valid = '0;
     link_entry = '0;
+    carry_valid = '0;
+    carry_head = '0;
+    carry_size = '0;
+    joined = '0;
+    behind_valid = '0;
+    behind_group = '0;
+    tail_fresh = '0;
+    tail_kept = 1'b0;
+
     for (int c = 0; c < NUM_CTX; c++) begin
       logic drained;
-      logic empty;
       drained = decide && (active_ctx == CTX_W'(c));
-      empty = !chain_valid[c] || (drained && at_tail);
-      valid_next[c] = !empty;
+      empty[c] = !chain_valid[c] || (drained && at_tail);
+      valid_next[c] = !empty[c];
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
       size_next[c] = (drained && last) ? link_size[current] : chain_size[c];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (release_valid_q[s] && (release_ctx_q[s] == CTX_W'(c))) begin
-          if (empty) begin
-            head_next[c] = release_head_q[s];
-            size_next[c] = release_count_q[s];
-            empty = 1'b0;
-          end else begin
-            link_valid[s] = 1'b1;
-            link_entry[s] = tail_next[c];
+      tail_group_valid_next[c] = tail_group_valid[c] && !empty[c];
+      tail_group_next[c] = tail_group[c];
+    end
+
+    for (int s = 0; s < SLOTS; s++) begin
+      group_tail_now[s]  = group_tail[release_list_q[s]];
+      follow_head_now[s] = follow_head[release_list_q[s]];
+      follow_size_now[s] = follow_size[release_list_q[s]];
+    end
+
+    // Follow the slots in order, so that a later slot sees the links of an earlier one
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [CTX_W-1:0] c;
+      logic             at_end;
+      c = release_ctx_q[s];
+      at_end = 1'b0;
+      if (release_valid_q[s]) begin
+        joined[s] = !empty[c] && group_open[release_list_q[s]] && group_ctx[release_list_q[s]] == c;
+        at_end = !joined[s] || (tail_group_valid_next[c] && tail_group_next[c] == release_list_q[s]);
+        for (int r = 0; r < s; r++) begin
+          if (behind_valid[r] && behind_group[r] == release_list_q[s]) begin
+            follow_head_now[s] = release_head_q[r];
+            follow_size_now[s] = release_count_q[r];
+          end
+        end
+        if (empty[c]) begin
+          head_next[c] = release_head_q[s];
+          size_next[c] = release_count_q[s];
+          empty[c] = 1'b0;
+        end else begin
+          link_valid[s] = 1'b1;
+          link_entry[s] = joined[s] ? group_tail_now[s] : tail_next[c];
+        end
+        if (at_end) begin
+          // Give the tail group its follower only while its list still describes it, which fails
+          // once the list has opened a group in another context, in this cycle or before
+          tail_kept = tail_fresh[c] || group_ctx[tail_group_next[c]] == c;
+          for (int r = 0; r < SLOTS; r++) begin
+            if (release_valid_q[r] && release_list_q[r] == tail_group_next[c] &&
+                release_ctx_q[r] != c) begin
+              tail_kept = 1'b0;
+            end
+          end
+          if (!joined[s] && tail_group_valid_next[c] && tail_kept) begin
+            behind_valid[s] = 1'b1;
+            behind_group[s] = tail_group_next[c];
           end
           valid_next[c] = 1'b1;
-          tail_next[c]  = release_tail_q[s];
+          tail_next[c] = release_tail_q[s];
+          tail_group_valid_next[c] = 1'b1;
+          tail_group_next[c] = release_list_q[s];
+          tail_fresh[c] = 1'b1;
+        end else begin
+          carry_valid[s] = 1'b1;
+          carry_head[s]  = follow_head_now[s];
+          carry_size[s]  = follow_size_now[s];
         end
       end
     end
   end
 
+  assign link_release = release_valid_q;
+  assign link_join = joined;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_valid <= '0;
+      tail_group_valid <= '0;
     end else begin
       chain_valid <= valid_next;
+      tail_group_valid <= tail_group_valid_next;
     end
   end
 
@@ -267,6 +374,66 @@ module bhr_bin_chain
     chain_head <= head_next;
     chain_tail <= tail_next;
     chain_size <= size_next;
+    tail_group <= tail_group_next;
+  end
+
+  // Group state per list
+  for (genvar l = 0; l < LISTS; l++) begin : g_group
+    logic               start;
+    logic               extend;
+    logic               follow;
+    logic               at_head;
+    logic   [CTX_W-1:0] start_ctx;
+    entry_t             start_head;
+    entry_t             new_tail;
+    entry_t             new_follow;
+    count_t             new_follow_size;
+
+    always_comb begin
+      start = 1'b0;
+      extend = 1'b0;
+      follow = 1'b0;
+      start_ctx = '0;
+      start_head = '0;
+      new_tail = '0;
+      new_follow = '0;
+      new_follow_size = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (release_valid_q[s] && release_list_q[s] == LIST_W'(l)) begin
+          start = !joined[s];
+          extend = joined[s];
+          start_ctx = release_ctx_q[s];
+          start_head = release_head_q[s];
+          new_tail = release_tail_q[s];
+        end
+        if (behind_valid[s] && behind_group[s] == LIST_W'(l)) begin
+          follow = 1'b1;
+          new_follow = release_head_q[s];
+          new_follow_size = release_count_q[s];
+        end
+      end
+    end
+
+    // Close the group when the drain picks its first packet, a cycle before it can read a link
+    assign at_head = chain_valid[group_ctx[l]] && chain_head[group_ctx[l]] == group_first[l];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) group_open[l] <= 1'b0;
+      else if (start) group_open[l] <= 1'b1;
+      else if ((at_head && pick && grant[group_ctx[l]]) || window_end) group_open[l] <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (start) begin
+        group_ctx[l]   <= start_ctx;
+        group_first[l] <= start_head;
+      end
+      if (start || extend) group_tail[l] <= new_tail;
+      if (follow) begin
+        follow_head[l] <= new_follow;
+        follow_size[l] <= new_follow_size;
+      end
+    end
   end
 
   // Link arrays, built as registers with a write per entry because they have several write ports.
@@ -284,6 +451,12 @@ module bhr_bin_chain
       next_value = append_next_q;
       size_value = release_count_q[0];
       for (int s = 0; s < SLOTS; s++) begin
+        if (carry_valid[s] && release_tail_q[s] == entry_t'(e)) begin
+          next_write = 1'b1;
+          size_write = 1'b1;
+          next_value = carry_head[s];
+          size_value = carry_size[s];
+        end
         if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
           next_write = 1'b1;
           size_write = 1'b1;

@@ -44,6 +44,9 @@ module bhr_bin_chk
     input logic [  CTX_W-1:0] decide_ctx,
     input logic [INDEX_W-1:0] decide_entry,
     input logic               decide_sop,
+
+    input logic [  SLOTS-1:0] link_release,
+    input logic [  SLOTS-1:0] link_join,
     input logic               read_valid,
     input logic [INDEX_W-1:0] read_entry,
 
@@ -61,6 +64,10 @@ module bhr_bin_chk
 
   localparam int KEYS = NUM_CTX * 2 * (1 << BIN_W);
 
+  // Rays released after a packet that may leave ahead of it: the store's rays, which bound those
+  // released while the packet's waiting groups are open, and one drain window of rays refilled
+  localparam int PASSED_MAX = 2 * DEPTH;
+
   typedef enum logic [1:0] {
     ENTRY_FREE,
     ENTRY_LISTED,
@@ -77,7 +84,18 @@ module bhr_bin_chk
   longint       list_arrival       [  LISTS];
   longint       list_limit         [  LISTS];
   int           chain_entries      [NUM_CTX] [$];
-  int           chain_left         [NUM_CTX] [$];
+  int           waiting_size       [NUM_CTX] [$];
+  int           waiting_list       [NUM_CTX] [$];
+  int           waiting_group      [NUM_CTX] [$];
+  int           waiting_passed     [NUM_CTX] [$];
+  int           started_group      [NUM_CTX];
+  int           groups;
+  int           linking_list       [  SLOTS] [$];
+  int           linking_entries    [  SLOTS] [$];
+  int           linking_ctx        [  SLOTS] [$];
+  int           worst_passed;
+  logic         link_ok;
+  logic         passed_ok;
   longint       arrivals           [      $];
   longint       last_seq           [   KEYS];
   longint       cycle;
@@ -112,9 +130,19 @@ module bhr_bin_chk
     for (int l = 0; l < LISTS; l++) list_entries[l].delete();
     for (int c = 0; c < NUM_CTX; c++) begin
       chain_entries[c].delete();
-      chain_left[c].delete();
-      chain_front[c] = -1;
+      waiting_size[c].delete();
+      waiting_list[c].delete();
+      waiting_group[c].delete();
+      waiting_passed[c].delete();
+      started_group[c] = -1;
+      chain_front[c]   = -1;
     end
+    for (int s = 0; s < SLOTS; s++) begin
+      linking_list[s].delete();
+      linking_entries[s].delete();
+      linking_ctx[s].delete();
+    end
+    groups = 0;
     for (int k = 0; k < KEYS; k++) last_seq[k] = -1;
     arrivals.delete();
     free_shadow[0] = DEPTH / 2;
@@ -141,14 +169,71 @@ module bhr_bin_chk
              release_count[slot], release_head[slot], release_tail[slot], c,
              list_entries[l].size());
     end
-    chain_left[c].push_back(list_entries[l].size());
+    linking_list[slot].push_back(l);
+    linking_ctx[slot].push_back(c);
+    linking_entries[slot].push_back(list_entries[l].size());
     for (int i = 0; i < list_entries[l].size(); i++) begin
       entry_state[list_entries[l][i]] = ENTRY_CHAINED;
-      chain_entries[c].push_back(list_entries[l][i]);
+      linking_entries[slot].push_back(list_entries[l][i]);
     end
     listed_total -= list_entries[l].size();
     chained_total += list_entries[l].size();
     list_entries[l].delete();
+  endtask
+
+  // Place a release of the cycle before in its chain. A joining packet goes behind the last waiting
+  // packet of its list, which must belong to a group that the drain has not started, and every
+  // packet behind it counts the rays that passed it.
+  task automatic link_to_chain(int slot);
+    int l;
+    int c;
+    int n;
+    int at;
+    int position;
+    int group;
+    if (linking_list[slot].size() == 0) begin
+      link_ok = 1'b0;
+      $error("slot %0d links a release that was not made", slot);
+      return;
+    end
+    l = linking_list[slot].pop_front();
+    c = linking_ctx[slot].pop_front();
+    n = linking_entries[slot].pop_front();
+    at = waiting_size[c].size();
+    group = groups;
+    if (link_join[slot]) begin
+      at = -1;
+      for (int i = 0; i < waiting_list[c].size(); i++) begin
+        if (waiting_list[c][i] == l) at = i;
+      end
+      if (at < 0 || waiting_group[c][at] == started_group[c]) begin
+        link_ok = 1'b0;
+        $error("release of list %0d joins no waiting group of context %0d", l, c);
+        at = waiting_size[c].size();
+      end else begin
+        group = waiting_group[c][at];
+        at++;
+      end
+    end
+    if (group == groups) groups++;
+    position = chain_entries[c].size();
+    for (int i = at; i < waiting_size[c].size(); i++) begin
+      position -= waiting_size[c][i];
+      waiting_passed[c][i] += n;
+      if (waiting_passed[c][i] > worst_passed) worst_passed = waiting_passed[c][i];
+      if (waiting_passed[c][i] > PASSED_MAX) begin
+        passed_ok = 1'b0;
+        $error("a packet of list %0d was passed by %0d rays", waiting_list[c][i],
+               waiting_passed[c][i]);
+      end
+    end
+    for (int i = 0; i < n; i++) begin
+      chain_entries[c].insert(position + i, linking_entries[slot].pop_front());
+    end
+    waiting_size[c].insert(at, n);
+    waiting_list[c].insert(at, l);
+    waiting_group[c].insert(at, group);
+    waiting_passed[c].insert(at, 0);
   endtask
 
   task automatic add_entry();
@@ -189,6 +274,8 @@ module bhr_bin_chk
     alloc_free_ok = 1'b1;
     append_ok = 1'b1;
     release_ok = 1'b1;
+    link_ok = 1'b1;
+    passed_ok = 1'b1;
     order_ok = 1'b1;
     packet_ok = 1'b1;
     read_ok = 1'b1;
@@ -197,6 +284,7 @@ module bhr_bin_chk
     if (!rst_n) begin
       cycle = 0;
       worst_over = -1;
+      worst_passed = 0;
       reset_shadow();
     end else begin
       cycle++;
@@ -241,8 +329,14 @@ module bhr_bin_chk
           $error("packet start %b with %0d rays left", decide_sop, packet_left);
         end
         if (decide_sop) begin
-          packet_left = chain_left[c].size() != 0 ? chain_left[c].pop_front() : 0;
-          packet_key  = entry_key[e];
+          packet_left = 0;
+          if (waiting_size[c].size() != 0) begin
+            packet_left = waiting_size[c].pop_front();
+            void'(waiting_list[c].pop_front());
+            started_group[c] = waiting_group[c].pop_front();
+            void'(waiting_passed[c].pop_front());
+          end
+          packet_key = entry_key[e];
         end
         if (entry_key[e] != packet_key) begin
           packet_ok = 1'b0;
@@ -257,6 +351,17 @@ module bhr_bin_chk
         entry_state[e] = ENTRY_DRAINING;
         chained_total--;
         draining_total++;
+      end
+
+      // Releases of the cycle before enter their chains after the decisions of this cycle
+      for (int s = 0; s < SLOTS; s++) begin
+        if (link_release[s]) link_to_chain(s);
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (linking_list[s].size() > int'(release_valid[s])) begin
+          link_ok = 1'b0;
+          $error("the release of slot %0d was never linked", s);
+        end
       end
       for (int c = 0; c < NUM_CTX; c++) begin
         chain_front[c] = chain_entries[c].size() != 0 ? chain_entries[c][0] : -1;
@@ -327,6 +432,14 @@ module bhr_bin_chk
   assert property (@(posedge clk) disable iff (!rst_n) ##1 release_ok)
   else $error("a release differs from its list");
 
+  a_link :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 link_ok)
+  else $error("a release joined a group that was not waiting");
+
+  a_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 passed_ok)
+  else $error("a packet was passed by more than %0d rays", PASSED_MAX);
+
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 order_ok)
   else $error("a bin lost arrival order");
@@ -343,10 +456,11 @@ module bhr_bin_chk
   final begin
     if (worst_over >= 0) begin
       $display("bin checker: worst age overshoot %0d cycles (bound %0d)", worst_over, AGE_MARGIN);
-    end
-    else begin
+    end else begin
       $display("bin checker: no list reached its age limit");
     end
+    $display("bin checker: most rays released later that left ahead of a packet %0d (bound %0d)",
+             worst_passed, PASSED_MAX);
   end
 
   a_age_bound :
@@ -470,6 +584,8 @@ bind bhr_bin bhr_bin_chk #(
     .decide_ctx    (decide_ctx),
     .decide_entry  (decide_entry),
     .decide_sop    (decide_sop),
+    .link_release  (link_release),
+    .link_join     (link_join),
     .read_valid    (read_valid),
     .read_entry    (read_entry),
     .free_count    (free_count),
