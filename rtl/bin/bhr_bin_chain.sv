@@ -253,6 +253,29 @@ module bhr_bin_chain
 
   assign window_end = decide && (window_count == INDEX_W'(WINDOW - 1));
 
+  // Read each release's group record a cycle ahead, with the link cycle's own updates of that
+  // record, so that no record multiplexer sits in front of the link arrays' write decoders. A
+  // group that closes in that cycle reads as closed even when a release reopens it.
+  logic   [LISTS-1:0]            group_close;
+  logic   [SLOTS-1:0]            record_open_q;
+  logic   [SLOTS-1:0][CTX_W-1:0] record_ctx_q;
+  entry_t [SLOTS-1:0]            record_tail_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      record_open_q[s] <= group_open[release_list[s]] && !group_close[release_list[s]];
+      record_ctx_q[s]  <= group_ctx[release_list[s]];
+      record_tail_q[s] <= group_tail[release_list[s]];
+      for (int r = 0; r < SLOTS; r++) begin
+        if (release_valid_q[r] && release_list_q[r] == release_list[s]) begin
+          record_open_q[s] <= !group_close[release_list[s]];
+          record_ctx_q[s]  <= release_ctx_q[r];
+          record_tail_q[s] <= release_tail_q[r];
+        end
+      end
+    end
+  end
+
   // Place each release behind its open group, or at the chain's end as a new group
   logic [SLOTS-1:0] link_valid;
   entry_t [SLOTS-1:0] link_entry;
@@ -273,7 +296,6 @@ module bhr_bin_chain
     logic   [NUM_CTX-1:0] empty;
     logic   [NUM_CTX-1:0] tail_fresh;
     logic                 tail_kept;
-    entry_t [  SLOTS-1:0] group_tail_now;
     entry_t [  SLOTS-1:0] follow_head_now;
     count_t [  SLOTS-1:0] follow_size_now;
 
@@ -301,7 +323,6 @@ module bhr_bin_chain
     end
 
     for (int s = 0; s < SLOTS; s++) begin
-      group_tail_now[s]  = group_tail[release_list_q[s]];
       follow_head_now[s] = follow_head[release_list_q[s]];
       follow_size_now[s] = follow_size[release_list_q[s]];
     end
@@ -313,7 +334,7 @@ module bhr_bin_chain
       c = release_ctx_q[s];
       at_end = 1'b0;
       if (release_valid_q[s]) begin
-        joined[s] = !empty[c] && group_open[release_list_q[s]] && group_ctx[release_list_q[s]] == c;
+        joined[s] = !empty[c] && record_open_q[s] && record_ctx_q[s] == c;
         at_end = !joined[s] || (tail_group_valid_next[c] && tail_group_next[c] == release_list_q[s]);
         for (int r = 0; r < s; r++) begin
           if (behind_valid[r] && behind_group[r] == release_list_q[s]) begin
@@ -327,7 +348,7 @@ module bhr_bin_chain
           empty[c] = 1'b0;
         end else begin
           link_valid[s] = 1'b1;
-          link_entry[s] = joined[s] ? group_tail_now[s] : tail_next[c];
+          link_entry[s] = joined[s] ? record_tail_q[s] : tail_next[c];
         end
         if (at_end) begin
           // Give the tail group its follower only while its list still describes it, which fails
@@ -416,11 +437,12 @@ module bhr_bin_chain
 
     // Close the group when the drain picks its first packet, a cycle before it can read a link
     assign at_head = chain_valid[group_ctx[l]] && chain_head[group_ctx[l]] == group_first[l];
+    assign group_close[l] = (at_head && pick && grant[group_ctx[l]]) || window_end;
 
     always_ff @(posedge clk) begin
       if (!rst_n) group_open[l] <= 1'b0;
       else if (start) group_open[l] <= 1'b1;
-      else if ((at_head && pick && grant[group_ctx[l]]) || window_end) group_open[l] <= 1'b0;
+      else if (group_close[l]) group_open[l] <= 1'b0;
     end
 
     always_ff @(posedge clk) begin

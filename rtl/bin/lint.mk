@@ -25,4 +25,4 @@ bin_chain_full_LINT_PARAMS := DEPTH=1024 RELEASES=2
 
 bin_chain_sort_LINT_F := dv/bin/bin_lint.f
 bin_chain_sort_LINT_TOP := bhr_bin_chain
-bin_chain_sort_LINT_PARAMS := DEPTH=2048 RELEASES=3
+bin_chain_sort_LINT_PARAMS := DEPTH=2048 BINS=128 RELEASES=3
