@@ -3,8 +3,8 @@ Bin manager
 
 The bin manager (``bhr_bin``) holds every ray between the key generator and the consumer of packets. It
 writes each ray into the ray store and appends it to the list of its (bin, epoch). When a list is
-released it joins the release chain of its context, and the drain reads the chains out as packets, one
-ray per cycle. The consumer is the scheduler in the full build and the packet writer in the sort-only
+released it joins the release chain of its context as one packet, placed behind the waiting packets of
+its own (bin, epoch) where it can be, and the drain reads the chains out as packets, one ray per cycle. The consumer is the scheduler in the full build and the packet writer in the sort-only
 build. Rays of a context under abort leave as ABORTED results instead.
 
 .. list-table::
@@ -98,7 +98,7 @@ Their area is given in the timing document.
 
 ``bhr_bin`` instantiates ``bhr_bin_store`` (banks, free lists, write steering), ``bhr_bin_lists`` (intake
 stage, list state, release selection, with the opening-order queue ``bhr_bin_order``) and
-``bhr_bin_chain`` (link arrays, chains, drain). The release picker is ``bhr_bin_pick`` and the bound
+``bhr_bin_chain`` (link arrays, chains, waiting groups, drain). The release picker is ``bhr_bin_pick`` and the bound
 checker ``bhr_bin_chk``.
 
 Intake
@@ -189,9 +189,9 @@ was picked. The class is therefore held for those four cycles after it offers a 
 the watermark releases one list. The rest of the store, above the open rays, is what the chains can
 hold before the intake stalls on a full store (see Intake).
 
-A release is registered and, in the next cycle, links the list behind the last entry of its context's
-chain with one pointer write, or starts the chain. It never waits for the consumer. Several releases of
-one context in one cycle are linked in slot order, the intake's last.
+A release is registered and, in the next cycle, is linked into its context's chain (see Release order).
+It never waits for the consumer. Several releases of one context in one cycle are linked in slot order,
+the intake's last.
 
 ``cfg.flush`` of a context is a level. It is high for one cycle after a FLUSH write, and longer while rays of
 the context that were accepted up to the write have not yet been taken from ``ray_in`` (see the context
@@ -206,6 +206,79 @@ so it falls one cycle after the last such list is released. The context manager 
 cycle after it itself. ``evt.perf_age_release`` gives one pulse per list released by age. Up to
 ``releases_per_cycle`` + 1 age releases can happen in one cycle, so the pulses are queued in a counter
 and leave one per cycle.
+
+Release order
+-------------
+
+Released packets of one context leave grouped by (bin, epoch). A packet of a (bin, epoch) that already
+has a packet waiting in the chain, which the drain has not started, is linked directly behind the last
+packet of that group instead of at the end of the chain. Otherwise it is linked at the end and starts a
+new group. A group therefore holds consecutive packets of one (context, bin, epoch) in release order, and
+the groups follow each other in the order of their first packet. The drain takes the chain from the
+front, so it takes every packet of the group at the front that was waiting when it picked the group's
+first packet, then moves on. A packet released after that pick starts a new group at the end of the chain,
+so a bin that keeps releasing cannot hold the drain.
+
+For example, with the drain stopped, lists of bins A, B and A released in that order leave as A, A, B.
+If the drain picks the first A before the second A is released, they leave as A, B, A.
+
+A group stops taking packets, which is called closing, when the drain picks its first packet or when the
+drain has decided a window of ``DEPTH`` rays since the last window ended, whichever comes first. Every
+open group closes at the end of a window. Packets never mix contexts or epochs, and rays of every (context,
+bin, epoch) still leave in arrival order, because a packet is only ever placed behind an earlier packet of
+its own list.
+
+Each list has a group record in flops, which describes the newest group of that list in any context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits (full, sort-only)
+     - Description
+   * - Open
+     - 1
+     - The group takes packets
+   * - Context
+     - 2
+     - Context of the group's chain
+   * - First
+     - 10, 11
+     - First entry of the group's first packet, compared with the chain head at a pick
+   * - Tail
+     - 10, 11
+     - Last entry of the group's last packet, where a joining packet is linked
+   * - Follower and its size
+     - 15, 16
+     - First entry and size of the packet behind the group, which a joining packet links to
+   * - Per context: tail group
+     - 8, 9
+     - The list whose group ends the chain, with a valid bit
+
+The records take 4,864 flops in the full build and 10,496 in the sort-only build. A join writes the group's
+tail entry with the new packet's head and size, and the new packet's tail entry with the follower and its
+size, so it takes two link writes where an append takes one. The follower is written when a packet is
+appended behind the group at the end of the chain. When the list has since started a group in another
+context, the record describes that group instead, and the old group neither takes packets nor gets a
+follower.
+
+The open bit, context and tail of each release's record are read in the release cycle, by list index,
+together with that cycle's own link updates of the record, and registered. The join decision in the link
+cycle uses only these copies, so no record multiplexer sits in front of the link arrays' write decoders.
+The follower is read in the link cycle, because it only feeds the written data. A group that closes in the
+release cycle reads as closed even when a link in that cycle starts it again, so the next packet of that
+list starts a group of its own. The close compares each record's first entry with its context's chain
+head and takes the arbiter's grant, so a group closes at the edge after the pick, and the drain reads the
+link of a packet's last entry one cycle after the pick at the earliest.
+
+Packets of later releases can pass a released packet only by joining a group ahead of it, and every group
+ahead of it closes by the end of the current window. The rays that join before then were in open lists or
+free store entries at the packet's release, or entered the store in place of rays that the drain freed
+within the window. A packet is therefore passed by at most 2 x ``DEPTH`` rays released after it (2,048 in
+the full build and 4,096 in the sort-only build). With 16-ray packets and the drain always ready (20
+cycles a packet) that is at most 2,560 and 5,120 cycles of extra wait. Both the checker and the scoreboard assert this bound. In
+``make test TESTS="bin_full bin_sort"`` the most seen was 124 rays in the full build and 189 in the
+sort-only build.
 
 Drain
 -----
@@ -349,7 +422,9 @@ Checks
 ------
 
 The bound checker ``bhr_bin_chk`` keeps a shadow of every store entry (free, in a list, in a chain,
-being read) and replays each cycle's writes, releases and drain decisions. It asserts that:
+being read) and replays each cycle's writes, releases, drain decisions and links. It places each link
+where the chain reports it (at the end, or behind a group), and checks that place against its own
+shadow of the groups. It asserts that:
 
 - the free counts of both banks, the open lists, the chains and the entry being read add up to the
   store size, and ``used`` matches;
@@ -359,6 +434,9 @@ being read) and replays each cycle's writes, releases and drain decisions. It as
   in one cycle;
 - the drain reads the front of its chain, a packet starts where the previous one ended, holds one
   (context, epoch, bin), and rays of every (context, epoch, bin) leave in arrival order;
+- every release is linked in the cycle after it, a joining packet goes behind a waiting packet of its
+  list whose group the drain has not started, and no packet is passed by more than 2 x ``DEPTH`` rays
+  released after it;
 - no open list is older than its age limit plus 40 cycles, the deadline queue and the opening-order
   queue never overflow, and a registered ray never waits more than 8 cycles for a store entry;
 - beats and aborted results hold while stalled, and controls are never unknown.
@@ -371,8 +449,9 @@ a random start state for the unit's control flops. Each run goes through every s
 from a reset, and prints a PASS or FAIL line per scenario. The scoreboard (``bhr_bin_sb``) keeps the
 rays of every (bin, epoch) in arrival order, as the Lists and releases section of the interface
 specification describes them. It watches the unit's release slots, checks every release against the
-rules of its reason, and checks every packet and every aborted result ray for ray against the released
-lists of its context. The packet check of the reference model (``bhr_packet_checker``) checks every
+rules of its reason, and checks every packet and every aborted result ray for ray against the oldest
+released list of its (bin, epoch) in its context. It also counts, for every released list, the rays of
+later lists that leave ahead of it, and holds them to the bound of the Release order section. The packet check of the reference model (``bhr_packet_checker``) checks every
 packet a second time. Configuration and commands are driven directly.
 
 .. list-table::
@@ -385,6 +464,9 @@ packet a second time. Configuration and commands are driven directly.
        registered, nothing is lost
    * - ``threshold``
      - Thresholds of 8 and 16: every packet is the next consecutive group of its bin's arrivals
+   * - ``drain_order``
+     - With the drain stopped, lists of bins A, B and A leave as A, A, B. With the drain stopped again
+       inside the first of A and B, two more lists of A leave after B
    * - ``order``, ``backpressure``
      - Random bins and contexts, with random ``take`` and ``ready``
    * - ``flush``, ``commit``, ``abort``, ``conflict``

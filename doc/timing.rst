@@ -605,8 +605,8 @@ has the smallest footprint. Arrays of up to 4,096 bits stay in flops.
 Two arrays over the limit are flops by design, because they need more write ports than a macro has.
 The bin manager keeps its link arrays in registers: the next pointers (1,024 by 10 bits, 10,240 in all, and
 2,048 by 11 bits, 22,528, in the sort-only build) and the packet sizes beside them (5,120 and 10,240 bits).
-In one cycle they take an append and up to three link writes (four in the sort-only build), and the drain
-reads a pointer and a size. The PDK's macros have one port (fakeram) or one read and one write port
+In one cycle they take an append and up to three releases (four in the sort-only build), each with one
+link write, or two when it joins a waiting group, and the drain reads a pointer and a size. The PDK's macros have one port (fakeram) or one read and one write port
 (fakeregfile), so a macro would hold releases back, and releases must never wait. Each entry is written by
 a register of its own, so synthesis builds the arrays as registers and the memory limit does not apply to
 them.
@@ -622,12 +622,12 @@ them.
      - Estimate, register to register
      - Netlist, register to register
    * - ``make synth-bin_chain_full``
-     - 93,540
-     - 17,251
-     - 13,324
+     - 186,222
+     - 22,213
+     - 24,367
      - 4,479 (15,360 bits)
-     - 32
-     - 591
+     - 64
+     - -36
    * - ``make synth-bin_chain_sort``
      - 228,028
      - 34,706
@@ -635,6 +635,11 @@ them.
      - 9,555 (32,768 bits)
      - 203
      - 327
+
+The full build's row includes the waiting groups of the release order (see the bin manager document).
+Its netlist misses 400 MHz register to register by 36 ps before repair, on the writes of the groups'
+followers and of the next pointers, and the layout estimate meets it. The sort-only row was measured
+before the waiting groups were added and was not run again.
 
 The arrays' register area is their bit count times the area of the register cell that synthesis chose
 (``DFFHQNx1``, 0.2916 square micrometres). They are about 2% of the area of ``make synth-full`` and

@@ -295,6 +295,7 @@ module bhr_bin_chain
   always_comb begin
     logic   [NUM_CTX-1:0] empty;
     logic   [NUM_CTX-1:0] tail_fresh;
+    logic   [NUM_CTX-1:0] tail_seen;
     logic                 tail_kept;
     entry_t [  SLOTS-1:0] follow_head_now;
     count_t [  SLOTS-1:0] follow_size_now;
@@ -308,6 +309,7 @@ module bhr_bin_chain
     behind_valid = '0;
     behind_group = '0;
     tail_fresh = '0;
+    tail_seen = tail_group_valid;
     tail_kept = 1'b0;
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -327,15 +329,18 @@ module bhr_bin_chain
       follow_size_now[s] = follow_size[release_list_q[s]];
     end
 
-    // Follow the slots in order, so that a later slot sees the links of an earlier one
+    // Follow the slots in order, so that a later slot sees the links of an earlier one. The join and
+    // the follower leave out the drain's emptying of the chain to keep it off their paths. A chain
+    // that empties has had its groups picked, so none of them is open and a stale follower is
+    // never read.
     for (int s = 0; s < SLOTS; s++) begin
       logic [CTX_W-1:0] c;
       logic             at_end;
       c = release_ctx_q[s];
       at_end = 1'b0;
       if (release_valid_q[s]) begin
-        joined[s] = !empty[c] && record_open_q[s] && record_ctx_q[s] == c;
-        at_end = !joined[s] || (tail_group_valid_next[c] && tail_group_next[c] == release_list_q[s]);
+        joined[s] = record_open_q[s] && record_ctx_q[s] == c;
+        at_end = !joined[s] || (tail_seen[c] && tail_group_next[c] == release_list_q[s]);
         for (int r = 0; r < s; r++) begin
           if (behind_valid[r] && behind_group[r] == release_list_q[s]) begin
             follow_head_now[s] = release_head_q[r];
@@ -360,7 +365,7 @@ module bhr_bin_chain
               tail_kept = 1'b0;
             end
           end
-          if (!joined[s] && tail_group_valid_next[c] && tail_kept) begin
+          if (!joined[s] && tail_seen[c] && tail_kept) begin
             behind_valid[s] = 1'b1;
             behind_group[s] = tail_group_next[c];
           end
@@ -369,6 +374,7 @@ module bhr_bin_chain
           tail_group_valid_next[c] = 1'b1;
           tail_group_next[c] = release_list_q[s];
           tail_fresh[c] = 1'b1;
+          tail_seen[c] = 1'b1;
         end else begin
           carry_valid[s] = 1'b1;
           carry_head[s]  = follow_head_now[s];
