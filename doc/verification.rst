@@ -1286,7 +1286,8 @@ Sorting results
 ~~~~~~~~~~~~~~~
 
 These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the setting
-given above. It is the measurement. Sorting reads 7.8% more node lines than the arrival order (50,314 against
+given above, on the design before its drain grouped released packets by bin (see Grouped release order
+for the current figures). Sorting reads 7.8% more node lines than the arrival order (50,314 against
 46,688), so the target of a 30% cut is missed. The same rays grouped by the model's bin in windows of 1,024
 read 1.8% more (47,513), so the key of this setting allows no cut either. The three runs read the same 5,631
 distinct lines, 12.1% of the bypassed reads.
@@ -1509,6 +1510,41 @@ of the specification, whose release rule the design follows.
      - Flush releases of the few lists still open, as in the bypassed run (6 of 2.67 rays)
      - 58 flush releases of 6.34 rays on average, 1,059 packets against 1,029. The effect on the reads was
        not measured on its own.
+
+Grouped release order
+~~~~~~~~~~~~~~~~~~~~~
+
+The bin manager now drains the released packets of a context grouped by (bin, epoch), as its document
+describes under Release order. It is the measurement. Sorting reads 4.3% more node lines than the arrival
+order, so the target of a 30% cut is still missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, frame (``make perf``, ``perf_sort``, seed 1)
+     - Grouped release order
+     - Release order before
+   * - Sorted reads, cut
+     - 48,641, -4.3%
+     - 50,314, -7.8%
+   * - Bypassed reads
+     - 46,650
+     - 46,688
+   * - Presorted reads, cut
+     - 47,559, -1.9%
+     - 47,513, -1.8%
+   * - Bins of the sorted setting in every 256 results, sorted
+     - 15.6
+     - 20.0
+   * - Results after one of the same bin, sorted
+     - 8,548
+     - 7,024
+
+The sorted run now spreads its results over as few bins as the presorted run (15.2 in every 256) and the
+grouped replay (14.8). The bypassed and presorted runs follow the sorted run in the same simulation. In the
+bypassed run every ray goes to one list, so the order of its packets is the same as before, yet it read 38
+fewer lines. The cause was not examined. The replays of ``+perf_replay`` and the other hash masks were not
+run again.
 
 Other settings on the frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
