@@ -101,7 +101,7 @@ EQ_WALL_S ?= 3600
 PNR_SUMMARY := $(PYTHON) syn/pnr_summary.py
 
 pnr_home = $(abspath $(PNR_OUT)/$(1))
-pnr_flow = $(FLOW_MAKE) WORK_HOME=$(call pnr_home,$(1)) FLOW_VARIANT=$(1) \
+pnr_flow = $(FLOW_MAKE) -j1 WORK_HOME=$(call pnr_home,$(1)) FLOW_VARIANT=$(1) \
   DESIGN_NAME=$(call synth_top,$(1)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) \
   SYNTH_NETLIST_FILES=$(call pnr_home,$(1))/synth/$(call synth_top,$(1)).v
 
@@ -146,7 +146,9 @@ pnr-synth-%: $(SYNTH_OUT)/flow.env
 	  echo "pnr $*: synthesis failed, a constraint was not applied"; exit 1; fi
 	@grep -E '^Note: \[FLOW-04[0-2]\]' $(PNR_OUT)/$*/synth/synth.log | cut -c1-160 | sed 's/^/pnr $*: /'
 
-# The flow from the synthesized netlist to a routed GDS, in one call so that no stage is redone
+# The flow from the synthesized netlist to a routed GDS, in one call so that no stage is redone. The
+# flow runs one stage at a time: under the jobs of make pnr it looked for its own stage outputs before
+# they were written and stopped.
 pnr-layout-%:
 	@echo "pnr $*: layout on $(PNR_CORES) cores, log in $(PNR_OUT)/$*/flow.log"
 	@start=$$(date +%s); $(call pnr_flow,$*) $(PNR_FLOW_TARGET) > $(PNR_OUT)/$*/flow.log 2>&1 \
