@@ -1047,7 +1047,7 @@ of the 89 tests passed.
    * - Stack spills and refills of 64 rays on the deep tree (``full_spill``)
      - 448 and 448
    * - Box tester busy over 20,000 cycles, at least 824 rays open (``full_perf_box``)
-     - 85.1% (target 75%)
+     - 79.7% (target 75%), 85.1% before the bin manager grouped the released packets of a bin
    * - Release chains, Markov mean beside rays accepted and not yet written (``sort_age`` seed 1)
      - 0.1 beside 10.4 rays; the measurement includes rays in open lists
    * - Intake queue, Markov mean (``sort_age`` seed 1)
@@ -1847,8 +1847,11 @@ Box tester results
 
 These figures come from ``make test TESTS=full_perf_box`` (seed 1), over 20,003 cycles with at least 823 rays
 open, in a run made before the bin manager counted only the rays of open lists against its watermark. The
-same test on the current design gives 85.1% busy, lookup ready low on 25.8% and 23.2% of the cycles, hit
-rates of 74.2% and 73.0% and 9.14 and 9.32 busy MSHRs in banks 0 and 1.
+same test gave 85.1% busy before the bin manager grouped the released packets of a bin, with lookup ready
+low on 25.8% and 23.2% of the cycles, hit rates of 74.2% and 73.0% and 9.14 and 9.32 busy MSHRs in banks 0
+and 1. With the grouped release order it gives 79.7% busy (15,934 nodes in 20,004 cycles), lookup ready low
+on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.58 busy MSHRs. Why the
+grouped order lowers the figure was not examined.
 
 .. list-table::
    :header-rows: 1
