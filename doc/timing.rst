@@ -128,7 +128,7 @@ Whole builds
 ------------
 
 Both builds were synthesized on the RTL of commit ``2d37136`` with ``SYNTH_THREADS=4``, one after the other,
-on a machine shared with other work. Slacks are in ps at the slow corner. Area is in square micrometres and
+on a machine shared with other work, and not again on the present RTL (see Netlist simulation). Slacks are in ps at the slow corner. Area is in square micrometres and
 counts the macros. Registers are flops and do not count the macros.
 
 .. list-table::
@@ -414,16 +414,15 @@ same as in the run before, to the cell.
      - 431
      - 140, 0
 
-One unit run fails between registers. The netlist of ``make synth-sched`` misses the clock at 1,056 endpoints,
-all of them bits 51 to 56 of the slot state ``u_sched.state[*]`` of the 256 slots, from one start point, the
-refill's slot register ``u_sched.u_refill.hold_slot[5]``. The worst slack is -174 ps (to
-``u_sched.state[11][56]``). The path runs through the refill's slot write (``slot_write`` of
-``bhr_sched_refill``) to the update of every slot. Nets of high fan-out take over a third of it: an ``INVx1``
-that drives 26 pins (489 ps), and an ``INVx1`` that drives 37 with a ``BUFx24`` after it that drives 220
-(434 ps). A second run with 4 threads and one with 3 gave the same netlist figures. The layout estimate of the same
-run meets the clock between registers with 148 ps, and the full build's run has no failing endpoint, so the
-path may close in layout, but it counts as failing here. Every other failing endpoint of a unit run is a port
-path, timed with the top's budget as Constraints explains.
+The scheduler's row above was measured before its refill was changed. On that run the netlist missed the
+clock at 1,056 endpoints, bits 51 to 56 of the slot state ``u_sched.state[*]`` of the 256 slots, from the
+refill's slot register ``u_sched.u_refill.hold_slot[5]``, by up to 174 ps: the slot's remaining group count
+was read through a select of all 256 slots in the cycle of the write and then fanned out to every slot. The
+refill now reads that count a cycle earlier, beside its buffer read, and registers it. ``make synth-sched``
+on commit ``c40a1fc`` then gives 264,392 cells and 53,588 registers, and its netlist meets the clock between
+registers with 14 ps (the layout estimate with 52 ps). Its only failing endpoints are the four bits of
+``take``, the scheduler's feed-through, which a unit run times with the top's budget. Every other failing
+endpoint of a unit run is a port path, timed with the top's budget as Constraints explains.
 
 Paths that missed the clock
 ---------------------------
@@ -689,8 +688,8 @@ Settings
      - 10 ps
      - No hold repair follows detailed routing.
    * - ``NUM_CORES``
-     - 4 (``PNR_CORES``)
-     - Two layouts run at a time (``PNR_JOBS``).
+     - 4 (``PNR_CORES``), 2 in the runs below
+     - Two layouts run at a time (``PNR_JOBS``). The flow itself runs one stage at a time.
    * - ``ADDITIONAL_LEFS``
      - the platform's RAM macros, with a corrected abstract of ``fakeregfile_128x64``
      - The stock abstract cannot be routed within the M4 rules (see Macro abstract).
@@ -723,224 +722,260 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The layouts below were run with the settings above, two at a time on four cores each (three at a time for
-part of the later run), on a machine shared with other work. The rows of ``inst``, ``hit_full``, ``mem_sort``, ``ncache``, ``box``, ``tri``, ``bin_full``
-and ``sched`` were run on the RTL of commit ``2d37136``. The rows of ``ctx``, ``key``, ``setup``, ``hit_sort`` and ``mem_full`` come from an earlier
-run on the RTL of commit ``618e4f2``, before the corrected abstract, and were not run again. Cells are those of the routed netlist without fill cells,
-area is that of the cells and macros in square micrometres, and slacks are in ps. "Routed" is "all" when
-no signal net is left without wire. Each row was measured by the ``make`` target in its second column.
+The rows marked "final" were laid out on the RTL of commit ``e8a7e58``, which is the RTL of this release,
+with the constraints described under Unit budgets, two cores each (``PNR_CORES=2``), three or four layouts
+at a time on a machine that also ran the continuous integration. The time available ended before every
+unit had run again, so the other rows come from earlier runs, on the same RTL of their unit unless stated:
+
+- A: commit ``ca99745``, with the constraints of this release.
+- B: commits ``3cfeef9`` and ``39f7561``, with an earlier variant of the constraints in which the ports of
+  the top and ``rst_n`` were timed from the clock port, and the virtual clock launched only the inputs from
+  other units.
+- C: commit ``5c063a0``, with a variant in which the maximum delay of ``rst_n`` was timed from the clock
+  port.
+- D: commit ``dfe7604``, before the grouped release order of the bin manager and with the first variant of
+  the tree-timed constraints, whose feed-through limit lost the insertion delay. It is no figure of this
+  release's RTL.
+
+Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
+micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Target
+     - Run
      - Size
      - Cells after synthesis
      - Cells after layout
      - Area, utilization
      - WC setup WNS
+     - WC setup TNS
      - BC hold WNS
      - Router DRC violations
      - Routed
      - Equivalence
    * - Context manager, both builds
      - ``make pnr-ctx``
+     - B
      - full
-     - 41,833
-     - 63,588
-     - 7,727, 52%
-     - 81.0
-     - 6.3
+     - 42,831
+     - 65,704
+     - 7,979, 52%
+     - 45.6
+     - 0.0
+     - 6.8
      - 0
      - all
-     - passed (238 s)
+     - equivalent (34 s)
    * - Key generator, both builds
      - ``make pnr-key``
+     - final
      - full
-     - 59,860
-     - 96,880
-     - 13,267, 51%
-     - 3.7
-     - 3.6
+     - 45,345
+     - 76,377
+     - 10,755, 51%
+     - 93.3
+     - 0.0
+     - 4.3
      - 0
      - all
-     - passed (241 s)
+     - equivalent (43 s)
    * - Ray setup
      - ``make pnr-setup``
+     - B
      - full
      - 39,042
-     - 54,256
-     - 6,762, 48%
-     - 594.1
-     - 8.9
+     - 54,250
+     - 6,761, 48%
+     - 732.1
+     - 0.0
+     - 8.8
      - 0
      - all
-     - passed (271 s)
+     - equivalent (42 s)
    * - Instance transformer
      - ``make pnr-inst``
+     - B
      - full
      - 78,748
-     - 115,150
-     - 17,469, 47%
-     - 66.8
-     - 5.3
+     - 114,845
+     - 17,438, 47%
+     - 419.3
+     - 0.0
+     - 5.6
      - 0
      - all
-     - passed (79 s)
+     - equivalent (70 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
+     - final
      - full
      - 76,262
-     - 131,678
-     - 20,342, 50%
-     - 36.9
-     - 8.7
-     - 0
-     - all
-     - passed (78 s)
-   * - Hit unit, sort-only build
-     - ``make pnr-hit_sort``
-     - full
-     - 9,814
-     - 13,435
-     - 767, 5%
-     - 120.9
-     - 10.0
-     - 0
-     - all
-     - passed (31 s)
-   * - Memory port, full build
-     - ``make pnr-mem_full``
-     - full
-     - 2,973
-     - 5,774
-     - 590, 60%
-     - 132.2
-     - 10.1
-     - 0
-     - all
-     - passed (28 s)
-   * - Memory port, sort-only build
-     - ``make pnr-mem_sort``
-     - full
-     - 12,023
-     - 22,301
-     - 3,568, 51%
-     - 44.4
-     - 9.3
-     - 0
-     - all
-     - passed (45 s)
-   * - Node cache
-     - ``make pnr-ncache``
-     - full
-     - 111,605
-     - 194,644
-     - 37,890, 48%
-     - 19.1
+     - 121,654
+     - 19,440, 48%
+     - 81.8
+     - 0.0
      - 7.6
      - 0
      - all
-     - no answer, exit 2 (1,706 s)
+     - equivalent (68 s)
+   * - Hit unit, sort-only build
+     - ``make pnr-hit_sort``
+     - final
+     - full
+     - 9,824
+     - 13,484
+     - 768, 5%
+     - 68.0
+     - 0.0
+     - 7.8
+     - 0
+     - all
+     - equivalent (2 s)
+   * - Memory port, full build
+     - ``make pnr-mem_full``
+     - A
+     - full
+     - 2,973
+     - 5,112
+     - 546, 55%
+     - 131.9
+     - 0.0
+     - 9.6
+     - 0
+     - all
+     - equivalent (2 s)
+   * - Memory port, sort-only build
+     - ``make pnr-mem_sort``
+     - final
+     - full
+     - 12,023
+     - 19,401
+     - 3,300, 47%
+     - 25.3
+     - 0.0
+     - 8.6
+     - 0
+     - all
+     - equivalent (8 s)
+   * - Node cache
+     - ``make pnr-ncache``
+     - final
+     - full
+     - 111,605
+     - 175,910
+     - 36,323, 46%
+     - 296.4
+     - 0.0
+     - 8.4
+     - 0
+     - all
+     - equivalent (65 s)
    * - Box tester
      - ``make pnr-box``
+     - B
      - full
      - 178,100
-     - 236,392
-     - 33,814, 45%
-     - 155.6
-     - 4.6
+     - 235,639
+     - 33,736, 45%
+     - 575.4
+     - 0.0
+     - 5.1
      - 0
      - all
-     - passed (123 s)
+     - equivalent (288 s)
    * - Triangle tester
      - ``make pnr-tri``
+     - final
      - full
-     - 120,775
-     - 170,834
-     - 26,720, 46%
-     - -103.7
-     - 3.8
+     - 120,870
+     - 169,637
+     - 26,577, 46%
+     - 192.1
+     - 0.0
+     - 7.3
      - 0
      - all
-     - not decided, exit 2 (4 s)
+     - equivalent (118 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
+     - final
      - full
-     - 170,035
-     - 226,884
-     - 51,504, 44%
-     - -31.7
-     - 3.2
+     - 251,830
+     - 316,210
+     - 62,167, 43%
+     - 68.5
+     - 0.0
+     - 8.3
      - 0
      - all
-     - passed (238 s)
+     - equivalent (230 s)
+   * - Bin manager, sort-only build
+     - ``make pnr-bin_sort``
+     - D
+     - half store (``DEPTH=1024``)
+     - 320,516
+     - 394,503
+     - 70,427, 43%
+     - -210.5
+     - -4,243.9
+     - -14.0
+     - 0
+     - all
+     - not finished
    * - Traversal scheduler
      - ``make pnr-sched``
+     - final
      - full
-     - 265,135
-     - 426,285
-     - 67,638, 49%
-     - -67.0
-     - 4.5
+     - 265,295
+     - 398,779
+     - 64,936, 47%
+     - 51.4
+     - 0.0
+     - 6.7
      - 0
      - all
-     - not finished (see below)
+     - running when the time ended
 
-Every unit in the table completes the flow with every net routed and no DRC violation. Every unit
-meets hold at the fast corner, and all but ``tri``, ``bin_full`` and ``sched`` meet setup at the slow
-corner. The routed netlists of all but ``tri``, ``ncache`` and ``sched`` are proved equal to the RTL. The
-worst setup paths of the earlier run are feed-throughs in ``key`` (``ray_data`` to ``accept_epoch``, 3.7 ps), ``hit_sort`` (``source_valid`` to
-``source_ready``) and ``mem_full`` (``fill_ar_valid`` to ``fill_ar_ready``), an input of the ring pointers to
-the context's gap register in ``ctx`` (``ring_wptr`` to ``gap_q``) and a multiplier stage to an output in
-``setup``. The worst hold paths are between registers, most of them from a register to itself through its
-enable.
+Every row marked "final" routes every net with no DRC violation, meets setup at the slow corner and hold
+at the fast corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see
+below). The worst setup paths of the final runs are feed-throughs and paths from a register to an output,
+which now keep their budgets with the clock tree's insertion delay of 400 to 500 ps on both ends. In the
+earlier variants of the constraints, that delay was taken from the 950 ps of a register-to-output path
+(``tri`` missed by 103.7 ps, ``bin_full`` by 31.7 ps and ``sched`` by 67.0 ps), and then, with the
+ports timed from the tree, from the limit of every feed-through (``sched`` -441.2 ps, ``bin_full``
+-334.5 ps). Timed from the clock port, ``rst_n`` forced hold buffers for the whole insertion delay onto
+every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
+``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-``inst``, ``hit_full`` and ``mem_sort`` hold 8, 20 and 4 ``fakeregfile_128x64`` macros. In the earlier
-run, with the platform's abstract, the router left 1,126, 2,725 and 381 violations on M4 at the pins of these macros,
-about three quarters of them between a signal wire and ``VDD`` or ``VSS``. The flow's parasitic
-extraction then refused the shorts among them, so the figures after routing were missing. With the
-corrected abstract (see Macro abstract) each routes with no violation. Their layouts took 609 s, 1,054 s
-and 341 s, and those of ``ncache``, ``box`` and ``tri`` 545 s, 573 s and 445 s.
+The scheduler's proof was still running when the time available ended, so the scheduler does not pass. An
+earlier proof of its routed netlist (commit ``c40a1fc``, with the RTL's x values free) ended with no answer
+after 3,221 s, and a rerun with the reset named after 2,686 s. The checker found no partner for 1,602
+registers and named the refill's read-address register ``u_refill.u_ar.out_data`` and an adder chain
+driving ``ar_addr[10]``, which suggests that synthesis moved the spill-base add across that register. This
+was not examined further.
 
-``tri`` fails. It misses setup at the slow corner by 103.7 ps, 9,291 ps in all. Its worst paths run from
-the hit distance register (``u_hit_t.y``) through about 570 ps of logic, the register's own delay
-included, to ``result_data``, which the unit budget wants 950 ps after the clock edge, and the clock tree
-puts that register's clock 436 ps after the edge. The proof of its routed netlist ends with no answer
-(exit 2), because synthesis removed 4 of the 12 ``fakeregfile_32x46`` macros of the unit's queue
-(``u_queue``, columns 7 to 10) and the checker finds no partner for them in the netlist. Synthesis also
-reports 64 register bits with no reset taken as constants (FLOW-050). Whether these are why the four
-macros were removed was not examined.
+The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
+releases a cycle). At full size (439,908 cells after synthesis) its global placement was stopped by the
+machine running out of its 24 GB of memory while other layouts and proofs ran beside it. Its run on the
+present RTL (477,252 cells after synthesis, where the grouped release order adds the waiting groups) was
+still routing when the time available ended, so the only figures are those of row D, on older RTL. In that
+run, hold at the fast corner missed by 14.0 ps on the write-data pins of the store's ``fakeram7_256x256``
+macros, whose library asks 50 ps of hold, after routing took the 10 ps of ``HOLD_SLACK_MARGIN``.
 
-``bin_full`` fails setup at the slow corner by 31.7 ps, 4,489 ps in all. Its worst path runs from a read
-pointer of the chain's output queue (``u_chain.u_out.g_flops.read_ptr``) through about 480 ps, the
-register's own delay included, to ``pkt_data``, and the clock tree puts that register's clock 449 ps after the edge. Its 8
-``fakeregfile_128x64`` macros route with no violation. The layout took 601 s.
+Equivalence
+~~~~~~~~~~~
 
-``sched`` fails setup at the slow corner by 67.0 ps, 1,807 ps in all. Its worst path runs from the leaf
-stage's ``act`` register (``u_leaf.act``) through about 470 ps, the register's own delay included, to
-``trav_fault``, and the clock tree puts that register's clock 494 ps after the edge. Its 64
-``fakeregfile_128x64`` macros route with no violation. The layout took 1,119 s.
-
-The proof of ``ncache`` ended with no answer (exit 2) after 1,706 s, a first run of it having been stopped
-after 480 s. The checker found no relation between the registers of the netlist and of the RTL, and
-suggests naming the reset state, which the job file does not do. ``ncache`` therefore does not pass. The
-proof of ``sched`` had run 720 s of its 3,600 s limit (``EQ_WALL_S``) when the time for these runs ran out,
-and was stopped.
-
-In ``tri``, ``bin_full`` and ``sched`` the clock tree's insertion delay of 436 ps to 494 ps is taken from
-the 950 ps that the unit budget leaves an output after the clock edge.
-
-Units not laid out
-~~~~~~~~~~~~~~~~~~
-
-The sort-only build's bin manager (``bin_sort``, 434,849 cells) was not laid out, because the time
-available ended before it. The other units ran two or three at a time on a machine shared with other
-work, where a unit of 110,000 to 180,000 cells took 7 to 10 minutes of layout and ``sched`` 19 minutes. ``bin_sort``
-holds ``fakeregfile_128x64`` macros (see Arrays) and is laid out with the corrected abstract when it runs.
-No unit was laid out at a reduced size. Only the bin manager's harness takes size parameters
-(``<unit>_PNR_PARAMS`` in ``tools/synth.mk`` gives them to layout).
+Each proof compares the routed netlist with a reference that synthesis writes of the RTL, with the macros
+as boxes compared at their pins. Where the reference lists x values of the RTL, undriven nets or case
+directives (``x``, ``undriven``, ``full_case``, ``parallel_case``), the RTL's x values are taken as don't
+care: the netlist must agree with some value of each x, because synthesis was free to choose it. Elsewhere
+they are free, and the netlist must agree whatever an x holds. The RAM wrapper's models write x to their
+read data in every cycle that does not follow a read, so every unit with RAMs gets the don't-care claim,
+which is weaker. With the x values free, the node cache's proof ended with no answer (exit 2) after
+1,706 s, and again after 3,376 s with the reset named.
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
@@ -992,13 +1027,17 @@ closest hit with the reference model. ``tools/README.rst`` gives the commands.
      - 18 s
 
 The runs used the netlists of ``make synth-full`` and ``make synth-sort`` on commit ``2d37136`` with seed 1.
-The times are wall time on a shared machine under a load of 30 to 50, each run beside a synthesis run.
+The times are wall time on a shared machine under a load of 30 to 50, each run beside a synthesis run. The
+RTL has changed since in the scheduler's refill, the triangle tester's input queue, the key generator's
+first stage and the bin manager's release order, and neither the whole builds' synthesis nor these
+netlist runs were repeated on it.
 
 What was not run
 ----------------
 
-- Layout of either build, and of the units listed under Units not laid out. No unit was laid out at a
-  reduced size.
+- Layout of either build, layout of the sort-only bin manager on the present RTL and at full size, and the
+  final layout runs of the units whose rows are marked A to D.
+- Synthesis of the whole builds and their netlist simulation on the present RTL.
 - Equivalence of the synthesized netlists of the whole builds with their RTL.
 - Netlist simulation with timing (SDF), and of more than one short test per build.
 - Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.

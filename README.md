@@ -34,7 +34,9 @@ the full build (0) or the sort-only build (1).
   range.
 - A ray store of 1,024 rays (2,048 sort-only) in two banks with 64 bins (128 sort-only). Lists release by
   age, abort, threshold, context conflict, high watermark over the rays of open lists (oldest first, from a
-  queue of lists in opening order), flush and commit, and never wait for downstream space.
+  queue of lists in opening order), flush and commit, and never wait for downstream space. Released
+  packets of one bin wait together in their context's chain, so they leave one after another, and no
+  packet is passed by more than twice the store's size in rays.
 - 256 traversal slots with per-context quotas, a free-slot queue, split box and leaf ready queues kept as
   queues of slot numbers in RAM, and an 8-entry short stack per slot that spills and refills four entries at
   a time.
@@ -79,73 +81,61 @@ register header for software is `include/bhr_regs.h`.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 85.1% | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays | at least 30% | -10.6% (sorting reads more); the key alone, presorted outside the design: -8.6% | `make perf` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% | `make test TESTS=full_perf_box` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame | at least 30% | -4.3% (sorting reads more); the same rays presorted by the model's bin: -1.9% | `make perf` |
+| The same, whole-frame thumbnail of 64 x 64 pixels, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% | `make perf PERF_WORKLOAD=thumbnail` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
-| Age overshoot with another context aborted, full build | at most 40 cycles | at most 22 cycles | `make test TESTS=full_abort_age` |
+| Age overshoot with another context aborted, full build | at most 40 cycles | at most 23 cycles | `make test TESTS=full_abort_age` |
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.5%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 55 rows: 48 killed, 6 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 9 of 14; 3 miss setup, 1 proof without an answer, 1 not laid out | `make pnr-<unit>` |
+| Mutants | survivors proved equivalent, at most two waived | 71 rows: 63 killed, 7 proved equivalent, 1 waived, no survivor | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 12 of 14, 5 of them from earlier runs (see below); the scheduler's proof unfinished, the sort-only bin manager not laid out on the present RTL | `make pnr-<unit>` |
 
-Both builds synthesize at full size at the slow ASAP7 corner (`make synth-full`, `make synth-sort`, figures
-in `doc/timing.rst`). The full build has 1,055,307 cells, 196,838 registers and 221 macros in 224,755 um2, the
-sort-only build 495,097 cells, 69,209 registers and 45 macros in 115,757 um2. Both meet 400 MHz by every
-figure of synthesis, with little to spare: the written netlists with 6 ps and 96 ps, synthesis's own layout
-estimate with 41 ps and 1 ps. The traversal scheduler's own run misses the clock between registers on its
-written netlist by 174 ps (`make synth-sched`, see Known issues). The netlists of both builds pass one short
-top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`).
+The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
+whole builds on earlier RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
+build then had 1,055,307 cells, 196,838 registers and 221 macros in 224,755 um2, the sort-only build
+495,097 cells, 69,209 registers and 45 macros in 115,757 um2, and both met 400 MHz by every figure of
+synthesis with 1 to 96 ps to spare. Those netlists passed one short top-level test each and left reset with
+every control output known (`make gls`, `make gls-reset`). Neither step was repeated on the present RTL.
 
-`make pnr` lays out each unit on its own, with the unit budgets on its ports, and proves each routed netlist
-equal to its RTL. Nine of the fourteen units pass: the context manager, the key generator, the ray setup,
-the instance transformer, the box tester, and both builds' hit unit and memory port. Five of these were laid
-out on older RTL and not again (see Known issues). The node cache routes clean and meets timing, but its
-proof ends with no answer. The triangle tester, the full build's bin manager and the scheduler route clean
-but miss setup at the slow corner, and the sort-only bin manager was not laid out (`doc/timing.rst`,
-Layout). The layout reads a corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes
-lie too close to its pins for the router.
+`make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
+tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints, the key
+generator, both hit units, the sort-only memory port, the node cache, the triangle tester and
+the full build's bin manager pass. The context manager, the ray setup, the instance transformer and the box
+tester pass in earlier runs on the same unit RTL with an earlier variant of the constraints, and the full
+build's memory port in an earlier run with the present ones. The scheduler routes clean and meets setup and
+hold with 51.4 ps and 6.7 ps, but its proof had not ended when the time available ran out. The sort-only
+bin manager is laid out at half its store, because its full size ran out of the machine's memory in
+placement, and its run on the present RTL had not finished (`doc/timing.rst`, Layout). The layout reads a
+corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins
+for the router.
+
+Release 1.0 is not declared: the scheduler's proof, the sort-only bin manager's layout and the netlist
+checks of both builds on the present RTL are outstanding.
 
 ## Known issues
 
-- Sorting does not reach its target. With the driver's setting for bounce rays, a key of direction alone
-  (octant, face and face coordinates), sorting reads 10.6% more node lines than bypass on the team scene's
-  bounce rays, and the same rays presorted by the key outside the design read 8.6% more. The shader's tile
-  order already starts consecutive warps at the same hit points, while a bin of the direction key gathers
-  rays from a whole tile row, whose paths part below the top of the tree. Coarser keys allow a cut of 5% to
-  8% when presorted, which the design loses because it releases lists in the order in which they fill, so
-  the packets in traversal at one time come from different bins (`doc/verification.rst`, Performance).
+- Sorting does not reach its target. On the centre 64 x 64 pixels of a 1,920 x 1,080 frame of the team
+  scene, with the driver's setting for bounce rays (hash mask 0x1FF000: octant, face, u and v, threshold
+  16), sorting reads 4.3% more node lines than bypass, and the same rays presorted by the model's bin in
+  windows of 1,024 read 1.9% more (`make perf`). The fold of that mask mixes about five octants in a bin,
+  so the key of this setting allows no cut even presorted. Other masks allow up to 15% when presorted, and
+  none reaches 30% (`doc/verification.rst`, Performance). The whole-frame thumbnail of 64 x 64 pixels gave
+  -10.6% and -8.6% before the grouped release order and was not measured again.
+- The grouped release order lowered the box tester's busy figure from 85.1% to 79.7%
+  (`make test TESTS=full_perf_box`, target 75%). Why was not examined.
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
-- Timing at 400 MHz is met with little margin. The full build's written netlist has 6 ps to spare, between
-  two registers of the box tester's slab stage (`u_lo.s1_sub` to `u_hi.s2_shift[3]`, `make synth-full`), and
-  synthesis's layout estimate of the sort-only build has 1 ps, from the registered reset `rst_n_q` to
-  `ray_ready` (`make synth-sort`). Runs of nearly equal RTL moved the figures by up to 100 ps, and neither
-  build has been laid out (`doc/timing.rst`).
-- The traversal scheduler's own synthesis run fails between registers on its written netlist
-  (`make synth-sched`): 1,056 endpoints, worst slack -174 ps, from the refill's slot register
-  `u_sched.u_refill.hold_slot[5]` to bits 51 to 56 of the slot state `u_sched.state[*]` of every slot (worst
-  at `u_sched.state[11][56]`), through nets of fan-out 26 and 220. Runs with 3 and 4 threads give the same
-  figures. The layout estimate of the same run meets the clock between registers with 148 ps, and the full
-  build's run has no failing endpoint (`doc/timing.rst`, Units).
-- The random-initial-state tests leave the top level's reset register unknown instead of random. A random 1
-  there lets the units take one step from random state in the first cycle of a reset, and their bound
-  checkers report that step, while the ports are held off by `rst_n`.
 - A ray's time in traversal has a bound only beside the node cache's answer time, for which no bound is
   specified. The scheduler bounds every wait of its own (`doc/sched.rst`, Progress bounds).
 - The 16-ulp widening of slab distances on an axis with a subnormal reciprocal rests on the reciprocal's
   error bound. No vector was found in which the 4-ulp widening culls a child that float64 hits.
-- Layout passes for nine of the fourteen units (`make pnr-<unit>`), five of them in an earlier run on older
-  RTL that was not repeated. The triangle tester, the full build's bin manager and the scheduler miss setup
-  at the slow corner by 103.7, 31.7 and 67.0 ps, each on a path from a register to a unit output, whose
-  clock arrives 436 to 494 ps late through the clock tree. The proof of the triangle tester ends with no
-  answer, because synthesis removed 4 of its 12 `fakeregfile_32x46` macros. The node cache's proof also ends
-  with no answer, and the sort-only bin manager was not laid out. Neither build has a layout.
 - The layout replaces the platform's abstract of `fakeregfile_128x64`, whose M4 power stripes start
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
@@ -158,4 +148,24 @@ lie too close to its pins for the router.
   eight-core time was measured. Later commits run the mutants beside coverage at the same priority,
   because a proof started at the lower priority ran out of its wall-clock limit, and prove `m045` with the
   Yosys equivalence passes alone. A mutant stops at its first failing run, so the other listed seeds of a
-  killed mutant are not run.
+  killed mutant are not run. The largest coverage model, the full build's top-level testbench, takes about
+  37 minutes of one core to compile at -O1 (about 28% less at -O0), so coverage alone needs about 50
+  minutes of two cores. On four cores of a machine that also ran layouts, a clean clone of commit
+  `e8a7e58` ran the whole script in 3,626 s: first stage 848 s (40 lint and elab targets, 216 test runs),
+  `make formal` 206 s (29 proofs), and `make mutants` 757 s beside `make coverage` (71 mutants settled). Its
+  coverage stage failed, because four model builds hit a full disk, and `make coverage COVERAGE_ENFORCE=1`
+  was then run again alone in that clone and passed (86 runs, every check).
+- The scheduler's routed netlist was not proved equal to its RTL. Its proof was still running when the time
+  available ended, and an earlier proof of it, with the RTL's x values free, ended with no answer after
+  3,221 s, naming the refill's read-address register, whose add synthesis seems to have moved.
+- The sort-only bin manager has no layout on the present RTL. At full size it ran out of the machine's
+  memory in placement, and the run at half its store on the present RTL had not finished. An earlier run at
+  half size, on RTL before the grouped release order and with a constraint variant that cut every
+  feed-through's limit, missed hold at the fast corner by 14.0 ps on the store macros' write-data pins.
+- The synthesis of the whole builds and the netlist simulation of both builds (`make synth-full`,
+  `make synth-sort`, `make gls`, `make gls-reset`) were not repeated on the present RTL.
+- The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
+  100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
+  unknown select, held by pipeline registers without reset, can match none. This was read from the code,
+  and the times of the reports were not checked. The test runner does not count such warnings, so a real
+  violation would pass unseen.
