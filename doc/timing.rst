@@ -88,15 +88,25 @@ input that is also a port of the top (the ray intake of the key generator, the A
 manager, the readies and the verdict port of the hit unit and the AXI inputs of the memory port) keeps the
 top's arrival of 1,500 ps, and ``SDC_TOP_INPUTS`` lists these ports for each harness. ``rst_n`` keeps its
 arrival of 500 ps, so a path from the reset to a unit output has 400 ps. The minimum delays are 50 ps on
-every port. In layout, every port that meets another unit is timed from the clock's arrival at a register of
-the unit (``-reference_pin``), for its minimum and maximum delays alike, because the register at the other
-end of the port sits on the same clock tree and receives its clock after about the same insertion delay.
-Timed from the clock port, a path from a register to a unit output would pay the whole insertion delay out
-of its 950 ps, a path from a unit input to a register would gain it, and every input would need hold
-buffers for the whole tree. The reference is one register's clock pin, so the skew between that register
-and the others is charged to the 50 ps of uncertainty. Inputs that are ports of the top and ``rst_n``
-count from the clock port. Synthesis for layout reads the same settings, while ``make synth-<unit>`` times every unit with
-the top's budget.
+every port.
+
+In layout, every port of a unit is timed from the clock's arrival at a register of the unit
+(``-reference_pin``), for its minimum and maximum delays alike, ports of the top and ``rst_n`` included. The
+register at the other end of a port, in another unit, in the shader core that shares the clock or, for the
+reset, the top's reset register, sits on the same balanced clock tree and receives its clock after about the
+same insertion delay. Timed from the clock port, a path from a register to an output would pay the whole
+insertion delay (up to about 500 ps) out of its 950 ps, a path from an input to a register would gain it,
+and every input would need hold buffers for the whole tree. The reference is one register's clock pin, so
+the skew between that register and the others is charged to the 50 ps of uncertainty.
+
+The timer adds the reference pin's clock arrival to an input's arrival but not to the limit of
+``set_max_delay``, so a feed-through timed from the tree would lose the insertion delay from its budget. In
+layout the feed-throughs are therefore timed for setup from a virtual clock of the same period without a
+tree (``clk_ports``), which carries the same maximum port delays and no minimum delays. Paths between
+``clk`` and ``clk_ports`` are false paths, and so are the feed-throughs that ``clk`` launches, so each
+feed-through is timed once against its limit and its hold is checked on the tree-timed ports. Synthesis
+for layout reads the same budgets on ideal clocks, where both references are the same edge, while
+``make synth-<unit>`` times every unit with the top's budget.
 
 The traversal scheduler registers every input before it reaches slot state, a queue or an address adder,
 and drives every output from a register through at most a few gates. Its inputs therefore need only arrive
