@@ -68,14 +68,7 @@ if {$unit_budgets} {
   set clock_pins [all_registers -clock_pins]
   set from_tree [expr {[info exists ::env(SDC_FROM_TREE)] && $::env(SDC_FROM_TREE) eq "1"
     && [llength $clock_pins] > 0}]
-  if {!$from_tree} {
-    if {[llength $unit_inputs] > 0} {
-      set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
-    }
-    if {[llength $top_inputs] > 0} {
-      set_max_delay -from $top_inputs -to [all_outputs] $top_feed_limit
-    }
-  } else {
+  if {$from_tree} {
     set tree_pin [lindex $clock_pins 0]
     set_output_delay -max $unit_output_max -clock clk -reference_pin $tree_pin [all_outputs]
     set_output_delay -min $io_min -clock clk -reference_pin $tree_pin [all_outputs]
@@ -112,12 +105,14 @@ if {$unit_budgets} {
       set_false_path -from [get_clocks clk] -to [get_clocks clk_ports]
       set_false_path -from [get_clocks clk_ports] -to [get_clocks clk]
       set_false_path -setup -from [get_clocks clk] -through $data_inputs -to [all_outputs]
-      if {[llength $unit_inputs] > 0} {
-        set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
-      }
-      if {[llength $top_inputs] > 0} {
-        set_max_delay -from $top_inputs -to [all_outputs] $top_feed_limit
-      }
     }
+  }
+
+  # Each feed-through's limit, which applies to the launch of clk_ports where it exists
+  if {[llength $unit_inputs] > 0} {
+    set_max_delay -from $unit_inputs -to [all_outputs] $feed_limit
+  }
+  if {[llength $top_inputs] > 0} {
+    set_max_delay -from $top_inputs -to [all_outputs] $top_feed_limit
   }
 }
