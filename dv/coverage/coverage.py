@@ -173,10 +173,12 @@ def plan(options):
 
 
 def settings(options):
-    """Compile at -O1, and a file with a function too long for that at -O0, with the plain header
-    because the precompiled one is built at -O1."""
+    """Compile the evaluation at -O1, and a file with a function too long for that at -O0, with the
+    plain header because the precompiled one is built at -O1. The code run once at the start, which
+    registers every coverage point, compiles at -O0, because at the default -Os it took most of the
+    compile time of the largest models and optimizing it saves no run time."""
     folder = Path(options.folder)
-    lines = ["OPT_FAST = -O1"]
+    lines = ["OPT_FAST = -O1", "OPT_SLOW = -O0"]
     for source in sorted(folder.glob("*.cpp")):
         if source.stat().st_size < 4_000_000:
             continue
