@@ -1057,6 +1057,8 @@ package bhr_model_pkg;
     int unsigned triangles;
     int unsigned instances;
     int unsigned unsupported;
+    logic lines[line_ptr_t];
+    int unsigned stack_bound;
 
     function hit_t expected(logic epoch);
       hit_t hit;
@@ -1163,6 +1165,7 @@ package bhr_model_pkg;
     line_ptr_t ptr;
     int frame;
     fp32_t path_entry;
+    int unsigned depth;
   } model_visit_t;
 
   typedef struct {
@@ -1280,17 +1283,24 @@ package bhr_model_pkg;
       world.tmin  = ray.tmin;
       world.dir   = ray.dir;
       world.org   = ray.org;
-      work.push_back('{ptr: tlas_root, frame: 0, path_entry: FP_NEG_INF});
+      res.stack_bound = 0;
+      work.push_back('{ptr: tlas_root, frame: 0, path_entry: FP_NEG_INF, depth: 0});
 
+      // Record every line the ray may read. The stack bound counts every hit child of every box
+      // above a node, one more than the pushes of each, and one entry per instance entered, so the
+      // design's stack never holds more than stack_bound entries.
       while (work.size() > 0) begin
         visit = work.pop_back();
         node  = box_node_t'(mem.read_ptr(visit.ptr));
+        res.lines[visit.ptr] = 1'b1;
         res.nodes++;
         hits = box_test(node, frames[visit.frame].box_ray, ray.tmax);
+        if (visit.depth + hits.count > res.stack_bound) res.stack_bound = visit.depth + hits.count;
         for (int h = 0; h < hits.count; h++) begin
           child = hits.child[h];
           next.frame = visit.frame;
           next.path_entry = sf_max(visit.path_entry, hits.entry[h]);
+          next.depth = visit.depth + hits.count;
           case (child.kind)
             CHILD_BOX: begin
               next.ptr = child.ptr;
@@ -1299,6 +1309,7 @@ package bhr_model_pkg;
             CHILD_TRI: begin
               for (int r = 0; r <= int'(child.count_m1); r++) begin
                 tri_rec = tri_rec_t'(mem.read_ptr(child.ptr + line_ptr_t'(r)));
+                res.lines[child.ptr+line_ptr_t'(r)] = 1'b1;
                 res.triangles++;
                 tri_res = tri_test(tri_rec, frames[visit.frame].tri_ray, ray.tmax);
                 if (tri_res.hit) triangle_hit(res, tri_res, next.path_entry);
@@ -1311,6 +1322,7 @@ package bhr_model_pkg;
               end
               for (int r = 0; r <= int'(child.count_m1); r++) begin
                 inst = inst_rec_t'(mem.read_ptr(child.ptr + line_ptr_t'(r)));
+                res.lines[child.ptr+line_ptr_t'(r)] = 1'b1;
                 res.instances++;
                 if (!inst_transform(inst, world, inst_org, inst_dir)) continue;
                 ray_setup(inst_org, inst_dir, ray.tmin, ray.flags, inst.inst_id, inst.flags,
@@ -1318,7 +1330,7 @@ package bhr_model_pkg;
                 frames.push_back(inst_space);
                 frame_inst.push_back(inst.inst_id);
                 work.push_back('{ptr: inst.blas_root, frame: frames.size() - 1,
-                               path_entry: next.path_entry});
+                               path_entry: next.path_entry, depth: next.depth + 1});
               end
             end
             CHILD_PROC: begin
