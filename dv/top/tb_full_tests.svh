@@ -556,7 +556,7 @@
         abort_to[victim].push_back(NEVER);
         repeat ($urandom_range(40, 0)) @(posedge clk);
       end
-      reset_cycles = $urandom_range(24, 2);
+      reset_cycles = (round == 0) ? RESET_MIN_CYCLES : $urandom_range(24, RESET_MIN_CYCLES);
       note($sformatf(
            "reset %0d of %0d cycles with %0d rays open, %0d verdicts pending, %0d AXI transactions outstanding, %s",
            round + 1,

@@ -550,6 +550,7 @@
   task automatic sort_reset(int rounds = 3);
     logic [31:0] data;
     logic slverr;
+    int reset_cycles;
     reset_block();
     wait_init();
     for (int round = 0; round <= rounds; round++) begin
@@ -564,9 +565,11 @@
       // reset with traffic open: a ray, an APB read, hit_ready, a stray verdict, the AXI readies
       // and a stray write response all wait through it
       stop_consumers();
+      reset_cycles = (round == 0) ? RESET_MIN_CYCLES : $urandom_range(24, RESET_MIN_CYCLES);
       note($sformatf(
-           "reset %0d with %0d rays open, %0d AXI transactions outstanding",
+           "reset %0d of %0d cycles with %0d rays open, %0d AXI transactions outstanding",
            round + 1,
+           reset_cycles,
            live.size(),
            u_mem.outstanding()
            ));
@@ -584,7 +587,7 @@
       u_ray.queue_ray(u_ray.invalid_ray(u_ray.key_ray(u_ray.random_key(), 0), 1));
       @(posedge clk iff ray_valid);
       fork
-        reset_block(20);
+        reset_block(reset_cycles);
         begin
           // an invalid ray, so that its context is idle again before the ring is set up
           repeat (3) @(posedge clk);

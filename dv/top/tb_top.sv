@@ -15,6 +15,7 @@ module tb_top;
   localparam int INIT_LIMIT = SORT ? 2100 : 1100;
   localparam int AGE_SLACK = 40;
   localparam int COMMIT_FIRST_RAY_LIMIT = 8;
+  localparam int RESET_MIN_CYCLES = 10;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
   localparam int NUM_SHADOW = 17;
   localparam addr_t RING_AREA = 40'h20_0000_0000;
@@ -304,6 +305,7 @@ module tb_top;
   longint reset_release = 0;
   longint init_cycle = 0;
   int resets = 0;
+  int reset_length = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -334,6 +336,17 @@ module tb_top;
         fail("AXI valid in reset or initialization");
       if (m_axi_rready || m_axi_bready) fail("AXI rready or bready in reset or initialization");
     end
+    // Count every reset against the specification's minimum length
+    if (!rst_n) begin
+      reset_length <= reset_length + 1;
+    end else begin
+      if ((reset_length != 0) && (reset_length < RESET_MIN_CYCLES)) begin
+        fail($sformatf("rst_n held low for %0d cycles, the minimum is %0d", reset_length,
+                       RESET_MIN_CYCLES));
+      end
+      reset_length <= 0;
+    end
+
     // Every transfer control and pslverr must be known in each cycle after a reset ends. A netlist
     // started from unknown values shows here whether its reset reaches every output.
     if (rst_n && $isunknown(
