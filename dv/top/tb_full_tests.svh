@@ -333,9 +333,11 @@
   task automatic full_errors();
     logic [31:0] info;
     longint faults_before;
+    int errors_before;
     full_start("scene");
     random_backpressure();
     fault_allowed = 1'b1;
+    errors_before = u_mem.injected.size();
     u_apb.write(REG_IRQ_ENABLE, 32'h0f0);
 
     // context 1 reads its root from an address that answers DECERR, context 2 from one that
@@ -354,6 +356,7 @@
     queue_scene(0, 300, 0, 4'b0110);
     wait_sent();
     drain("full_errors root");
+    check_fill_victims(errors_before);
     check_root_fault(1, BAD_ROOT, AXI_DECERR);
     check_root_fault(2, BAD_ROOT_SLVERR, AXI_SLVERR);
     if (!irq) fail("irq low with the fault records of contexts 1 and 2 set");
@@ -370,11 +373,13 @@
 
     // random errors on line reads, refills and spills
     faults_before = status_count[ST_FAULT];
+    errors_before = u_mem.injected.size();
     u_mem.read_error_permille  = 8;
     u_mem.write_error_permille = 40;
     queue_scene();
     wait_sent();
     drain("full_errors random");
+    check_fill_victims(errors_before);
     u_mem.read_error_permille  = 0;
     u_mem.write_error_permille = 0;
 

@@ -603,6 +603,8 @@ module tb_top;
   logic tag_cancelled[logic [TAG_W-1:0]];
   logic tag_returned[logic [TAG_W-1:0]];
   logic bank_faults[int];
+  int fill_error_victims[int];
+  logic stack_error_claimed[int];
   longint stall_by_ctx[NUM_CTX];
   longint cand_cycle[logic [TAG_W-1:0]];
   longint abort_watch[logic [TAG_W-1:0]];
@@ -676,6 +678,89 @@ module tb_top;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A FAULT of the full build must have a cause that the ray can meet. A failed line read ends
+  // only rays whose traversal may read that line, and only while they are in the block. A spill or
+  // refill error ends at most one ray, which must be able to fill its stack, and the ports do not
+  // show its slot, so each such FAULT takes one error of its own from the time the ray was open.
+  // Results come in the order of their end, so taking the earliest free error is a matching
+  // whenever one exists.
+  function automatic logic fault_explained(logic [TAG_W-1:0] tag, track_t entry, longint when,
+                                           output string why);
+    bhr_model_result model;
+    axi_error_t error;
+    logic fill;
+    int id;
+    why = "";
+    if (!fault_allowed && !overflow_allowed) return 1'b0;
+    model = model_of(tag);
+
+    // match failed line reads of the ray's own lines
+    fill = 1'b0;
+    if (fault_allowed && fault_ctx_mask[entry.ray.ctx]) begin
+      foreach (u_mem.injected[i]) begin
+        error = u_mem.injected[i];
+        id = int'(error.id);
+        if (error.on_write || (id >= NUM_MSHR)) continue;
+        if ((error.cycle < entry.accept_cycle) || (error.cycle > when)) continue;
+        if (!model.lines.exists(line_ptr_t'(error.addr >> LINE_OFFSET_W))) continue;
+        fill_error_victims[i]++;
+        fill = 1'b1;
+      end
+    end
+    if (fill) return 1'b1;
+
+    // take a spill or refill error
+    if (model.stack_bound <= STACK_DEPTH) begin
+      why = $sformatf(
+          "no failed read of its %0d lines while it was open, and its stack holds at most %0d entries",
+          model.lines.size(),
+          model.stack_bound
+      );
+      return 1'b0;
+    end
+    if (overflow_allowed) return 1'b1;
+    if (fault_allowed && fault_ctx_mask[entry.ray.ctx]) begin
+      foreach (u_mem.injected[i]) begin
+        error = u_mem.injected[i];
+        id = int'(error.id);
+        if (stack_error_claimed.exists(i)) continue;
+        if ((error.cycle < entry.accept_cycle) || (error.cycle > when)) continue;
+        if (error.on_write ? ((id < AXI_WID_SPILL_BASE) ||
+                              (id >= AXI_WID_SPILL_BASE + NUM_SPILL_IDS)) :
+            ((id < AXI_RID_REFILL_BASE) || (id >= AXI_RID_REFILL_BASE + NUM_REFILL_IDS))) begin
+          continue;
+        end
+        stack_error_claimed[i] = 1'b1;
+        return 1'b1;
+      end
+    end
+    why = "no failed read of its lines and no spill or refill error left for it while it was open";
+    return 1'b0;
+  endfunction
+
+  // Every failed line read since index first must have ended at least one ray that may read it
+  function automatic void check_fill_victims(int first);
+    int fills;
+    fills = 0;
+    for (int i = first; i < u_mem.injected.size(); i++) begin
+      if (u_mem.injected[i].on_write || (int'(u_mem.injected[i].id) >= NUM_MSHR)) continue;
+      fills++;
+      if (!fill_error_victims.exists(i)) begin
+        fail($sformatf(
+             "line read of %h failed with %s at cycle %0d and no ray that may read it returned FAULT",
+             u_mem.injected[i].addr,
+             u_mem.injected[i].resp.name(),
+             u_mem.injected[i].cycle
+             ));
+      end
+    end
+    note($sformatf(
+         "%0d failed line reads since error %0d, each checked for a FAULT of a ray that may read it",
+         fills,
+         first
+         ));
   endfunction
 
   function automatic void finish_ray(logic [TAG_W-1:0] tag);
@@ -764,12 +849,9 @@ module tb_top;
               AXI_WID_PACKET_BASE + int'(entry.ray.ctx),
               AXI_WID_PACKET_BASE + int'(entry.ray.ctx)
           );
-        end else begin
-          allowed = entry.valid_ray &&
-              ((fault_allowed && fault_ctx_mask[entry.ray.ctx] &&
-                error_between(entry.accept_cycle, when, 0, (1 << AXI_ID_W) - 1)) ||
-               overflow_allowed ||
-               bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq));
+        end else if (entry.valid_ray) begin
+          allowed = fault_explained(hit.tag, entry, when, why) ||
+              bank_faults.exists(int'(entry.ray.ctx) * 65536 + entry.seq);
         end
       end
       ST_HIT, ST_MISS: begin
