@@ -694,7 +694,15 @@ its bin under the bank of its (context, epoch). The testbench then checks:
 - HIT and MISS match the model (``allows``) bit for bit, every candidate is one that the ray can present
   (``allows_candidate``), and every ray aimed at a shared edge or vertex that float64 hits returns HIT;
 - FAULT only after an injected error (sort-only: only for a ray written into an entry after an error on its
-  context's writes, and always for a ray of an entry whose write failed);
+  context's writes, and always for a ray of an entry whose write failed). In the full build the model records
+  every line that a ray's traversal may read (every box it hits against [``tmin``, ``tmax``], with its
+  triangle and instance records) and a bound on its stack depth (every hit child of every box on the path,
+  and one entry per instance entered). A FAULT is accepted for a failed line read (IDs 0 to 31) of one of
+  the ray's lines, logged while the ray was open. Otherwise the ray's stack bound must exceed eight entries,
+  and the ray takes one spill or refill error of its own from that time, or the spill area is empty. Each
+  error goes to at most one ray, and the earliest free error is taken as results arrive, which finds an
+  assignment whenever one exists. ``full_errors`` also checks that every failed line read ended at least
+  one ray that may read the line;
 - sort-only: every ring entry write has the burst length of its count, full strobes, the address of its
   sequence number, a header that names the context, the epoch and the model's bin of every ray, reserved
   bytes zero, and only rays of that context and epoch, unchanged in every bit. The rays are the next rays of
@@ -718,8 +726,10 @@ The port rules are checked every cycle: while ``rst_n`` is low (from the second 
 first that a synchronous reset acts on) and until ``ray_ready`` first rises, ``ray_ready``,
 ``verdict_ready``, ``pready``, ``hit_valid``, ``cand_valid``, ``irq``, every AXI valid and ``rready`` and
 ``bready`` are low, and initialization ends within 1,100 (full) or 2,100 (sort-only) cycles. In the
-sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low. The testbench also checks its
-own side: ``ray_data`` and ``verdict_data`` hold no unknown bit while their valid is high.
+sort-only build ``cand_valid``, ``verdict_ready`` and ``arvalid`` stay low. A reset that holds ``rst_n`` low
+for fewer than 10 cycles fails the run, because the interface specification (Reset and initialization)
+requires at least 10. The testbench also checks its own side: ``ray_data`` and ``verdict_data`` hold no
+unknown bit while their valid is high.
 
 The cycle watchdog ends a run when no transfer happens on any port for 30,000 cycles while rays are open,
 when initialization does not end, or at 3,000,000 cycles (``+max_cycles``).
@@ -804,9 +814,10 @@ Tests
        may not move back or pass RING_WPTR; the ring drains when RING_RPTR moves
      - Ring full and drain
    * - ``sort_reset``
-     - Three resets in mid-traffic; a ray, an APB read and ``hit_ready`` held through reset are taken in the
-       first cycle of ``ray_ready``; a stray verdict, the AXI readies and a stray write response are held
-       through reset and are never taken; register reset values
+     - Three resets of 10 to 24 cycles in mid-traffic, the first of exactly 10; a ray, an APB read and
+       ``hit_ready`` held through reset are taken in the first cycle of ``ray_ready``; a stray verdict, the
+       AXI readies and a stray write response are held through reset and are never taken; register reset
+       values
      - Reset alone, in mid-traffic, and an access on every input port in the first cycle after it
    * - ``sort_invalid``
      - A NaN of four kinds in each field, every signed zero direction, ``tmin`` above ``tmax``; valid edge
@@ -872,17 +883,17 @@ Tests
        the new memory, RETIRED_SEQ shows the old epoch
      - Rewriting a freed structure in place between commits
    * - ``full_reset``
-     - Six resets of 2 to 24 cycles, 400 to 2,300 cycles after the traffic of a round is queued, three while
-       an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1% invalid on contexts 0 to 2, the
-       scene's 512 rays followed by rays whose every bit is zero (invalid for their zero direction). Every
-       other round forces them non-opaque, with a memory that answers within four cycles and verdicts after
-       up to 200 cycles, so that verdicts are pending at the reset. Context 3 traverses the deep tree of
-       ``full_spill`` with 48 rays in every round that a reset ends, so that spills and refills are in
-       flight. Through each reset and in the first cycle after it, a ray, an APB read, a stray verdict,
-       ``hit_ready`` and ``cand_ready``, the AXI readies and a stray read beat and write response are all
-       presented. The ray and the read are taken in the first cycle of ``ray_ready``, the verdict in that
-       cycle or the next, and the stray AXI beats never. The memory answers within four cycles after the
-       reset, so the first fills return at once. No result comes for a cancelled tag and none twice;
+     - Six resets of 10 to 24 cycles, the first of exactly 10, 400 to 2,300 cycles after the traffic of a
+       round is queued, three while an abort is busy. The rounds send 251, 351, 451 or 551 rays with 1%
+       invalid on contexts 0 to 2, the scene's 512 rays followed by rays whose every bit is zero (invalid for
+       their zero direction). Every other round forces them non-opaque, with a memory that answers within four
+       cycles and verdicts after up to 200 cycles, so that verdicts are pending at the reset. Context 3
+       traverses the deep tree of ``full_spill`` with 48 rays in every round that a reset ends, so that spills
+       and refills are in flight. Through each reset and in the first cycle after it, a ray, an APB read, a
+       stray verdict, ``hit_ready`` and ``cand_ready``, the AXI readies and a stray read beat and write
+       response are all presented. The ray and the read are taken in the first cycle of ``ray_ready``, the
+       verdict in that cycle or the next, and the stray AXI beats never. The memory answers within four cycles
+       after the reset, so the first fills return at once. No result comes for a cancelled tag and none twice;
        register reset values
      - Reset alone, in mid-traffic, and an access on every input port in the first cycle after it
    * - ``full_age_load``
@@ -994,13 +1005,20 @@ the accounting of the free list and the lists in every run.
 
 Some checks are weaker than the rules they stand for:
 
-- In the full build, a test that injects memory errors accepts FAULT from any ray that was in the block while
-  the memory gave an error on any ID (``full_errors``, ``full_spill``, ``full_deep_load``). A fault that ends
-  the wrong ray shows there only in the fault counts. ``full_spill_late`` limits the accepted faults to one
-  context, but the slot that a ray takes is not visible at the ports, and no fault in slot reuse has been
-  planted to show that the test catches one.
-- ``full_reset`` holds ``rst_n`` low for 2 to 24 cycles, so some of its resets are shorter than the 10 cycles
-  that the interface specification requires.
+- In the full build, the ports do not show which rays wait on a line read, so a FAULT is accepted from any
+  ray whose lines include the failed line while it was open, and only the existence of one such FAULT is
+  checked for each failed read. A ray that read the line before the error, or reads it again after it,
+  can therefore end with FAULT unseen, and a second waiting ray that misses its FAULT is not caught.
+- The slot that a ray takes is not visible at the ports, so a spill or refill error is matched only to some
+  ray that was open at the time and whose stack can spill. A late spill error that ends the next ray of the
+  slot passes when that ray can spill too. In ``full_spill_late`` only the rays of context 1 cannot spill,
+  so the test catches such a fault only when it ends one of them.
+- No test bounds a ray's time from release to result on an idle block. The interface specification
+  (Traversal) bounds the scheduler's share, 1,025 cycles per lookup and more, and gives no bound for the node
+  cache, the testers and the hit unit. In a diagnostic run of ``full_open_lists`` (seed 1) the five
+  TLAS-only rays returned 2,041 to 2,130 cycles after their commit. Each makes 12 line reads (10 nodes and 2
+  triangle records), which all missed after the commit dropped the context's lines, so the figure fits a
+  chain of reads of 60 to 200 cycles and lies far below the scheduler's share alone.
 - The simulator reports a violated ``unique case`` in ``rtl/fp/bhr_fp_add.sv`` as a warning, 100 times in
   every full-build run and 6 times in every sort-only run that was read, all ahead of the testbench's first
   progress message, and prints no more after 100. The test runner does not count these warnings, so such a
@@ -1035,10 +1053,13 @@ of the 89 tests passed.
    * - Age release of one context while another is aborted with open lists (``full_abort_age``)
      - at most 23 cycles after the limit, read by polling; the bin checker measures 3 (target 40)
    * - Resets on every port, sort-only and full build (``sort_reset``, ``full_reset``)
-     - 3 of 3 runs passed in each build; 21 resets in the full build, some with verdicts pending or an abort
-       busy
+     - 3 of 3 runs passed in each build; 18 resets of 10 to 24 cycles in the full build, some with verdicts
+       pending or an abort busy
    * - Fill errors (``full_errors``)
      - SLVERR recorded as SLVERR and DECERR as DECERR, with the failing root's address
+   * - Failed line reads, each matched to a FAULT of a ray whose traversal may read the line
+       (``full_errors``)
+     - 7 reads of the failing roots and 9 random ones, which ended 10 rays with FAULT
    * - Line reads of context 1's tree while context 0 commits twice (``full_cache_ctx``)
      - 0 (target 0), and no intake stall on context 1
    * - Aborted rays that waited for verdicts, from the ABORT write to the result (``full_abort_verdict``)
@@ -1075,9 +1096,9 @@ of the 89 tests passed.
        ended six rays with FAULT
 
 The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake``, ``full_abort_age``,
-``sort_commit_issue``, ``full_spill_late``, ``sort_open_lists``, ``full_open_lists`` and ``full_deep_load``
-come from runs of those tests alone (``make test TESTS=...``), not from the run above. All but the last were
-run on the present design.
+``sort_commit_issue``, ``full_spill_late``, ``sort_open_lists``, ``full_open_lists``, ``full_deep_load``,
+``sort_reset``, ``full_reset`` and ``full_errors`` come from runs of those tests alone (``make test
+TESTS=...``), not from the run above. All but ``full_deep_load`` were run on the present design.
 
 Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
 queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
