@@ -62,8 +62,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Repair hold with 10 ps to spare, because no repair follows detailed routing
-export HOLD_SLACK_MARGIN = 10
+# Repair hold with 10 ps to spare, because no repair follows detailed routing. Detailed routing of the
+# box tester took about 13 ps from the hold paths between its slab stages, so it keeps 25 ps.
+box_HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = $(or $($(FLOW_VARIANT)_HOLD_SLACK_MARGIN),10)
 
 # Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
