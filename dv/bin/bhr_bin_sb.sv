@@ -60,7 +60,12 @@ module bhr_bin_sb
   int                              released_size      [NUM_CTX] [   $];
   int                              released_key       [NUM_CTX] [   $];
   int                              released_passed    [NUM_CTX] [   $];
+  longint                          released_seq       [NUM_CTX] [   $];
+  longint                          released_behind    [NUM_CTX] [   $];
   int                              packet_key         [NUM_CTX];
+  longint                          release_seq;
+  longint                          last_started       [NUM_CTX];
+  int                              offered            [NUM_CTX];
   int                              worst_passed;
   int                              aborted_left       [NUM_CTX];
   logic                            aborted_seen       [NUM_CTX];
@@ -155,13 +160,18 @@ module bhr_bin_sb
       released_size[c].delete();
       released_key[c].delete();
       released_passed[c].delete();
+      released_seq[c].delete();
+      released_behind[c].delete();
       packet_key[c]   = -1;
+      last_started[c] = -1;
+      offered[c]      = 0;
       aborted_left[c] = 0;
       aborted_seen[c] = 1'b0;
       flush_cycle[c]  = -1;
       commit_cycle[c] = -1;
     end
     packet_left = 0;
+    release_seq = 0;
     for (int h = 0; h < HISTORY; h++) begin
       open_history[h]  = 0;
       abort_history[h] = '0;
@@ -286,9 +296,15 @@ module bhr_bin_sb
     release_log_reason.push_back(release_reason[slot]);
     release_log_arrival.push_back(first.arrival);
     release_log_cycle.push_back(cycle);
+    // Note the newest waiting list of the same key, the only one this list may be placed behind
+    released_behind[c].push_back(-1);
+    for (int i = 0; i < released_key[c].size(); i++) begin
+      if (released_key[c][i] == e * BINS + b) released_behind[c][$] = released_seq[c][i];
+    end
     released_size[c].push_back(n);
     released_key[c].push_back(e * BINS + b);
     released_passed[c].push_back(0);
+    released_seq[c].push_back(release_seq++);
     for (int i = 0; i < n; i++) released[c].push_back(waiting[e][b].pop_front());
   endfunction
 
@@ -297,7 +313,9 @@ module bhr_bin_sb
   endfunction
 
   // Start a packet of a key: it must be the oldest released list of that key, and every list
-  // released before it that still waits is passed by its rays
+  // released before it that still waits is passed by its rays. A list that passes others must have
+  // joined the group of the newest list of its key that waited at its release, so it starts right
+  // after that list.
   function automatic int start_list(int c, int key);
     int at;
     int size;
@@ -313,6 +331,20 @@ module bhr_bin_sb
       return 0;
     end
     size = released_size[c][at];
+    if (at > 0 && (released_behind[c][at] < 0 || released_behind[c][at] != last_started[c])) begin
+      fail($sformatf(
+           "packet of bin %0d of context %0d passes %0d lists without joining a waiting list of its bin",
+           key % BINS,
+           c,
+           at
+           ));
+    end
+    if (offered[c] != 0 && offered[c] != size) begin
+      fail($sformatf(
+           "packet of %0d rays of context %0d after a head count of %0d", size, c, offered[c]));
+    end
+    offered[c] = 0;
+    last_started[c] = released_seq[c][at];
     for (int i = 0; i < at; i++) begin
       released_passed[c][i] += size;
       if (released_passed[c][i] > worst_passed) worst_passed = released_passed[c][i];
@@ -328,6 +360,8 @@ module bhr_bin_sb
     released_size[c].delete(at);
     released_key[c].delete(at);
     released_passed[c].delete(at);
+    released_seq[c].delete(at);
+    released_behind[c].delete(at);
     packet_key[c] = key;
     return size;
   endfunction
@@ -504,24 +538,23 @@ module bhr_bin_sb
       open_history[0]  = open_count();
       abort_history[0] = abort;
 
-      // Offers only for contexts with a packet, never while in reset, and only the size of the
-      // oldest released list of some bin
+      // An offer is the size of the context's next packet, so it holds until that packet starts,
+      // and only a context with a released list offers
       for (int c = 0; c < NUM_CTX; c++) begin
         if (head_count[c] != '0) begin
-          logic found;
-          logic seen  [int];
-          found = 1'b0;
-          seen.delete();
-          for (int i = 0; i < released_key[c].size(); i++) begin
-            if (!seen.exists(released_key[c][i])) begin
-              seen[released_key[c][i]] = 1'b1;
-              if (released_size[c][i] == int'(head_count[c])) found = 1'b1;
-            end
+          if (released_size[c].size() == 0) begin
+            fail($sformatf("head count %0d for context %0d with no list released", head_count[c], c
+                 ));
           end
-          if (!found) begin
+          if (offered[c] != 0 && offered[c] != int'(head_count[c])) begin
             fail($sformatf(
-                 "head count %0d for context %0d matches no released list", head_count[c], c));
+                 "head count of context %0d changed from %0d to %0d with no packet",
+                 c,
+                 offered[c],
+                 head_count[c]
+                 ));
           end
+          offered[c] = int'(head_count[c]);
         end
       end
     end

@@ -443,8 +443,8 @@ module bhr_bin_tb
     localparam int BinB = 9;
     begin_test("drain_order");
     for (int c = 0; c < NUM_CTX; c++) bank[c][0] <= make_cfg(1'b1, 16'hffff);
-    send_percent  <= 100;
-    take_percent  <= 100;
+    send_percent <= 100;
+    take_percent <= 100;
     ready_percent <= 100;
 
     // Stop the drain, release A, B, A
@@ -474,6 +474,51 @@ module bhr_bin_tb
     repeat (40) @(posedge clk);
     expect_bins("A, B released, A started, A, A released", '{BinA, BinB, BinA, BinA});
     drain_all();
+    end_test();
+  endtask
+
+  // Push one packet toward the bound on the rays that may pass it. With the drain stopped, lists of
+  // bins A and B are released, then the packet of bin P, then lists of A until the store is full,
+  // all of which join the group of A ahead of P. The drain then starts on A, the first window of
+  // DEPTH decisions after the reset, while every entry it frees is refilled with a list of B, which
+  // joins the group of B, still ahead of P, until the drain picks it.
+  task automatic test_chain_bound();
+    localparam int BinA = 3;
+    localparam int BinB = 9;
+    localparam int BinP = 17;
+    int fill;
+    int worst;
+    begin_test("chain_bound");
+    send_percent <= 100;
+    take_percent <= 100;
+    ready_percent <= 100;
+    take_enable <= 4'b0001;
+
+    // Stop the drain and release A, B and P
+    drain_on <= 1'b0;
+    packet_bins.delete();
+    release_full(0, BinA);
+    release_full(0, BinB);
+    release_full(0, BinP);
+
+    // Fill the store with lists of A
+    fill = (DEPTH - 3 * THRESHOLD_LARGE) / THRESHOLD_LARGE;
+    for (int i = 0; i < fill; i++) release_full(0, BinA);
+    expect_that(u_dut.used == (STORE_IDX_W + 1)'(DEPTH), "store not full before the drain starts");
+
+    // Drain A and refill with B, one list per packet of A
+    drain_on <= 1'b1;
+    for (int i = 0; i < fill + 1; i++) begin
+      for (int j = 0; j < THRESHOLD_LARGE; j++) send(0, BinB);
+    end
+    while (source.size() != 0) @(posedge clk);
+    drain_all();
+    worst = u_sb.worst_passed;
+    $display("[%0d] chain_bound: a packet was passed by %0d rays released after it (bound %0d)",
+             cycle, worst, 2 * DEPTH);
+    expect_that(worst > DEPTH, $sformatf(
+                "the packet of P was passed by %0d rays, not more than one store", worst));
+    expect_that(packet_bins.size() != 0 && packet_bins[0] == BinA, "the drain did not start on A");
     end_test();
   endtask
 
@@ -633,7 +678,7 @@ module bhr_bin_tb
     longint start;
     int list;
     int found;
-    list = int'(epoch[c]) * BINS + b;
+    list  = int'(epoch[c]) * BINS + b;
     start = cycle;
     found = -1;
     while (found < 0 && cycle - start < INTAKE_WAIT) begin
@@ -643,12 +688,19 @@ module bhr_bin_tb
       end
     end
     if (found < 0) begin
-      expect_that(1'b0, $sformatf("ray %s at the flush: its list %0d not released within %0d cycles",
-                                  stage, list, INTAKE_WAIT));
+      expect_that(1'b0, $sformatf(
+                  "ray %s at the flush: its list %0d not released within %0d cycles",
+                  stage,
+                  list,
+                  INTAKE_WAIT
+                  ));
     end else begin
       expect_that(u_sb.release_log_reason[found] == REASON_FLUSH, $sformatf(
-                  "ray %s at the flush: list %0d released by %s", stage, list,
-                  u_sb.release_log_reason[found].name()));
+                  "ray %s at the flush: list %0d released by %s",
+                  stage,
+                  list,
+                  u_sb.release_log_reason[found].name()
+                  ));
       $display("[%0d] ray %s at the flush: list %0d released by %s after %0d cycles", cycle, stage,
                list, u_sb.release_log_reason[found].name(), cycle - start);
     end
@@ -1077,6 +1129,7 @@ module bhr_bin_tb
         if (which == "all" || which == "one_bin") test_one_bin();
         if (which == "all" || which == "threshold") test_threshold();
         if (which == "all" || which == "drain_order") test_drain_order();
+        if (which == "all" || which == "chain_bound") test_chain_bound();
         if (which == "all" || which == "order") test_order();
         if (which == "all" || which == "flush") test_flush();
         if (which == "all" || which == "flush_intake") test_flush_intake();
