@@ -14,7 +14,7 @@ FORMAL_PROOFS := \
   bhr_mem_writer.bounded bhr_mem_writer.cover \
   bhr_ctx.prove bhr_ctx.cover \
   bhr_bin_free.depth4 bhr_bin_free.depth8 bhr_bin_free.cover \
-  bhr_bin.bounded bhr_bin.cover \
+  bhr_bin.bounded bhr_bin.chain bhr_bin.cover \
   bhr_ncache_mshr.bounded bhr_ncache_mshr.cover \
   bhr_ncache_bank.bounded bhr_ncache_bank.cover
 
