@@ -224,7 +224,8 @@ If the drain picks the first A before the second A is released, they leave as A,
 
 A group stops taking packets, which is called closing, when the drain picks its first packet or when the
 drain has decided a window of ``DEPTH`` rays since the last window ended, whichever comes first. Every
-open group closes at the end of a window. Packets never mix contexts or epochs, and rays of every (context,
+open group closes at the end of a window. The first window starts at the reset, and a group that starts in
+the cycle that ends a window stays open into the next one. Packets never mix contexts or epochs, and rays of every (context,
 bin, epoch) still leave in arrival order, because a packet is only ever placed behind an earlier packet of
 its own list.
 
@@ -267,7 +268,9 @@ together with that cycle's own link updates of the record, and registered. The j
 cycle uses only these copies, so no record multiplexer sits in front of the link arrays' write decoders.
 The follower is read in the link cycle, because it only feeds the written data. A group that closes in the
 release cycle reads as closed even when a link in that cycle starts it again, so the next packet of that
-list starts a group of its own. The close compares each record's first entry with its context's chain
+list starts a group of its own. The close compares the record as it stands, so a record whose group has
+long left, or that has not been written since the reset, closes again when its stale first entry heads the
+chain of its context at a pick. Such a close only costs a join, and so order, never a packet. The close compares each record's first entry with its context's chain
 head and takes the arbiter's grant, so a group closes at the edge after the pick, and the drain reads the
 link of a packet's last entry one cycle after the pick at the earliest.
 
@@ -277,8 +280,8 @@ free store entries at the packet's release, or entered the store in place of ray
 within the window. A packet is therefore passed by at most 2 x ``DEPTH`` rays released after it (2,048 in
 the full build and 4,096 in the sort-only build). With 16-ray packets and the drain always ready (20
 cycles a packet) that is at most 2,560 and 5,120 cycles of extra wait. Both the checker and the scoreboard assert this bound. In
-``make test TESTS="bin_full bin_sort"`` the most seen was 124 rays in the full build and 189 in the
-sort-only build.
+``make test TESTS="bin_full bin_sort"`` the ``chain_bound`` scenario reaches 1,952 rays in the full build
+and 4,000 in the sort-only build.
 
 Drain
 -----
@@ -450,9 +453,27 @@ from a reset, and prints a PASS or FAIL line per scenario. The scoreboard (``bhr
 rays of every (bin, epoch) in arrival order, as the Lists and releases section of the interface
 specification describes them. It watches the unit's release slots, checks every release against the
 rules of its reason, and checks every packet and every aborted result ray for ray against the oldest
-released list of its (bin, epoch) in its context. It also counts, for every released list, the rays of
-later lists that leave ahead of it, and holds them to the bound of the Release order section. The packet check of the reference model (``bhr_packet_checker``) checks every
+released list of its (bin, epoch) in its context. A packet that leaves ahead of lists released before it
+must have joined a group, so it must start directly after the newest list of its (bin, epoch) that was
+waiting at its release. A nonzero ``head_count`` must hold its value until the context's next packet
+starts, on ``pkt`` or ``aborted``, and that packet must have that many rays. The scoreboard also counts,
+for every released list, the rays of later lists that leave ahead of it, and holds them to the bound of
+the Release order section. The packet check of the reference model (``bhr_packet_checker``) checks every
 packet a second time. Configuration and commands are driven directly.
+
+The chain properties (``bhr_bin_chain_sva``, bound into ``bhr_bin_chain`` in every bin manager test)
+keep the chains as a model of packets, placing each link where the chain reports it, and assert that:
+
+- every release is linked in the cycle after it, a join goes behind the newest waiting packet of its list
+  in its context, whose group is open, and a release joins whenever the record of its list is open in its
+  context and cannot close in the release cycle (at the end of a window, or when the record's first entry
+  heads its chain, where the drain may pick it);
+- every packet starts at the front of its chain, and the drain decides exactly its rays;
+- each chain's valid bit, head, size and tail, and the link and size written at the end of every waiting
+  packet, match the model, so no packet is lost or linked twice;
+- no packet is passed by more than 2 x ``DEPTH`` rays released after it.
+
+The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_bin_formal_chain``.
 
 .. list-table::
    :header-rows: 1
@@ -467,6 +488,10 @@ packet a second time. Configuration and commands are driven directly.
    * - ``drain_order``
      - With the drain stopped, lists of bins A, B and A leave as A, A, B. With the drain stopped again
        inside the first of A and B, two more lists of A leave after B
+   * - ``chain_bound``
+     - With the drain stopped, lists of A, B and P are released, then lists of A fill the store. The drain
+       then takes only context 0 and every entry it frees is refilled with lists of B, which join B's group
+       ahead of P. P must be passed by more than ``DEPTH`` rays and by no more than 2 x ``DEPTH``
    * - ``order``, ``backpressure``
      - Random bins and contexts, with random ``take`` and ``ready``
    * - ``flush``, ``commit``, ``abort``, ``conflict``

@@ -898,7 +898,10 @@ however the drain is stalled. A ray arrives in its bin when the bin manager take
 which it does only while the store has a free entry for it. While the store is full, rays wait in the key
 generator's intake queue and then behind ``ray_ready``, and that wait is not part of their age. A
 released list leaves as packets of at most 16 rays, in arrival order, the full packets first. The packets of one
-context leave in the order in which their lists were released. When only threshold releases and flushes occur,
+context leave in the order in which their lists were released, except that a packet joins the newest waiting
+packet of its (bin, epoch) in its context while that packet's group is open, and then leaves directly after
+it. The groups, their closing and the bound of 2 x DEPTH rays that may pass a packet are given in the Release
+order section of the Bin manager document. When only threshold releases and flushes occur,
 the packets of a (context, epoch, bin) are therefore the consecutive groups of threshold rays of that bin's
 arrival sequence, followed by the remainder at the flush.
 
