@@ -138,7 +138,8 @@ def unit_sources(path):
     """The design files that the mutated file's unit needs, in file list order, and the top.
 
     The unit's lint file list brings in the units below it. A module with interface ports cannot be
-    the top of the proof, so the unit's lint harness, which flattens them into ports, stands in.
+    the top of the proof, so the unit's lint harness, which flattens them into ports, stands in. A
+    harness of the module itself, where one exists, stands in for any module, to keep the proof small.
     """
     unit = Path(path).parts[1]
     lint_list = Path("dv") / unit / f"{unit}_lint.f"
@@ -149,6 +150,10 @@ def unit_sources(path):
             sources.append(source)
     top = Path(path).stem
     header = Path(path).read_text().split(");", 1)[0]
+    own = HARNESSES / f"{top}_proof.sv"
+    if own.exists():
+        sources.append(own)
+        return sources, own.stem
     if re.search(r"\bbhr_\w+_if\.\w+", header):
         # A harness of the module itself keeps the proof small; the unit's lint harness will do
         own = HARNESSES / f"{top}_proof.sv"
