@@ -275,8 +275,9 @@ no test can, because the mutant is equivalent, its status becomes ``equivalent:`
 runner proves it again on every run (``dv/mutants/prove.py``). The proof reads the unit and the units below
 it from the unit's lint file list. Modules of other units that take no parameters, such as the FP32 library,
 are black boxes, the same in both designs, and a proof in which a black box changed the width of a port does
-not count. A module with interface ports is proved inside its own harness in ``dv/mutants/harness/`` where
-there is one, and inside the unit's lint harness otherwise. The registers of the two designs are matched by
+not count. A module is proved inside its own harness in ``dv/mutants/harness/`` where there is one, which
+keeps the proof small (``bhr_bin_chain_proof`` holds the release chains at 4 entries, 2 bins and one
+release slot), and a module with interface ports is proved inside the unit's lint harness otherwise. The registers of the two designs are matched by
 name, and eqy proves the logic between them by SMT induction of depth 1 (600 s at most), so the proof is not
 bounded. A proof that fails, errs or runs out of time fails the row, unless the equivalence passes below
 prove it. A non-equivalent change of an output
@@ -615,6 +616,60 @@ context into a ring of four entries, where starts two cycles apart reach the las
 checker also catches the packet then offered without room. ``m077`` writes the refilled group RAMs in every
 cycle and is caught by the RAM checker on the unknown write address of the refill's write register before
 its first load, so its kill depends on that register having no reset.
+
+Grouped release order of the bin manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m079`` to ``m088`` come from the waiting groups, joins and link arrays of ``bhr_bin_chain``, drawn with
+``--units bin --lines rtl/bin/bhr_bin_chain.sv:231-501 --count 10``. Each names ``bin_full`` and
+``bin_sort``, which bind the chain properties (``bhr_bin_chain_sva``) into the unit.
+
+.. list-table:: ``make mutants MUTANT_IDS="m079 ... m088"``
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - ``m079``
+     - A release in the cycle that links its list reads the record's open bit inverted
+     - Killed by ``bin_full`` seed 1 (``a_chain_must_join``)
+   * - ``m080``
+     - A release at the chain's end leaves the chain empty
+     - Killed by ``bin_full`` seed 1
+   * - ``m081``
+     - Every list's group takes the releases of the other lists
+     - Killed by ``bin_full`` seed 1
+   * - ``m082``
+     - Default of the tail group's kept flag
+     - Equivalent
+   * - ``m083``
+     - The tail group keeps its follower only when its record is in another context
+     - Killed by ``bin_full`` seed 1
+   * - ``m084``, ``m087``
+     - Defaults of the follower's entry and size
+     - Equivalent
+   * - ``m085``
+     - A joining packet is not linked to the follower
+     - Killed by ``bin_full`` seed 1
+   * - ``m086``
+     - A tail group set by an earlier slot of the cycle is not counted as fresh
+     - Killed by ``bin_full`` seed 1
+   * - ``m088``
+     - Links go to every entry but the chain's tail
+     - Killed by ``bin_full`` seed 1
+
+The proofs of ``m082``, ``m084`` and ``m087`` ran in ``bhr_bin_chain_proof``, where the equivalence checker
+proved each in about a minute. At full size it gave no answer within its 600 seconds. ``m083``, which is not equivalent, was checked to fail
+the proof in the same harness. In one run of ``make
+mutants`` on the three rows with ``JOBS=2``, they took 158 seconds.
+
+``m079`` needed a new check. Its record reads closed where it is open, so a release misses a join, which
+only costs order, and it reads open only where a close in the same cycle would also have let the release
+into the group just started. The packet order at the ports therefore stays within the rule, and the rows of
+``bhr_bin_chk`` and the scoreboard pass. The chain properties now also require a release to join whenever
+the record of its list is open in its context and cannot close in the release cycle. A list is released by
+one context in two cycles in a row when an abort releases it while the intake opens it again with a ray
+that the abort releases in the next cycle, and there the mutant missed the join.
 
 Top-level testbench
 -------------------
@@ -2047,6 +2102,17 @@ Results
      - 15 cycles
      - Pass
      - 42 s
+   * - The release chains follow a model of packets and groups. Every release is linked in the cycle
+       after it, a join goes behind the newest waiting packet of its list in an open group of its
+       context, and a release joins whenever its list's record is open in its context and cannot close
+       in the release cycle. Every packet starts at the front of its chain, each chain's valid bit,
+       head, size and tail and every link between waiting packets match the model, and no packet is
+       passed by more than 2 x DEPTH rays released after it (``bhr_bin.chain``).
+     - ``bhr_bin``
+     - 4 entries in two banks, 2 bins, one release slot, contexts 0 and 1
+     - 12 cycles
+     - Pass
+     - 49 s
    * - Two busy MSHRs that have not failed hold one line only when a commit has blocked one of them.
        Only a free MSHR opens, and the two banks never open the same one (``bhr_ncache_mshr.bounded``).
      - ``bhr_ncache_mshr``
@@ -2113,6 +2179,16 @@ bank, a retire after the commit cycle, a free list emptied and refilled, two ent
 contexts in flight while one is published, a bin manager packet of two rays and one of the second
 epoch, two open MSHRs of one line, and an install that evicts a way of a full set and one that finds
 its line present (``bhr_ncache_bank.cover``, 11 seconds, within 7 cycles).
+
+``bhr_bin.chain`` checks the release chains of ``bhr_bin_chain`` against the model in
+``bhr_bin_formal_chain``, bound into the chain module for contexts 0 and 1, the only ones that the harness
+drives (``a_chain_idle`` holds the others idle). It removes the port and store assertions, which
+``bhr_bin.bounded`` proves, and stops at 12 cycles, because a 13th cycle alone took 270 seconds under a load
+of about 35. ``bhr_bin.cover`` first reaches a join, and a join that passes a waiting packet, in the 10th
+cycle (``c_chain_join``, ``c_chain_join_passes``), so the proof checks the links and chain registers after
+the first joins but does not reach the drain of a joined packet. With these covers ``bhr_bin.cover`` took
+120 seconds under that load. The bin manager tests assert the same properties at full size in every run
+(``bhr_bin_chain_sva``).
 
 Assumptions and reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
