@@ -660,8 +660,9 @@ Grouped release order of the bin manager
 
 The proofs of ``m082``, ``m084`` and ``m087`` ran in ``bhr_bin_chain_proof``, where the equivalence checker
 proved each in about a minute. At full size it gave no answer within its 600 seconds. ``m083``, which is not equivalent, was checked to fail
-the proof in the same harness. In one run of ``make
-mutants`` on the three rows with ``JOBS=2``, they took 158 seconds.
+the proof in the same harness. In one run of ``make mutants`` on the ten rows with ``JOBS=2`` on a shared
+machine, the mutants took 425 seconds after the baseline. The chain properties gave the first failure of
+every killed row. No row was waived.
 
 ``m079`` needed a new check. Its record reads closed where it is open, so a release misses a join, which
 only costs order, and it reads open only where a close in the same cycle would also have let the release

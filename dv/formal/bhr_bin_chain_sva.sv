@@ -164,7 +164,9 @@ module bhr_bin_chain_sva
           if (linking_must[s] && !link_join[s]) must_ok = 1'b0;
           if (link_join[s]) begin
             at = -1;
-            foreach (queue[c][i]) if (queue[c][i].list == linking_packet[s].list) at = i + 1;
+            for (int i = 0; i < queue[c].size(); i++) begin
+              if (queue[c][i].list == linking_packet[s].list) at = i + 1;
+            end
             if (at < 0 || !group_open[linking_packet[s].list] ||
                 group_ctx[linking_packet[s].list] != c) begin
               join_ok = 1'b0;
