@@ -2113,7 +2113,7 @@ Results
      - 4 entries in two banks, 2 bins, one release slot, contexts 0 and 1
      - 12 cycles
      - Pass
-     - 49 s
+     - 23 s
    * - Two busy MSHRs that have not failed hold one line only when a commit has blocked one of them.
        Only a free MSHR opens, and the two banks never open the same one (``bhr_ncache_mshr.bounded``).
      - ``bhr_ncache_mshr``
@@ -2187,9 +2187,10 @@ drives (``a_chain_idle`` holds the others idle). It removes the port and store a
 ``bhr_bin.bounded`` proves, and stops at 12 cycles, because a 13th cycle alone took 270 seconds under a load
 of about 35. ``bhr_bin.cover`` first reaches a join, and a join that passes a waiting packet, in the 10th
 cycle (``c_chain_join``, ``c_chain_join_passes``), so the proof checks the links and chain registers after
-the first joins but does not reach the drain of a joined packet. With these covers ``bhr_bin.cover`` took
-120 seconds under that load. The bin manager tests assert the same properties at full size in every run
-(``bhr_bin_chain_sva``).
+the first joins but does not reach the drain of a joined packet. The cover task removes the chain model's
+assertions, which the proof checks. In ``make formal FORMAL_PROOFS="bhr_bin.bounded bhr_bin.chain
+bhr_bin.cover"`` with ``JOBS=2`` under a load of about 15, the three tasks passed in 56, 23 and 54 seconds.
+The bin manager tests assert the same properties at full size in every run (``bhr_bin_chain_sva``).
 
 Assumptions and reductions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
