@@ -54,7 +54,7 @@ module bhr_bin_formal_chain
     logic [PASSED_W-1:0] passed;
   } packet_t;
 
-  // Releases wait a cycle for their link, as the chain takes them
+  // Hold each release a cycle for its link, as the chain does
   logic   [SLOTS-1:0]             linking;
   logic   [SLOTS-1:0][ CTX_W-1:0] linking_ctx;
   entry_t [SLOTS-1:0]             linking_head;
@@ -75,7 +75,7 @@ module bhr_bin_formal_chain
     linking_must  <= must_next;
   end
 
-  // Model state: the chains as packets, the packet being drained, the groups and the window
+  // Chains as packets, the packet being drained, the groups and the window
   packet_t [CONTEXTS-1:0][  QUEUE-1:0] queue;
   logic    [CONTEXTS-1:0][QUEUE_W-1:0] queued;
   logic    [   CTX_W-1:0]              drain_ctx;
@@ -243,7 +243,7 @@ module bhr_bin_formal_chain
     group_first <= group_first_next;
   end
 
-  // Compare the chains with the model: valid, head, size and tail, and every link between packets
+  // Compare each chain's valid bit, head, size, tail and links with the model
   logic chain_ok;
   logic link_ok;
 
