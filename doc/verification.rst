@@ -2187,7 +2187,9 @@ drives (``a_chain_idle`` holds the others idle). It removes the port and store a
 ``bhr_bin.bounded`` proves, and stops at 12 cycles, because a 13th cycle alone took 270 seconds under a load
 of about 35. ``bhr_bin.cover`` first reaches a join, and a join that passes a waiting packet, in the 10th
 cycle (``c_chain_join``, ``c_chain_join_passes``), so the proof checks the links and chain registers after
-the first joins but does not reach the drain of a joined packet. The cover task removes the chain model's
+the first joins but does not reach the drain of a joined packet. Applied to copies of the design, the
+mutants ``m081``, ``m083`` and ``m085`` were checked to fail the proof (``a_chain_join`` in cycle 9,
+``a_chain_links`` in cycle 11). The cover task removes the chain model's
 assertions, which the proof checks. In ``make formal FORMAL_PROOFS="bhr_bin.bounded bhr_bin.chain
 bhr_bin.cover"`` with ``JOBS=2`` under a load of about 15, the three tasks passed in 56, 23 and 54 seconds.
 The bin manager tests assert the same properties at full size in every run (``bhr_bin_chain_sva``).
