@@ -268,18 +268,19 @@ together with that cycle's own link updates of the record, and registered. The j
 cycle uses only these copies, so no record multiplexer sits in front of the link arrays' write decoders.
 The follower is read in the link cycle, because it only feeds the written data. A group that closes in the
 release cycle reads as closed even when a link in that cycle starts it again, so the next packet of that
-list starts a group of its own. The close compares the record as it stands, so a record whose group has
-long left, or that has not been written since the reset, closes again when its stale first entry heads the
-chain of its context at a pick. Such a close only costs a join, and so order, never a packet. The close compares each record's first entry with its context's chain
+list starts a group of its own. The close compares each record's first entry with its context's chain
 head and takes the arbiter's grant, so a group closes at the edge after the pick, and the drain reads the
-link of a packet's last entry one cycle after the pick at the earliest.
+link of a packet's last entry one cycle after the pick at the earliest. Because the compare takes the
+record as it stands, a record whose group has long left, or that has not been written since the reset,
+closes again when its stale first entry heads the chain of its context at a pick. Such a close only costs a
+join, and so order, never a packet.
 
 Packets of later releases can pass a released packet only by joining a group ahead of it, and every group
 ahead of it closes by the end of the current window. The rays that join before then were in open lists or
 free store entries at the packet's release, or entered the store in place of rays that the drain freed
 within the window. A packet is therefore passed by at most 2 x ``DEPTH`` rays released after it (2,048 in
 the full build and 4,096 in the sort-only build). With 16-ray packets and the drain always ready (20
-cycles a packet) that is at most 2,560 and 5,120 cycles of extra wait. Both the checker and the scoreboard assert this bound. In
+cycles a packet) that is at most 2,560 and 5,120 cycles of extra wait. The checker, the scoreboard and the chain properties assert this bound. In
 ``make test TESTS="bin_full bin_sort"`` the ``chain_bound`` scenario reaches 1,952 rays in the full build
 and 4,000 in the sort-only build.
 
