@@ -323,16 +323,22 @@ module tb_top;
     // initialization ends in the cycle in which ray_ready first rises; the first edge of a
     // synchronous reset is the one that clears the outputs
     reset_seen <= !rst_n;
+    // Compare with 0 by identity, so that an unknown control in reset fails as a high one does
     if ((!rst_n && reset_seen) || (rst_n && !init_done && !ray_ready)) begin
-      if (ray_ready) fail("ray_ready high in reset");
-      if (verdict_ready) fail("verdict_ready high in reset or initialization");
-      if (pready) fail("pready high in reset or initialization");
-      if (hit_valid) fail("hit_valid high in reset or initialization");
-      if (cand_valid) fail("cand_valid high in reset or initialization");
-      if (irq) fail("irq high in reset or initialization");
-      if (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid)
-        fail("AXI valid in reset or initialization");
-      if (m_axi_rready || m_axi_bready) fail("AXI rready or bready in reset or initialization");
+      if (ray_ready !== 1'b0) fail($sformatf("ray_ready %b in reset", ray_ready));
+      if (verdict_ready !== 1'b0)
+        fail($sformatf("verdict_ready %b in reset or initialization", verdict_ready));
+      if (pready !== 1'b0) fail($sformatf("pready %b in reset or initialization", pready));
+      if (hit_valid !== 1'b0) fail($sformatf("hit_valid %b in reset or initialization", hit_valid));
+      if (cand_valid !== 1'b0)
+        fail($sformatf("cand_valid %b in reset or initialization", cand_valid));
+      if (irq !== 1'b0) fail($sformatf("irq %b in reset or initialization", irq));
+      if ({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid} !== 3'b000)
+        fail($sformatf("AXI valid %b%b%b in reset or initialization", m_axi_awvalid, m_axi_wvalid,
+                       m_axi_arvalid));
+      if ({m_axi_rready, m_axi_bready} !== 2'b00)
+        fail($sformatf("AXI rready %b or bready %b in reset or initialization", m_axi_rready,
+                       m_axi_bready));
     end
     // Every transfer control and pslverr must be known in each cycle after a reset ends. A netlist
     // started from unknown values shows here whether its reset reaches every output.
