@@ -1014,6 +1014,57 @@ module tb_top;
     end
     if (rst_n && ray_valid && $isunknown(ray_data)) fail($sformatf("ray_data unknown: %h", ray_data));
     if (rst_n && verdict_valid && $isunknown(verdict_data)) fail("verdict_data unknown");
+
+    // Check the outputs' payloads while they are valid, because a comparison with an unknown bit
+    // passes where it yields x
+    if (rst_n && hit_valid && $isunknown(hit_data)) begin
+      fail($sformatf("hit_data unknown: %h", hit_data));
+    end
+    if (rst_n && cand_valid && $isunknown(cand_data)) begin
+      fail($sformatf("cand_data unknown: %h", cand_data));
+    end
+    if (rst_n && m_axi_awvalid && $isunknown(
+            {
+              m_axi_awid,
+              m_axi_awaddr,
+              m_axi_awlen,
+              m_axi_awsize,
+              m_axi_awburst,
+              m_axi_awcache,
+              m_axi_awprot
+            }
+        )) begin
+      fail($sformatf("AXI write address unknown: id %h addr %h len %h", m_axi_awid, m_axi_awaddr,
+                     m_axi_awlen));
+    end
+    if (rst_n && m_axi_arvalid && $isunknown(
+            {
+              m_axi_arid,
+              m_axi_araddr,
+              m_axi_arlen,
+              m_axi_arsize,
+              m_axi_arburst,
+              m_axi_arcache,
+              m_axi_arprot
+            }
+        )) begin
+      fail($sformatf("AXI read address unknown: id %h addr %h len %h", m_axi_arid, m_axi_araddr,
+                     m_axi_arlen));
+    end
+    if (rst_n && m_axi_wvalid) begin
+      if ($isunknown({m_axi_wstrb, m_axi_wlast})) begin
+        fail($sformatf("AXI wstrb %h or wlast %b unknown", m_axi_wstrb, m_axi_wlast));
+      end
+      for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+        if ((m_axi_wstrb[lane] === 1'b1) && $isunknown(m_axi_wdata[8*lane+:8])) begin
+          fail($sformatf("AXI wdata byte %0d unknown: %h", lane, m_axi_wdata));
+        end
+      end
+    end
+    if (rst_n && psel && penable && pready && !pwrite && $isunknown(prdata)) begin
+      fail($sformatf("prdata unknown: %h", prdata));
+    end
+
     if (rst_n && ray_valid && ray_ready) accept_ray(ray_t'(ray_data));
     presented = ray_t'(ray_data);
     if (rst_n && init_done && ray_valid && !ray_ready) stall_by_ctx[presented.ctx]++;
