@@ -325,16 +325,22 @@ module tb_top;
     // initialization ends in the cycle in which ray_ready first rises; the first edge of a
     // synchronous reset is the one that clears the outputs
     reset_seen <= !rst_n;
+    // Compare with 0 by identity, so that an unknown control in reset fails as a high one does
     if ((!rst_n && reset_seen) || (rst_n && !init_done && !ray_ready)) begin
-      if (ray_ready) fail("ray_ready high in reset");
-      if (verdict_ready) fail("verdict_ready high in reset or initialization");
-      if (pready) fail("pready high in reset or initialization");
-      if (hit_valid) fail("hit_valid high in reset or initialization");
-      if (cand_valid) fail("cand_valid high in reset or initialization");
-      if (irq) fail("irq high in reset or initialization");
-      if (m_axi_awvalid || m_axi_wvalid || m_axi_arvalid)
-        fail("AXI valid in reset or initialization");
-      if (m_axi_rready || m_axi_bready) fail("AXI rready or bready in reset or initialization");
+      if (ray_ready !== 1'b0) fail($sformatf("ray_ready %b in reset", ray_ready));
+      if (verdict_ready !== 1'b0)
+        fail($sformatf("verdict_ready %b in reset or initialization", verdict_ready));
+      if (pready !== 1'b0) fail($sformatf("pready %b in reset or initialization", pready));
+      if (hit_valid !== 1'b0) fail($sformatf("hit_valid %b in reset or initialization", hit_valid));
+      if (cand_valid !== 1'b0)
+        fail($sformatf("cand_valid %b in reset or initialization", cand_valid));
+      if (irq !== 1'b0) fail($sformatf("irq %b in reset or initialization", irq));
+      if ({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid} !== 3'b000)
+        fail($sformatf("AXI valid %b%b%b in reset or initialization", m_axi_awvalid, m_axi_wvalid,
+                       m_axi_arvalid));
+      if ({m_axi_rready, m_axi_bready} !== 2'b00)
+        fail($sformatf("AXI rready %b or bready %b in reset or initialization", m_axi_rready,
+                       m_axi_bready));
     end
     // Count every reset against the specification's minimum length
     if (!rst_n) begin
@@ -1103,6 +1109,57 @@ module tb_top;
     end
     if (rst_n && ray_valid && $isunknown(ray_data)) fail($sformatf("ray_data unknown: %h", ray_data));
     if (rst_n && verdict_valid && $isunknown(verdict_data)) fail("verdict_data unknown");
+
+    // Check the outputs' payloads while they are valid, because a comparison with an unknown bit
+    // passes where it yields x
+    if (rst_n && hit_valid && $isunknown(hit_data)) begin
+      fail($sformatf("hit_data unknown: %h", hit_data));
+    end
+    if (rst_n && cand_valid && $isunknown(cand_data)) begin
+      fail($sformatf("cand_data unknown: %h", cand_data));
+    end
+    if (rst_n && m_axi_awvalid && $isunknown(
+            {
+              m_axi_awid,
+              m_axi_awaddr,
+              m_axi_awlen,
+              m_axi_awsize,
+              m_axi_awburst,
+              m_axi_awcache,
+              m_axi_awprot
+            }
+        )) begin
+      fail($sformatf("AXI write address unknown: id %h addr %h len %h", m_axi_awid, m_axi_awaddr,
+                     m_axi_awlen));
+    end
+    if (rst_n && m_axi_arvalid && $isunknown(
+            {
+              m_axi_arid,
+              m_axi_araddr,
+              m_axi_arlen,
+              m_axi_arsize,
+              m_axi_arburst,
+              m_axi_arcache,
+              m_axi_arprot
+            }
+        )) begin
+      fail($sformatf("AXI read address unknown: id %h addr %h len %h", m_axi_arid, m_axi_araddr,
+                     m_axi_arlen));
+    end
+    if (rst_n && m_axi_wvalid) begin
+      if ($isunknown({m_axi_wstrb, m_axi_wlast})) begin
+        fail($sformatf("AXI wstrb %h or wlast %b unknown", m_axi_wstrb, m_axi_wlast));
+      end
+      for (int lane = 0; lane < AXI_STRB_W; lane++) begin
+        if ((m_axi_wstrb[lane] === 1'b1) && $isunknown(m_axi_wdata[8*lane+:8])) begin
+          fail($sformatf("AXI wdata byte %0d unknown: %h", lane, m_axi_wdata));
+        end
+      end
+    end
+    if (rst_n && psel && penable && pready && !pwrite && $isunknown(prdata)) begin
+      fail($sformatf("prdata unknown: %h", prdata));
+    end
+
     if (rst_n && ray_valid && ray_ready) accept_ray(ray_t'(ray_data));
     presented = ray_t'(ray_data);
     if (rst_n && init_done && ray_valid && !ray_ready) stall_by_ctx[presented.ctx]++;
