@@ -6,10 +6,11 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
 
-Both builds meet 400 MHz by every figure of synthesis, with little to spare. The netlists as written have
-6 ps to spare in the full build and 96 ps in the sort-only build, and synthesis's own figure 41 ps and 1 ps.
-Neither build has been laid out. The unit run of the traversal scheduler fails between registers on the
-netlist as written (see Units). The paths that missed the clock before are listed below.
+Both builds meet 400 MHz by synthesis's own figure (9 ps to spare in the full build, 1 ps in the sort-only
+build) and by its layout estimate, but not on the netlist as written, which misses by 301 ps and 266 ps on
+the writes of the bin manager's release chains (see Whole builds). Every unit is laid out on its own with the
+unit budgets on its ports (see Layout), and the full build's bin manager, which holds those paths, meets
+400 MHz there after repair. Neither build has been laid out whole.
 
 Running synthesis
 -----------------
@@ -137,9 +138,10 @@ of the netlist failures below may close in layout, but that was seen on two smal
 Whole builds
 ------------
 
-Both builds were synthesized on the RTL of commit ``2d37136`` with ``SYNTH_THREADS=4``, one after the other,
-on a machine shared with other work, and not again on the present RTL (see Netlist simulation). Slacks are in ps at the slow corner. Area is in square micrometres and
-counts the macros. Registers are flops and do not count the macros.
+Both builds were synthesized on the RTL of commit ``e8a7e58``, the RTL of this release, with
+``SYNTH_THREADS=3``, one after the other, on a machine shared with other work (about 8 and 4 minutes). Slacks
+are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are flops and
+do not count the macros.
 
 .. list-table::
    :header-rows: 1
@@ -151,41 +153,51 @@ counts the macros. Registers are flops and do not count the macros.
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,055,307
-     - 495,097
+     - 1,134,503
+     - 726,977
    * - Registers
-     - 196,838
-     - 69,209
+     - 201,810
+     - 79,840
    * - Macros
      - 221
      - 45
    * - Area
-     - 224,755
-     - 115,757
+     - 234,845
+     - 143,572
    * - Worst slack, synthesis's own
-     - 41
+     - 9
      - 1
    * - Estimate, register to register
-     - 41
-     - 3
+     - 9
+     - 47
    * - Netlist, worst slack
-     - 6
-     - 96
+     - -301
+     - -266
    * - Netlist, register to register
-     - 6
-     - 130
+     - -301
+     - -266
    * - Failing endpoints, in all and between registers
-     - 0, 0
-     - 0, 0
+     - 11,564, 11,564
+     - 11,601, 11,601
 
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays).
 
+Every failing endpoint of the netlists as written is a register of the bin manager's release chains
+(``u_bin.u_chain``: ``next_ptr``, ``follow_head``, ``link_size`` and ``follow_size``). The worst path, in both
+builds, starts at ``release_ctx_q[0]``, reads the chain's empty flag and tail of that context, and ends at
+the write select of one entry's next pointer (``next_ptr[851]`` in the full build, 47 cells deep with fan-outs
+of 225 and 233). The layout estimate meets the clock on these paths (+9 ps in the full build), and the full
+build's bin manager meets it in layout (+68.5 ps at the slow corner, see Layout). The sort-only chains,
+twice as deep, grew from 228,028 to 435,669 cells with the waiting groups (``make synth-bin_chain_sort``),
+and their netlist misses by 323 ps between registers.
+
 Synthesis trades the time that its estimate leaves for area, so its figures move between runs of nearly equal
-RTL, by 50 to 100 ps on the same path. Four runs of the full build during the last changes to the hit unit,
+RTL, by 50 to 100 ps on the same path. Four runs of the full build during earlier changes to the hit unit,
 the bin manager and the node cache gave -131, +6, -90 and -6 ps on the netlist as written, each time at a
-different place, and two runs of the sort-only build gave +28 and -21 ps. The table gives the run of the
-present RTL.
+different place, and two runs of the sort-only build gave +28 and -21 ps. The earlier release of the RTL
+(commit ``2d37136``, before the grouped release order) met the clock on the netlists as written with 6 ps
+(full) and 96 ps (sort-only) to spare.
 
 .. list-table:: Latest paths of the whole builds
    :header-rows: 1
@@ -195,32 +207,25 @@ present RTL.
      - End point
      - Slack
    * - Full build, netlist as written
-     - ``g_traversal.u_box.u_slab.g_place_child[0].g_place_axis[1].u_lo.s1_sub``
-     - ``g_traversal.u_box.u_slab.g_place_child[0].g_place_axis[1].u_hi.s2_shift[3]``
-     - 6
+     - ``u_bin.u_chain.release_ctx_q[0]``
+     - ``u_bin.u_chain.next_ptr[851]``
+     - -301
    * - Full build, estimate
-     - ``u_hit.g_traversal.u_cand.u_info_ram.g_macro.g_rows.read_row_q``
-     - ``u_hit.g_traversal.u_update.closest_t_q[92][17]``
-     - 41
-   * - Full build, estimate, reset
-     - the reset register ``rst_n_q``, and ``rst_n``
-     - ``ray_ready``, and ``m_axi_arvalid``
-     - 55, and 63
+     - ``u_bin.u_chain.release_ctx_q[1]``
+     - ``u_bin.u_chain.next_ptr[9080]``
+     - 9
+   * - Sort-only build, netlist as written
+     - ``u_bin.u_chain.release_ctx_q[0]``
+     - ``u_bin.u_chain.next_ptr[17558]``
+     - -266
    * - Sort-only build, estimate
      - the reset register ``rst_n_q``
-     - ``ray_ready``
-     - 1
+     - ``m_axi_awvalid``
+     - 0.6
    * - Sort-only build, estimate, register to register
-     - ``u_bin.u_lists.pick_list_q[3]``
-     - ``u_bin.u_lists.u_order.live[50]``
-     - 3
-   * - Sort-only build, netlist as written, register to register
-     - ``u_ctx.g_ctx[2].u_context.ring_q[36]``
-     - ``u_mem.g_writer.u_writer.next_addr_q[119]``
-     - 130
-
-The worst path of the sort-only netlist (96 ps) is a port path, which the reports of a run without a failing
-endpoint do not name.
+     - ``u_bin.u_chain.u_out.g_flops.read_ptr[0]``
+     - ``u_bin.u_chain.record_open_q[3]``
+     - 47
 
 Units
 -----
@@ -638,17 +643,17 @@ them.
      - 64
      - -36
    * - ``make synth-bin_chain_sort``
-     - 228,028
-     - 34,706
-     - 31,066
+     - 435,669
+     - 45,333
+     - 57,773
      - 9,555 (32,768 bits)
-     - 203
-     - 327
+     - 16
+     - -323
 
-The full build's row includes the waiting groups of the release order (see the bin manager document).
-Its netlist misses 400 MHz register to register by 36 ps before repair, on the writes of the groups'
-followers and of the next pointers, and the layout estimate meets it. The sort-only row was measured
-before the waiting groups were added and was not run again.
+Both rows include the waiting groups of the release order (see the bin manager document). Their netlists
+miss 400 MHz register to register before repair, by 36 ps (full) and 323 ps (sort-only, 36,881 failing
+endpoints), on the writes of the groups' followers and of the next pointers, and the layout estimate meets
+it. Before the waiting groups, the sort-only chains had 228,028 cells and met the clock with 327 ps to spare.
 
 The arrays' register area is their bit count times the area of the register cell that synthesis chose
 (``DFFHQNx1``, 0.2916 square micrometres). They are about 2% of the area of ``make synth-full`` and
@@ -695,8 +700,9 @@ Settings
      - 10 um left and right, 4 um above and below
      - The macros' pins lie along their vertical edges, and the wires to them need room.
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps
-     - No hold repair follows detailed routing.
+     - 10 ps, and 25 ps for ``box``
+     - No hold repair follows detailed routing, which took 10 to 13 ps from the hold slack of the repaired
+       paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps.
    * - ``NUM_CORES``
      - 4 (``PNR_CORES``), 2 in the runs below
      - Two layouts run at a time (``PNR_JOBS``). The flow itself runs one stage at a time.
@@ -768,17 +774,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - Equivalence
    * - Context manager, both builds
      - ``make pnr-ctx``
-     - B
+     - final
      - full
      - 42,831
-     - 65,704
-     - 7,979, 52%
-     - 45.6
+     - 64,460
+     - 7,857, 51%
+     - 63.1
      - 0.0
-     - 6.8
+     - 7.3
      - 0
      - all
-     - equivalent (34 s)
+     - equivalent (69 s)
    * - Key generator, both builds
      - ``make pnr-key``
      - final
@@ -794,30 +800,30 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (43 s)
    * - Ray setup
      - ``make pnr-setup``
-     - B
+     - final
      - full
      - 39,042
-     - 54,250
+     - 54,305
      - 6,761, 48%
-     - 732.1
+     - 732.0
      - 0.0
      - 8.8
      - 0
      - all
-     - equivalent (42 s)
+     - equivalent (27 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - B
+     - final
      - full
      - 78,748
-     - 114,845
-     - 17,438, 47%
-     - 419.3
+     - 114,618
+     - 17,418, 47%
+     - 419.8
      - 0.0
-     - 5.6
+     - 5.2
      - 0
      - all
-     - equivalent (70 s)
+     - equivalent (177 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - final
@@ -846,7 +852,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (2 s)
    * - Memory port, full build
      - ``make pnr-mem_full``
-     - A
+     - final
      - full
      - 2,973
      - 5,112
@@ -885,17 +891,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (65 s)
    * - Box tester
      - ``make pnr-box``
-     - B
+     - final
      - full
      - 178,100
-     - 235,639
-     - 33,736, 45%
-     - 575.4
+     - 246,626
+     - 34,836, 47%
+     - 567.9
      - 0.0
-     - 5.1
+     - 12.4
      - 0
      - all
-     - equivalent (288 s)
+     - equivalent (274 s)
    * - Triangle tester
      - ``make pnr-tri``
      - final
@@ -998,9 +1004,12 @@ Netlist simulation
 ``reset_known`` test on both: a reset from unknown values, initialization and 20 idle cycles. Both use the
 netlists that ``make synth-sort`` and ``make synth-full`` leave in ``build/syn/synth``, the platform's cell
 models without timing, and the RAM macro models of ``dv/gls``. Every flop and every macro word starts
-unknown. A run fails if any transfer control of a port, ``irq``, ``pready`` or ``pslverr`` is unknown in a
-cycle after a reset ends, and on every check of the top-level testbench, including the comparison of each
-closest hit with the reference model. ``tools/README.rst`` gives the commands.
+unknown. A run fails if any transfer control of a port, ``irq``, ``pready`` or ``pslverr`` is unknown in any
+cycle after the first of reset (during reset and initialization each must be 0), if a payload that the
+testbench reads is unknown while its valid is high (``hit_data``, ``cand_data``, the AXI address fields,
+``wstrb``, ``wlast``, the strobed bytes of ``wdata``, and ``prdata`` of a read), and on every check of the
+top-level testbench, including the comparison of each closest hit with the reference model.
+``tools/README.rst`` gives the commands.
 
 .. list-table::
    :header-rows: 1
@@ -1016,38 +1025,37 @@ closest hit with the reference model. ``tools/README.rst`` gives the commands.
      - ``reset_known``
      - pass, every control known in every cycle after the reset, initialization 514 cycles
      - 546
-     - 26 s
+     - 12 s
    * - ``make gls-full``
      - full build
-     - ``full_scene`` on a small team scene: 32 rays (31 valid, 1 invalid), 31 closest hits compared
+     - ``full_scene`` on a small team scene: 32 rays, 32 closest hits compared
      - pass
-     - 3,852
-     - 89 s
+     - 3,864
+     - 43 s
    * - ``make gls-reset-sort``
      - sort-only build
      - ``reset_known``
      - pass, every control known in every cycle after the reset, initialization 1,026 cycles
      - 1,058
-     - 5 s
+     - 11 s
    * - ``make gls-sort``
      - sort-only build
-     - ``sort_basic`` with 8 warps: 129 rays (122 valid), 26 ring entries written, 122 rays published
+     - ``sort_basic`` with 8 warps: 135 rays (131 valid), 24 ring entries written, 131 rays published
      - pass
-     - 2,811
-     - 18 s
+     - 2,819
+     - 38 s
 
-The runs used the netlists of ``make synth-full`` and ``make synth-sort`` on commit ``2d37136`` with seed 1.
-The times are wall time on a shared machine under a load of 30 to 50, each run beside a synthesis run. The
-RTL has changed since in the scheduler's refill, the triangle tester's input queue, the key generator's
-first stage and the bin manager's release order, and neither the whole builds' synthesis nor these
-netlist runs were repeated on it.
+The runs used the netlists of ``make synth-full`` and ``make synth-sort`` on the RTL of commit ``e8a7e58``
+with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts. The times
+are wall time on a shared machine. Copies of the netlists with one control output's driver, or the input of
+the register behind ``ray_ready`` or ``irq``, tied to an unknown value failed ``make gls-reset``, and a copy
+with one bit of ``hit_data`` unknown failed ``make gls-sort``. ``make gls`` takes whatever netlist the last
+synthesis left and does not check that it matches the present RTL.
 
 What was not run
 ----------------
 
-- Layout of either build, layout of the sort-only bin manager on the present RTL and at full size, and the
-  final layout runs of the units whose rows are marked A to D.
-- Synthesis of the whole builds and their netlist simulation on the present RTL.
+- Layout of either build, and of the sort-only bin manager at full size.
 - Equivalence of the synthesized netlists of the whole builds with their RTL.
 - Netlist simulation with timing (SDF), and of more than one short test per build.
 - Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.
