@@ -2443,8 +2443,10 @@ a change of the exclusions. The outputs are in ``build/coverage``:
      - Lines and branches per unit and build, the verdict of each build, cover points and exclusions
    * - ``missed_full.txt``, ``missed_sort.txt``
      - Every line and branch not reached, as ``file:line``
+   * - ``merged_full.dat``, ``merged_sort.dat``
+     - The merged data of the passing runs of each build
    * - ``annotated/``
-     - The design sources with the count of every point
+     - The sources with the count of every point, written by ``make coverage-annotate``
    * - ``runs.mk``, ``plan.tsv``
      - The rules of the builds and runs, and what became of every declared test
    * - ``obj/``, ``logs/``

@@ -12,7 +12,7 @@ COVERAGE_SKIP ?= formal_
 # One line per test: name, file list, top, seeds, time-out, arguments, pre-step, random-state modules
 coverage_manifest = $(foreach test,$(TESTS),test$(TAB)$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$($(test)_SEEDS)$(TAB)$(or $($(test)_TIMEOUT),$(TEST_TIMEOUT))$(TAB)$($(test)_ARGS)$(TAB)$($(test)_PRE)$(TAB)$($(test)_RANDOM_INIT)$(NEWLINE))
 
-.PHONY: coverage coverage-report coverage-manifest
+.PHONY: coverage coverage-report coverage-annotate coverage-manifest
 
 # Plan the builds and runs, with the tests declared again under a moved BUILD so that every pre-step
 # writes below the coverage folder. Make builds each Verilator model once, and again only when one of
@@ -33,6 +33,11 @@ coverage:
 coverage-report:
 	@$(PYTHON) dv/coverage/coverage.py report --out $(COVERAGE_OUT) --known $(KNOWN_ISSUES) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) $(if $(filter 1,$(COVERAGE_ENFORCE)),--enforce)
+
+# Annotate the sources with the count of every point of the last run, both builds summed
+coverage-annotate:
+	verilator_coverage --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \
+	  $(COVERAGE_OUT)/merged_full.dat $(COVERAGE_OUT)/merged_sort.dat
 
 coverage-manifest:
 	$(shell mkdir -p $(BUILD))

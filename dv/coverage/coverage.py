@@ -383,9 +383,8 @@ def report_covers(build, plan_points, points, known, lines):
     module__PARAMETERS."""
     counts = defaultdict(int)
     for point in points:
-        if point.get("t") in ("user", "covergroup"):
-            module = point.get("page", "").split("/")[-1].split("__")[0]
-            counts[module, point.get("h" if point["t"] == "covergroup" else "o", "")] += point["count"]
+        if point.get("t") == "user":
+            counts[point.get("page", "").split("/")[-1].split("__")[0], point.get("o", "")] += point["count"]
     misses, problems, rows = [], [], []
     for point in (point for point in plan_points if build in point["builds"]):
         count = counts.get((point["checker"].removesuffix(".sv"), point["name"]))
@@ -430,7 +429,7 @@ def report(options):
     # Merge and measure each build
     lines = ["lines: lines inside a procedural block or a conditional operator, reached of measured; "
              "branches: arms of if, case and ?:, taken of measured"]
-    verdicts, cover_misses, design = {}, [], []
+    verdicts, cover_misses = {}, []
     for build in BUILDS:
         names = [name for name, state, _, shipped in rows if name in passed and build in shipped.split()]
         merged = out / f"merged_{build}.dat"
@@ -441,21 +440,12 @@ def report(options):
                                     capture_output=True, text=True)
             if result.returncode != 0 or not merged.is_file():
                 problems.append(f"merging the data of build {build} failed\n{result.stdout}{result.stderr}")
-        records = merged.read_text(errors="replace").splitlines() if merged.is_file() else []
-        design += [line for line in records if (match := re.search("\x01f\x02([^\x01']*)", line))
-                   and is_design_file(os.path.normpath(match.group(1)))]
         points = read_points(merged) if merged.is_file() else []
         lines += ["", f"build {build} ({BUILDS[build]}), {len(names)} passing runs"]
         verdicts[build] = report_build(build, points, exclusions, known, out, lines)
         misses, build_problems = report_covers(build, plan_points, points, known, lines)
         cover_misses += misses
         problems += [problem for problem in build_problems if problem not in problems]
-
-    # Annotate the design sources of both builds
-    (out / "design.dat").write_text("# SystemC::Coverage-3\n" + "".join(f"{line}\n" for line in design))
-    if subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
-                       str(out / "design.dat")], capture_output=True).returncode != 0:
-        problems.append("annotating the sources failed")
 
     # Exclusions and tests left out
     problems += [f"{options.exclusions} line {entry['line']}: {entry['target']} matches no coverage point"
@@ -468,8 +458,7 @@ def report(options):
     print("coverage: line and branch coverage of rtl/ per shipped build, checkers excluded, first "
           "seed of each test, and the cover points of the test plan")
     print("\n".join(lines))
-    print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt, "
-          f"annotated sources in {out / 'annotated'}")
+    print(f"coverage: summary in {out / 'summary.txt'}, missed points in {out}/missed_*.txt")
 
     # Count every run, the check of the exclusions and the plan, and with --enforce the goal and the
     # cover points of each build
@@ -495,20 +484,18 @@ def report(options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     steps = parser.add_subparsers(dest="step", required=True)
-    step = steps.add_parser("plan", help="write the builds, the runs and the plan")
+    step = steps.add_parser("plan")
     step.add_argument("--manifest", required=True)
     step.add_argument("--out", required=True)
-    step.add_argument("--skip", default="", help="tests not run, by name prefix")
-    step = steps.add_parser("settings", help="write the compile settings of a build")
+    step.add_argument("--skip", default="")
+    step = steps.add_parser("settings")
     step.add_argument("folder")
     step.add_argument("top")
-    step = steps.add_parser("report", help="merge the data of the passing runs and report it")
+    step = steps.add_parser("report")
     step.add_argument("--out", required=True)
     step.add_argument("--known", required=True)
     step.add_argument("--exclusions", required=True)
-    step.add_argument("--enforce", action="store_true",
-                      help="also fail on a build below the goal or a missed cover point that is not "
-                      "a known issue")
+    step.add_argument("--enforce", action="store_true")
     options = parser.parse_args()
     return {"plan": plan, "settings": settings, "report": report}[options.step](options)
 
