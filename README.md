@@ -97,11 +97,13 @@ register header for software is `include/bhr_regs.h`.
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 12 of 14, 5 of them from earlier runs (see below); the scheduler's proof unfinished, the sort-only bin manager not laid out on the present RTL | `make pnr-<unit>` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds on earlier RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
-build then had 1,055,307 cells, 196,838 registers and 221 macros in 224,755 um2, the sort-only build
-495,097 cells, 69,209 registers and 45 macros in 115,757 um2, and both met 400 MHz by every figure of
-synthesis with 1 to 96 ps to spare. Those netlists passed one short top-level test each and left reset with
-every control output known (`make gls`, `make gls-reset`). Neither step was repeated on the present RTL.
+whole builds on the present RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
+build has 1,134,503 cells, 201,810 registers and 221 macros in 234,845 um2, the sort-only build 726,977
+cells, 79,840 registers and 45 macros in 143,572 um2. Both meet 400 MHz by synthesis's own figure (9 ps and
+1 ps to spare) and by its layout estimate, but their netlists as written, before the buffering and sizing of
+layout, miss by 301 ps and 266 ps on the writes of the bin manager's release chains (see Known issues). Both
+netlists pass one short top-level test each and leave reset with every control output known (`make gls`,
+`make gls-reset`).
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints, the key
@@ -140,21 +142,16 @@ checks of both builds on the present RTL are outstanding.
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- `.ci/run` has not been seen to fit two cores. On a clean clone of commit 21d9509 run on two cores
-  (`taskset -c 0,1 bash .ci/run`), `make lint elab` took 151 s, `make test` 941 s (a first stage of
-  1,092 s) and `make formal` 216 s. `make coverage` then built 20 of its 30 Verilator models in 38 minutes,
-  with `make mutants` beside it at a lower priority, and the run failed 62 minutes after its start when the
-  machine's disk filled, before any of the 80 coverage runs. Neither the whole run on two cores nor the
-  eight-core time was measured. Later commits run the mutants beside coverage at the same priority,
-  because a proof started at the lower priority ran out of its wall-clock limit, and prove `m045` with the
-  Yosys equivalence passes alone. A mutant stops at its first failing run, so the other listed seeds of a
-  killed mutant are not run. The largest coverage model, the full build's top-level testbench, takes about
-  37 minutes of one core to compile at -O1 (about 28% less at -O0), so coverage alone needs about 50
-  minutes of two cores. On four cores of a machine that also ran layouts, a clean clone of commit
-  `e8a7e58` ran the whole script in 3,626 s: first stage 848 s (40 lint and elab targets, 216 test runs),
-  `make formal` 206 s (29 proofs), and `make mutants` 757 s beside `make coverage` (71 mutants settled). Its
-  coverage stage failed, because four model builds hit a full disk, and `make coverage COVERAGE_ENFORCE=1`
-  was then run again alone in that clone and passed (86 runs, every check).
+- `.ci/run` was measured once on two cores, on a clean clone of commit `4c76f79` under `taskset -c 0,1`
+  with an empty HOME: 4,638 s (77 minutes), every stage passing (376 passed, 0 failed). Its first stage took
+  1,324 s (`make lint elab` 161 s, `make test` 1,163 s), `make formal` 156 s, and `make coverage` 3,147 s
+  with `make mutants` (1,447 s) beside it. The machine's other six cores ran layouts, proofs and tests at a
+  load of 10 to 28 meanwhile, and the run's environment lacked the flow's platform settings, so every
+  mutant proof ran on the open provers rather than the team's equivalence checker. Later commits add ten
+  mutant rows, one proof task and the release chains' checker in the bin manager's benches, and were not
+  measured on two cores. The margin to 90 minutes is thin. Two reductions keep it there: a mutant stops at
+  its first failing run, so the other listed seeds of a killed mutant are not run, and coverage runs the
+  first seed of each test.
 - The scheduler's routed netlist was not proved equal to its RTL. Its proof was still running when the time
   available ended, and an earlier proof of it, with the RTL's x values free, ended with no answer after
   3,221 s, naming the refill's read-address register, whose add synthesis seems to have moved.
@@ -162,8 +159,13 @@ checks of both builds on the present RTL are outstanding.
   memory in placement, and the run at half its store on the present RTL had not finished. An earlier run at
   half size, on RTL before the grouped release order and with a constraint variant that cut every
   feed-through's limit, missed hold at the fast corner by 14.0 ps on the store macros' write-data pins.
-- The synthesis of the whole builds and the netlist simulation of both builds (`make synth-full`,
-  `make synth-sort`, `make gls`, `make gls-reset`) were not repeated on the present RTL.
+- The writes of the bin manager's release chains (the next pointers and group followers of every store
+  entry, selected from the release slots' contexts in one cycle) miss 400 MHz on the whole builds' netlists
+  as written by 301 ps (full) and 266 ps (sort-only), 47 cells deep with fan-outs over 200. Synthesis's
+  layout estimate meets them, and the full build's bin manager meets 400 MHz in its layout with 68.5 ps to
+  spare. The sort-only chains grew from 228,028 to 435,669 cells with the grouped release order
+  (`make synth-bin_chain_sort`). Neither build has been laid out whole, so these paths have been timed after
+  layout only in the unit runs.
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
