@@ -161,6 +161,9 @@ PNR_FLOW_TARGET ?= finish
 # they go one folder below it, and only its exit code 0 passes. Where the reference has x values (such as
 # the read data that the RAM models spoil outside a read), undriven nets or case directives, synthesis
 # was free to choose their values, so the job takes them as don't care, as gatesyn help ref advises.
+# Where the walk over the stages passes its share of time or memory, or the kernel ends it for lack of
+# memory, the checker starts again without the stages. The result then says so, so that a proof stopped
+# for lack of memory is told from one that the design fails.
 pnr-eq-%: $(SYNTH_OUT)/flow.env
 	@top=$(call synth_top,$*); eq=$(PNR_OUT)/$*/eq; \
 	  netlist=$(PNR_OUT)/$*/results/asap7/$$top/$*/6_final.v; \
@@ -195,5 +198,6 @@ pnr-eq-%: $(SYNTH_OUT)/flow.env
 	  (cd $$eq && eqcheck --config job.yaml > eq.log 2>&1) || status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  if [ $$status = 0 ]; then echo "equivalent ($$seconds s)" > $$eq/result.txt; \
-	  else echo "failed, exit $$status ($$seconds s)" > $$eq/result.txt; tail -5 $$eq/eq.log; fi; \
+	  else note=; grep -q '^eqcheck: ladder left out' $$eq/eq.log && note=', without the stages'; \
+	    echo "failed, exit $$status ($$seconds s)$$note" > $$eq/result.txt; tail -5 $$eq/eq.log; fi; \
 	  echo "pnr $*: equivalence $$(cat $$eq/result.txt)"; exit $$status
