@@ -947,7 +947,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 6.7
      - 0
      - all
-     - running when the time ended
+     - out of memory, rerun unfinished
 
 Every row marked "final" routes every net with no DRC violation, meets setup at the slow corner and hold
 at the fast corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see
@@ -960,12 +960,13 @@ ports timed from the tree, from the limit of every feed-through (``sched`` -441.
 every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
 ``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler's proof was still running when the time available ended, so the scheduler does not pass. An
-earlier proof of its routed netlist (commit ``c40a1fc``, with the RTL's x values free) ended with no answer
-after 3,221 s, and a rerun with the reset named after 2,686 s. The checker found no partner for 1,602
-registers and named the refill's read-address register ``u_refill.u_ar.out_data`` and an adder chain
-driving ``ar_addr[10]``, which suggests that synthesis moved the spill-base add across that register. This
-was not examined further.
+The scheduler does not pass, because its proof has not ended. The row above was laid out again on commit
+``3930872``, whose scheduler RTL is that of ``e8a7e58``, with the same figures (layout 1,545 s). Its proof
+ran out of memory after 1,200 s of search (see Equivalence), and the run that the checker then started
+without the stages of synthesis was still running when the time available ended. Earlier proofs of its
+routed netlist (commit ``c40a1fc``) ended with no answer after 3,221 s with the RTL's x values free and
+after 2,686 s with the reset named. Those runs left no log, so it is not known whether they lost the
+stages of synthesis in the same way.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis) its global placement was stopped by the
@@ -986,6 +987,25 @@ they are free, and the netlist must agree whatever an x holds. The RAM wrapper's
 read data in every cycle that does not follow a read, so every unit with RAMs gets the don't-care claim,
 which is weaker. With the x values free, the node cache's proof ended with no answer (exit 2) after
 1,706 s, and again after 3,376 s with the reset named.
+
+The checker first follows the stages that synthesis writes, from the netlist back to the RTL. This walk
+needs far more memory than the netlist suggests where the reference is large. In the traversal scheduler
+the RTL's stage holds about 8.8 million nodes, mostly the reads of the 256-slot state array at a run-time
+index (the two issue banks and the refill), which the reference writes as shifts of the whole 18,176-bit
+array. There the checker held 7.6 to 9.9 GB when the kernel ended it for lack of memory, four times on the
+synthesized netlist and once on the routed one, after up to 1,200 s of search, while layouts and proofs of
+other units ran on the same 24 GB machine. The checker then starts again without the stages, and the
+result of ``make pnr-<unit>`` ends in "without the stages". You should run the scheduler's proof with at
+least 12 GB of memory free. That figure is the largest seen, 9.9 GB, with about 1 GB for the proof's own
+checker beside it and some margin, because no walk ran to its end.
+
+Synthesis moves no register of the scheduler. Its record of registers lists 53,588 bits as kept, 346 as
+merged with an equal bit and 1,319 as removed (constant or unread), and none as moved, and layout
+synthesis sets no retiming. The refill's read-address register ``u_refill.u_ar.out_data`` is kept bit for
+bit, and in the synthesized netlist each bit of ``ar_addr`` comes from it through one inverter, so the
+spill-base add stays before it. A cheaper proof would need smaller reads of the state array in the RTL,
+such as a read of only the fields needed (the group count and the spill count) from an array of those
+fields. That was not done, because the layout would have had to run again.
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
