@@ -947,7 +947,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 6.7
      - 0
      - all
-     - out of memory, rerun unfinished
+     - no answer (3,164 s), out of memory
 
 Every row marked "final" routes every net with no DRC violation, meets setup at the slow corner and hold
 at the fast corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see
@@ -963,10 +963,10 @@ every path from the reset, which in the node cache used up the router's buffer l
 The scheduler does not pass, because its proof has not ended. The row above was laid out again on commit
 ``3930872``, whose scheduler RTL is that of ``e8a7e58``, with the same figures (layout 1,545 s). Its proof
 ran out of memory after 1,200 s of search (see Equivalence), and the run that the checker then started
-without the stages of synthesis was still running when the time available ended. Earlier proofs of its
-routed netlist (commit ``c40a1fc``) ended with no answer after 3,221 s with the RTL's x values free and
-after 2,686 s with the reset named. Those runs left no log, so it is not known whether they lost the
-stages of synthesis in the same way.
+without the stages of synthesis ended with no answer (exit 2) after 3,164 s in all. Without the stages the
+checker found no partner for 1,602 registers, as did the earlier proofs of commit ``c40a1fc``, which ended
+with no answer after 3,221 s with the RTL's x values free and after 2,686 s with the reset named. Those
+runs left no log, so it is not known whether they lost the stages for lack of memory too.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis) its global placement was stopped by the
