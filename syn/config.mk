@@ -65,5 +65,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Repair hold with 10 ps to spare, because no repair follows detailed routing
 export HOLD_SLACK_MARGIN = 10
 
+# Repair hold at the RAM macros with more to spare where routing takes more than HOLD_SLACK_MARGIN
+# there. In the sort-only bin manager, routing took 13 to 24 ps of hold slack at the write-data pins
+# of the store's fakeram7_256x256 macros, whose library asks 50 ps of hold. The margin is added to
+# the hold uncertainty of the macro clock pins before global routing and taken off again before the
+# final reports, which check hold with the uncertainty of the constraints. It is not added before
+# the clock tree, because the tree builder, which looks at hold, then built a tree with latencies of
+# 200 to 545 ps (439 to 460 ps without the margin), where the port budgets assume a balanced tree.
+bin_sort_MACRO_HOLD_REPAIR_MARGIN = 30
+export MACRO_HOLD_REPAIR_MARGIN = $(or $($(FLOW_VARIANT)_MACRO_HOLD_REPAIR_MARGIN),0)
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold_margin.tcl
+export PRE_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))macro_hold_check.tcl
+
 # Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl
