@@ -699,6 +699,12 @@ Settings
    * - ``MACRO_PLACE_HALO``
      - 10 um left and right, 4 um above and below
      - The macros' pins lie along their vertical edges, and the wires to them need room.
+   * - ``MACRO_HOLD_REPAIR_MARGIN``
+     - 30 ps for ``bin_sort``, 0 elsewhere
+     - Routing took 13 to 24 ps of hold slack at the store macros' write-data pins. The margin is added to
+       the hold uncertainty of the macro clock pins before global routing and taken off before the final
+       reports, which check hold with the constraints' own uncertainty. Added before the clock tree, it
+       unbalanced the tree (latencies of 200 to 545 ps), which the port budgets do not allow.
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps, and 25 ps for ``box``
      - No hold repair follows detailed routing, which took 10 to 13 ps from the hold slack of the repaired
@@ -738,20 +744,13 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The rows marked "final" were laid out on the RTL of commit ``e8a7e58``, which is the RTL of this release,
-with the constraints described under Unit budgets, two cores each (``PNR_CORES=2``), three or four layouts
-at a time on a machine that also ran the continuous integration. The time available ended before every
-unit had run again, so the other rows come from earlier runs, on the same RTL of their unit unless stated:
-
-- A: commit ``ca99745``, with the constraints of this release.
-- B: commits ``3cfeef9`` and ``39f7561``, with an earlier variant of the constraints in which the ports of
-  the top and ``rst_n`` were timed from the clock port, and the virtual clock launched only the inputs from
-  other units.
-- C: commit ``5c063a0``, with a variant in which the maximum delay of ``rst_n`` was timed from the clock
-  port.
-- D: commit ``dfe7604``, before the grouped release order of the bin manager and with the first variant of
-  the tree-timed constraints, whose feed-through limit lost the insertion delay. It is no figure of this
-  release's RTL.
+Every row was laid out on the RTL of commit ``e8a7e58``, which is the RTL of this release, with the
+constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
+a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
+``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
+margin do nothing in the other units. The sort-only bin manager's last run started from the clock tree of
+its run before (``4_1_cts.odb``), because the margin acts only after the tree, and ``make pnr-bin_sort`` has
+not been run from the start with the present settings.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -930,17 +929,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (230 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - D
+     - final
      - half store (``DEPTH=1024``)
-     - 320,516
-     - 394,503
-     - 70,427, 43%
-     - -210.5
-     - -4,243.9
-     - -14.0
+     - 477,252
+     - 584,058
+     - 92,251, 44%
+     - 52.9
+     - 0.0
+     - 6.95
      - 0
      - all
-     - not finished
+     - equivalent (2,548 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - final
@@ -955,9 +954,9 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - all
      - no answer (3,164 s), out of memory
 
-Every row marked "final" routes every net with no DRC violation, meets setup at the slow corner and hold
-at the fast corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see
-below). The worst setup paths of the final runs are feed-throughs and paths from a register to an output,
+Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
+corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see below). The
+worst setup paths are feed-throughs and paths from a register to an output,
 which now keep their budgets with the clock tree's insertion delay of 400 to 500 ps on both ends. In the
 earlier variants of the constraints, that delay was taken from the 950 ps of a register-to-output path
 (``tri`` missed by 103.7 ps, ``bin_full`` by 31.7 ps and ``sched`` by 67.0 ps), and then, with the
@@ -975,12 +974,14 @@ with no answer after 3,221 s with the RTL's x values free and after 2,686 s with
 runs left no log, so it is not known whether they lost the stages for lack of memory too.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
-releases a cycle). At full size (439,908 cells after synthesis) its global placement was stopped by the
-machine running out of its 24 GB of memory while other layouts and proofs ran beside it. Its run on the
-present RTL (477,252 cells after synthesis, where the grouped release order adds the waiting groups) was
-still routing when the time available ended, so the only figures are those of row D, on older RTL. In that
-run, hold at the fast corner missed by 14.0 ps on the write-data pins of the store's ``fakeram7_256x256``
-macros, whose library asks 50 ps of hold, after routing took the 10 ps of ``HOLD_SLACK_MARGIN``.
+releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
+placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
+beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. Its worst
+setup path is the feed-through from ``ctx_abort[2]`` to ``head_count[10]`` (+52.9 ps), and its worst hold
+path runs between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
+took 13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library
+asks 50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins
++21.6 ps or more.
 
 Equivalence
 ~~~~~~~~~~~

@@ -94,7 +94,7 @@ register header for software is `include/bhr_regs.h`.
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 71 rows: 63 killed, 7 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 12 of 14, 5 of them from earlier runs (see below); the scheduler's proof unfinished, the sort-only bin manager not laid out on the present RTL | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but its proof ran out of memory and ended with no answer | `make pnr-<unit>` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds on the present RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
@@ -106,19 +106,15 @@ netlists pass one short top-level test each and leave reset with every control o
 `make gls-reset`).
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints, the key
-generator, both hit units, the sort-only memory port, the node cache, the triangle tester and
-the full build's bin manager pass. The context manager, the ray setup, the instance transformer and the box
-tester pass in earlier runs on the same unit RTL with an earlier variant of the constraints, and the full
-build's memory port in an earlier run with the present ones. The scheduler routes clean and meets setup and
-hold with 51.4 ps and 6.7 ps, but its proof had not ended when the time available ran out. The sort-only
-bin manager is laid out at half its store, because its full size ran out of the machine's memory in
-placement, and its run on the present RTL had not finished (`doc/timing.rst`, Layout). The layout reads a
-corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins
-for the router.
+tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints every unit routes
+clean and meets setup at the slow corner and hold at the fast corner, and the routed netlists of all but
+the scheduler are proved equal to their RTL (`doc/timing.rst`, Layout). The scheduler's proof ran out of the
+machine's memory and then ended with no answer. The sort-only bin manager is laid out at half its store,
+because its full size ran out of the machine's memory in placement, and its last run started from the
+clock tree of the run before. The layout reads a corrected abstract of the `fakeregfile_128x64` macro,
+whose stock power stripes lie too close to its pins for the router.
 
-Release 1.0 is not declared: the scheduler's proof, the sort-only bin manager's layout and the netlist
-checks of both builds on the present RTL are outstanding.
+Release 1.0 is not declared, because the scheduler's routed netlist has not been proved equal to its RTL.
 
 ## Known issues
 
@@ -152,13 +148,15 @@ checks of both builds on the present RTL are outstanding.
   measured on two cores. The margin to 90 minutes is thin. Two reductions keep it there: a mutant stops at
   its first failing run, so the other listed seeds of a killed mutant are not run, and coverage runs the
   first seed of each test.
-- The scheduler's routed netlist was not proved equal to its RTL. Its proof was still running when the time
-  available ended, and an earlier proof of it, with the RTL's x values free, ended with no answer after
-  3,221 s, naming the refill's read-address register, whose add synthesis seems to have moved.
-- The sort-only bin manager has no layout on the present RTL. At full size it ran out of the machine's
-  memory in placement, and the run at half its store on the present RTL had not finished. An earlier run at
-  half size, on RTL before the grouped release order and with a constraint variant that cut every
-  feed-through's limit, missed hold at the fast corner by 14.0 ps on the store macros' write-data pins.
+- The scheduler's routed netlist was not proved equal to its RTL. The checker's first step, which follows
+  the stages of synthesis back to the RTL, held 7.6 to 9.9 GB when the kernel ended it for lack of memory
+  on the shared 24 GB machine, and the proof it then started without the stages ended with no answer
+  after 3,164 s. Synthesis moves no register of the scheduler. Reading only the needed fields of the
+  256-slot state array would shrink the proof, and was not done because the layout would have to run again.
+- The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
+  placement ran out of the machine's memory. Its passing run started from the clock tree of the run before,
+  with a hold margin at the RAM macros that acts only after the tree, and `make pnr-bin_sort` was not run
+  from the start with the present settings.
 - The writes of the bin manager's release chains (the next pointers and group followers of every store
   entry, selected from the release slots' contexts in one cycle) miss 400 MHz on the whole builds' netlists
   as written by 301 ps (full) and 266 ps (sort-only), 47 cells deep with fan-outs over 200. Synthesis's
