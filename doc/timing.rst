@@ -965,13 +965,18 @@ ports timed from the tree, from the limit of every feed-through (``sched`` -441.
 every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
 ``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler does not pass, because its proof has not ended. The row above was laid out again on commit
-``3930872``, whose scheduler RTL is that of ``e8a7e58``, with the same figures (layout 1,545 s). Its proof
-ran out of memory after 1,200 s of search (see Equivalence), and the run that the checker then started
-without the stages of synthesis ended with no answer (exit 2) after 3,164 s in all. Without the stages the
-checker found no partner for 1,602 registers, as did the earlier proofs of commit ``c40a1fc``, which ended
-with no answer after 3,221 s with the RTL's x values free and after 2,686 s with the reset named. Those
-runs left no log, so it is not known whether they lost the stages for lack of memory too.
+The scheduler does not pass, because its routed netlist has not been proved equal to its RTL. The row above
+was laid out again on commit ``3930872``, whose scheduler RTL is that of ``e8a7e58``, with the same figures
+(layout 1,545 s). Its proof ran out of memory after 1,200 s of search (see Equivalence), and the run that the
+checker then started without the stages of synthesis ended with no answer (exit 2) after 3,164 s in all.
+Without the stages the checker found no partner for 1,602 registers, as did the earlier proofs of commit
+``c40a1fc``, which ended with no answer after 3,221 s with the RTL's x values free and after 2,686 s with the
+reset named. A further proof of the routed netlist, with 12 GB free, was spoiled when its working folder was
+removed during the run, and ended with no answer after 7 minutes with the same 1,602 registers. With 10 to
+21 GB free and no layout beside it, the same job proved the scheduler's synthesized netlist (``make
+pnr-synth-sched``, 265,295 cells, with the netlist in place of the routed one) equal to its RTL in 1,184 s,
+with the checker at 8.9 GB or less in samples every 20 s. That netlist is not the routed one, so the row does not pass,
+but it shows that the proof decides when it has the memory.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global

@@ -92,9 +92,10 @@ register header for software is `include/bhr_regs.h`.
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
-| Formal proofs | every proof passes | 29 of 29 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 71 rows: 63 killed, 7 proved equivalent, 1 waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but its proof ran out of memory and ended with no answer | `make pnr-<unit>` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 10 proved equivalent, 1 waived, no survivor | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but the proof of its routed netlist ran out of memory and ended with no answer | `make pnr-<unit>` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 77 minutes (4,638 s, commit `4c76f79`, see Known issues); four cores 2,730 s (commit `ee22c2c`); the landing run of commit `3930872` on the machine's eight cores 1,331 s | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds on the present RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
@@ -108,8 +109,9 @@ netlists pass one short top-level test each and leave reset with every control o
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints every unit routes
 clean and meets setup at the slow corner and hold at the fast corner, and the routed netlists of all but
-the scheduler are proved equal to their RTL (`doc/timing.rst`, Layout). The scheduler's proof ran out of the
-machine's memory and then ended with no answer. The sort-only bin manager is laid out at half its store,
+the scheduler are proved equal to their RTL (`doc/timing.rst`, Layout). The proof of the scheduler's routed netlist ran out of
+the machine's memory and then ended with no answer. Its synthesized netlist was proved equal to its RTL in
+1,184 s when nothing else ran beside the proof. The sort-only bin manager is laid out at half its store,
 because its full size ran out of the machine's memory in placement, and its last run started from the
 clock tree of the run before. The layout reads a corrected abstract of the `fakeregfile_128x64` macro,
 whose stock power stripes lie too close to its pins for the router.
@@ -145,13 +147,16 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   load of 10 to 28 meanwhile, and the run's environment lacked the flow's platform settings, so every
   mutant proof ran on the open provers rather than the team's equivalence checker. Later commits add ten
   mutant rows, one proof task and the release chains' checker in the bin manager's benches, and were not
-  measured on two cores. The margin to 90 minutes is thin. Two reductions keep it there: a mutant stops at
+  measured on two cores. With them, a clean clone of commit `ee22c2c` ran on four cores (`taskset -c 0-3`)
+  in 2,730 s, 377 passed, 0 failed, beside layouts and proofs. The margin to 90 minutes is thin. Two reductions keep it there: a mutant stops at
   its first failing run, so the other listed seeds of a killed mutant are not run, and coverage runs the
   first seed of each test.
 - The scheduler's routed netlist was not proved equal to its RTL. The checker's first step, which follows
   the stages of synthesis back to the RTL, held 7.6 to 9.9 GB when the kernel ended it for lack of memory
   on the shared 24 GB machine, and the proof it then started without the stages ended with no answer
-  after 3,164 s. Synthesis moves no register of the scheduler. Reading only the needed fields of the
+  after 3,164 s. Run alone with 10 GB or more free, the same job proved the scheduler's synthesized netlist
+  equal to its RTL in 1,184 s, so the routed one should be proved the same way (`make pnr-sched` with at
+  least 12 GB free). Synthesis moves no register of the scheduler. Reading only the needed fields of the
   256-slot state array would shrink the proof, and was not done because the layout would have to run again.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
   placement ran out of the machine's memory. Its passing run started from the clock tree of the run before,
