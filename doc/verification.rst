@@ -2149,7 +2149,9 @@ Results
      - Pass
      - 175 s
 
-In ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 20 to 25, all 29 tasks passed
+In ``.ci/run`` on four cores of a clean clone of commit ``ee22c2c``, all 30 tasks, ``bhr_bin.chain`` included,
+passed in 110 s. In an earlier ``make formal`` with ``JOBS=2`` on the shared machine under a load of about 20
+to 25, all 29 tasks then declared passed
 in 6 min 54 s. The times of ``bhr_ctx.prove``, ``bhr_mem_writer.bounded`` and ``bhr_ncache_bank.bounded`` in
 the table come from that run, in which the ``bhr_bin`` tasks took 39 and 54 seconds and the
 ``bhr_ncache_mshr`` tasks 82 and 215 seconds. The writer's proof took 47 seconds before its two new
