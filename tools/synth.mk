@@ -20,6 +20,12 @@ fp_add_SYNTH_TOP := bhr_fp_add
 synth_f = $(or $($(1)_SYNTH_F),$($(1)_LINT_F))
 synth_top = $(or $($(1)_SYNTH_TOP),$($(1)_LINT_TOP))
 synth_params = $(if $($(1)_SYNTH_F),,$($(1)_LINT_PARAMS))
+SYNTH_DEFINES := BHR_USE_MACROS
+
+# Hash of the file list, sources, includes, parameters and defines that synthesis of a unit reads, which
+# the netlist runs compare with the tree: $(call rtl_hash_cmd,UNIT) followed by -o FILE or --check FILE
+rtl_hash_cmd = $(PYTHON) syn/rtl_hash.py --top $(call synth_top,$(1)) -f $(call synth_f,$(1)) \
+  $(addprefix -G ,$(call synth_params,$(1))) $(addprefix -D ,$(SYNTH_DEFINES))
 
 # Layout parameters: the lint parameters, of which a reduced size in <unit>_PNR_PARAMS takes the place
 param_name = $(firstword $(subst =, ,$(1)))
@@ -70,9 +76,12 @@ synth-%: $(SYNTH_OUT)/flow.env
 	@if [ -z "$(call synth_f,$*)" ]; then echo "synth $*: no file list"; exit 1; fi
 	@rm -rf $(SYNTH_OUT)/$* && mkdir -p $(SYNTH_OUT)/$*
 	@echo "synth $*: $(call synth_top,$*) from $(call synth_f,$*)"
+	@$(call rtl_hash_cmd,$*) -o $(SYNTH_OUT)/$*/rtl.sha256.new \
+	  || { echo "synth $*: failed, the RTL could not be hashed"; exit 1; }
 	@set -f; . $(abspath $(SYNTH_OUT))/flow.env; \
 	  gatesyn tools/synth.tcl -top $(call synth_top,$*) -f $(call synth_f,$*) \
-	    -sdc syn/bhr_top.sdc -out $(SYNTH_OUT)/$* -threads $(SYNTH_THREADS) -define BHR_USE_MACROS \
+	    -sdc syn/bhr_top.sdc -out $(SYNTH_OUT)/$* -threads $(SYNTH_THREADS) \
+	    $(addprefix -define ,$(SYNTH_DEFINES)) \
 	    -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
 	    $(addprefix -param ,$(call synth_params,$*)) \
 	    $$(for lib in $$WC_LIB_FILES; do printf -- '-lib %s ' $$lib; done) \
@@ -88,6 +97,7 @@ synth-%: $(SYNTH_OUT)/flow.env
 	  if [ -z "$$slack" ]; then echo "synth $*: failed, no slack in the log"; \
 	    rm -f $(SYNTH_OUT)/$*/summary.txt; exit 1; fi; \
 	  sed -i "s/$$/ $$slack/" $(SYNTH_OUT)/$*/summary.txt
+	@mv $(SYNTH_OUT)/$*/rtl.sha256.new $(SYNTH_OUT)/$*/rtl.sha256
 	@echo "synth $*: passed, reports in $(SYNTH_OUT)/$*"
 
 # Layout of every lint unit but the shared primitives and the FP32 library, two at a time on four
