@@ -1028,8 +1028,13 @@ Netlist simulation
 
 ``make gls`` runs one short top-level test on the netlist of each build, and ``make gls-reset`` runs the
 ``reset_known`` test on both: a reset from unknown values, initialization and 20 idle cycles. Both use the
-netlists that ``make synth-sort`` and ``make synth-full`` leave in ``build/syn/synth``, the platform's cell
-models without timing, and the RAM macro models of ``dv/gls``. Every flop and every macro word starts
+netlists that ``make synth-sort`` and ``make synth-full`` write to ``build/syn/synth``, the platform's cell
+models without timing, and the RAM macro models of ``dv/gls``. A netlist is simulated only if it was
+synthesized from the present RTL. Synthesis writes a hash of what it read beside the netlist
+(``rtl.sha256``): the file list and every list, source and included file that it names, the top, the
+parameters and the defines. Before simulating, each run hashes the present tree the same way
+(``syn/rtl_hash.py``) and fails if the hash differs or is missing, naming the files that changed. You then
+run ``make synth-sort`` or ``make synth-full`` again. Every flop and every macro word starts
 unknown. A run fails if any transfer control of a port, ``irq``, ``pready`` or ``pslverr`` is unknown in any
 cycle after the first of reset (during reset and initialization each must be 0), if a payload that the
 testbench reads is unknown while its valid is high (``hit_data``, ``cand_data``, the AXI address fields,
