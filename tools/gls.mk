@@ -23,7 +23,7 @@ define gls_run
 	@netlist=$(SYNTH_OUT)/$(1)/bhr_top.v; log=$(GLS_OUT)/$(1)/$(2).log; mkdir -p $(GLS_OUT)/$(1); \
 	  [ -f $$netlist ] || { echo "gls $(1) $(2): failed, no netlist, run make synth-$(1) first"; exit 1; }; \
 	  $(call rtl_hash_cmd,$(1)) --check $(SYNTH_OUT)/$(1)/rtl.sha256 || { echo "gls $(1) $(2): failed,"\
-	    "the netlist was not synthesized from the present RTL, run make synth-$(1) again"; exit 1; }; \
+	    "its RTL hash is missing or differs from the tree's, run make synth-$(1) again"; exit 1; }; \
 	  [ -d "$(GLS_CELL_DIR)" ] || { echo "gls $(1) $(2): failed, no cell models in $(GLS_CELL_DIR)"; exit 1; }; \
 	  echo "gls $(1) $(2): netlist $$netlist, log $$log"; start=$$(date +%s); \
 	  poppy sim -f $(GLS_F) $$netlist $(addprefix -v ,$(GLS_CELLS)) -nospecify --timescale 1ns/1ps --top tb_top \
