@@ -29,6 +29,10 @@ MUTANT_EQ_WALL_S ?= 600
 mutant_eq_cmd = EQ_MUTANT_WALL_S=$(MUTANT_EQ_WALL_S) EQ_MUTANT_THREADS=$(JOBS) \
   bash $(CURDIR)/tools/mutant_eq.sh $(abspath $(MUTANT_EQ_ENV)) $(1) $(2) $(3)
 
+# What a mutant proof by the checker reads beside the sources, and the versions that key a recorded proof
+MUTANT_EQ_INPUTS = tools/mutant_eq.sh $(MUTANT_EQ_ENV)
+MUTANT_EQ_VERSIONS := gatesyn --version; eqcheck --version
+
 # Versions of the in-house tools
 TOOL_VERSION_COMMANDS := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
 
