@@ -2,11 +2,13 @@
 """Equivalence proofs of mutants"""
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 TABLE_COLUMNS = ["id", "file", "line", "old", "new", "kind", "operator", "tests", "status"]
@@ -97,6 +99,7 @@ FROM_RESET = "equivalent: from reset"
 BY_REGISTERS = "equivalent: register for register"
 MACRO_SWITCH = "BHR_USE_MACROS"
 CHECKER_TIMEOUT = 1500
+RECORD_COLUMNS = ["id", "key", "seconds"]
 
 
 def find_line(lines, row):
@@ -189,6 +192,62 @@ def black_boxes(sources, unit_folder):
             if not re.search(r"(?<!local)parameter\b", match.group(2)):
                 modules.append(match.group(1))
     return " ".join(f"--blackboxed-module {name}" for name in modules)
+
+
+def proof_key(row, inputs=(), versions=""):
+    """SHA-256 of everything a proof of the row reads: the row, the unit's sources and harnesses, the
+    prover scripts, the checker's own inputs and the tools' versions."""
+    sources, top = unit_sources(row["file"])
+    module = Path(row["file"]).stem
+    digest = hashlib.sha256()
+    for field in ("file", "old", "new", "status"):
+        digest.update(f"{field}\t{row[field]}\n".encode())
+    digest.update(f"top\t{top}\n".encode())
+
+    # Hash the checker's inputs by content alone, because they lie below the build folder
+    named = [(str(path), path) for path in (*sources, HARNESSES / f"{module}_miter.sv")]
+    for name, path in [*named, *((f"input {index}", Path(path)) for index, path in enumerate(inputs))]:
+        digest.update(f"file\t{name}\t{path.is_file()}\n".encode())
+        if path.is_file():
+            digest.update(path.read_bytes())
+    for script in (CONFIG, EQUIV_SCRIPT, MITER_SCRIPT):
+        digest.update(script.encode())
+    digest.update(versions.encode())
+    return digest.hexdigest()
+
+
+def tool_versions(checker_versions=""):
+    """Versions of the open provers, and of the checker as make gives them."""
+    text = checker_versions
+    for command in (["yosys", "-V"], ["eqy", "--version"], ["yosys-abc", "-q", "version"]):
+        try:
+            result = subprocess.run(command, text=True, capture_output=True, timeout=60)
+            text += result.stdout + result.stderr
+        except (OSError, subprocess.TimeoutExpired):
+            text += f"{command[0]} did not run\n"
+    return text
+
+
+def read_record(path):
+    """Recorded proofs, by row id: (key, seconds)."""
+    record = {}
+    if path and Path(path).is_file():
+        for text in Path(path).read_text().split("\n"):
+            fields = text.split("\t")
+            if text.startswith("#") or fields == RECORD_COLUMNS or len(fields) != len(RECORD_COLUMNS):
+                continue
+            record[fields[0]] = (fields[1], fields[2])
+    return record
+
+
+def write_record(path, record):
+    rows = sorted(record.items())
+    Path(path).write_text(
+        "# Equivalence proofs of mutants, written by dv/mutants/prove.py --record. make mutants takes a\n"
+        "# row's proof from here only while the key, a SHA-256 of every file, script and tool version that\n"
+        "# the proof reads, is unchanged, and proves the row again otherwise.\n"
+        + "\t".join(RECORD_COLUMNS) + "\n"
+        + "".join(f"{name}\t{key}\t{seconds}\n" for name, (key, seconds) in rows))
 
 
 def run_logged(command, folder, log_name, timeout=None):
@@ -350,6 +409,9 @@ def main():
     parser.add_argument("--out", default="build/mutants/prove")
     parser.add_argument("--ids", nargs="*", help="rows to prove (default every equivalent row)")
     parser.add_argument("--checker", help="equivalence checker command with {folder}, {top} and {sources}")
+    parser.add_argument("--record", help="write each passing proof with its key to this file")
+    parser.add_argument("--inputs", nargs="*", default=[], help="files the checker reads beside the sources")
+    parser.add_argument("--versions", default="", help="versions of the checker's tools")
     options = parser.parse_args()
 
     rows = read_table(options.table)
@@ -361,7 +423,19 @@ def main():
         print("prove: no equivalent rows, so nothing was proved")
         return 0
     out = Path(options.out)
-    passed = sum(1 for row in rows if prove(row, out, options.checker))
+    record = read_record(options.record)
+    versions = tool_versions(options.versions) if options.record else ""
+    passed = 0
+    for row in rows:
+        start = time.monotonic()
+        proved = prove(row, out, options.checker)
+        passed += proved
+        if options.record:
+            record.pop(row["id"], None)
+            if proved:
+                record[row["id"]] = (proof_key(row, options.inputs, versions),
+                                     f"{time.monotonic() - start:.0f}")
+            write_record(options.record, record)
     print(f"{passed} passed, {len(rows) - passed} failed")
     return 0 if passed == len(rows) else 1
 

@@ -105,8 +105,13 @@ def copy_tree(folder, tests):
 
 
 def build_check(folder, tests, names, elab, log):
-    """Elaborate every named test's bench in the simulator; returns the failing test or None."""
+    """Elaborate the bench of every named test, each bench and parameter set once, in the simulator;
+    returns the failing test or None."""
+    benches = {}
     for name in names:
+        test = tests[name]
+        benches.setdefault((test["file_list"], test["top"], tuple(test["params"])), name)
+    for name in benches.values():
         test = tests[name]
         command = (elab.replace("{file_list}", test["file_list"]).replace("{top}", test["top"])
                    .replace("{params}", " ".join(test["params"])))
@@ -163,7 +168,9 @@ def judge(results):
     return "survived", "", "", f"{passed} runs passed"
 
 
-def run_mutant(row, tests, options):
+def run_mutant(row, tests, options, times):
+    """Apply the row to a copy and run its tests; times gets the seconds of the build and the runs."""
+    start = time.monotonic()
     folder = Path(options.out) / row["id"]
     names = [name for name, _ in row["runs"]]
     copy_tree(folder, names)
@@ -180,10 +187,13 @@ def run_mutant(row, tests, options):
         log.write(f"{row['file']}:{number} (drawn at line {row['line']})\n- {old_line}\n+ {lines[number - 1]}\n")
 
         failing = build_check(folder, tests, names, options.elab, log)
+        times["build"] = time.monotonic() - start
         if failing:
             return ("build error", failing, "",
                     "the simulator does not build the mutated bench, see mutant.log")
+        start = time.monotonic()
         results = run_tests(folder, row["runs"], options.timeout, 1, log, stop_at_kill=True)
+        times["runs"] = time.monotonic() - start
     return judge(results)
 
 
@@ -202,6 +212,10 @@ def main():
     parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
     parser.add_argument("--passed", help="results of an earlier make test of the same sources, whose "
                         "passing runs the baseline does not repeat")
+    parser.add_argument("--record", help="recorded proofs, taken where their key still matches")
+    parser.add_argument("--proof-inputs", nargs="*", default=[],
+                        help="files the checker reads beside the sources, part of a proof's key")
+    parser.add_argument("--checker-versions", default="", help="versions of the checker's tools")
     options = parser.parse_args()
 
     rows = read_table(options.table)
@@ -278,29 +292,46 @@ def main():
     print(f"mutants: {len(rows)} mutants on {options.jobs} jobs, folders in {out}", flush=True)
     lock = threading.Lock()
     outcomes = {}
+    durations = {}
     started = time.monotonic()
+
+    # Proofs on record, taken only where the key of the present sources matches
+    record = prove.read_record(options.record)
+    versions = ""
+    if record and any(row["status"].startswith("equivalent") for row in rows):
+        versions = prove.tool_versions(options.checker_versions)
+        print(f"mutants: {len(record)} proofs on record in {options.record}", flush=True)
 
     def work(row):
         begin = time.monotonic()
+        times = {"build": 0.0, "runs": 0.0, "proof": 0.0}
         try:
-            outcome = run_mutant(row, tests, options)
+            outcome = run_mutant(row, tests, options, times)
             # An equivalent row holds only while its proof passes, a waived one on its reason
             if outcome[0] == "survived" and row["status"].startswith("equivalent"):
-                if prove.prove(row, out / "prove", options.checker):
+                key = prove.proof_key(row, options.proof_inputs, versions) if record else None
+                proof_start = time.monotonic()
+                if key and record.get(row["id"], ("",))[0] == key:
+                    outcome = ("equivalent", "", "", outcome[3] + ", proof on record for the same "
+                               f"sources ({record[row['id']][1]} s when recorded)")
+                elif prove.prove(row, out / "prove", options.checker):
                     outcome = ("equivalent", "", "", outcome[3] + ", proved equivalent")
                 else:
                     outcome = ("survived", "", "", outcome[3] + ", equivalence proof failed")
+                times["proof"] = time.monotonic() - proof_start
             elif outcome[0] == "survived" and row["status"].startswith("waived"):
                 outcome = ("waived", "", "", outcome[3] + ", " + row["status"])
         except Exception as error:  # a crash of the runner is a row that cannot run
             outcome = ("error", "", "", f"runner crashed: {error!r}")
         with lock:
             outcomes[row["id"]] = outcome
+            durations[row["id"]] = (times, time.monotonic() - begin)
             result, name, seed, detail = outcome
             word = result.upper()
             by = f" by {name} seed {seed}" if result == "killed" else ""
             print(f"[{len(outcomes):3d}/{len(rows)}] {word} {row['id']} {row['kind']} {row['operator']} "
-                  f"{row['file']}:{row['line']}{by} ({detail}) {time.monotonic() - begin:.0f} s",
+                  f"{row['file']}:{row['line']}{by} ({detail}) {durations[row['id']][1]:.0f} s: build "
+                  f"{times['build']:.0f} s, runs {times['runs']:.0f} s, proof {times['proof']:.0f} s",
                   flush=True)
 
     # Start the rows that need a proof first, because their proofs take longest
@@ -309,11 +340,14 @@ def main():
 
     # Results table
     with open(out / "results.tsv", "w") as stream:
-        stream.write("id\tunit\tfile\tline\tkind\toperator\tresult\ttest\tseed\tdetail\n")
+        stream.write("id\tunit\tfile\tline\tkind\toperator\tresult\ttest\tseed\tseconds\tbuild_s\t"
+                     "runs_s\tproof_s\tdetail\n")
         for row in rows:
             result, name, seed, detail = outcomes[row["id"]]
+            times, seconds = durations[row["id"]]
             stream.write(f"{row['id']}\t{row['unit']}\t{row['file']}\t{row['line']}\t{row['kind']}\t"
-                         f"{row['operator']}\t{result}\t{name}\t{seed}\t{detail}\n")
+                         f"{row['operator']}\t{result}\t{name}\t{seed}\t{seconds:.0f}\t"
+                         f"{times['build']:.0f}\t{times['runs']:.0f}\t{times['proof']:.0f}\t{detail}\n")
 
     # Summary
     per_unit = defaultdict(Counter)
