@@ -6,6 +6,8 @@ LINT_OUT := $(BUILD)/lint
 ELAB_OUT := $(BUILD)/elab
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
+# Runs (test and seed, one a line) that make coverage runs instead, as written by make coverage-plan
+TEST_COVERED ?=
 PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -58,6 +60,7 @@ help:
 	@echo "make elab           latch, loop, undriven and multiple-driver checks of synthesis"
 	@echo "make mutants        apply every drawn mutant to a copy and run the test that must catch it"
 	@echo "make coverage       line and branch coverage of both builds under Verilator"
+	@echo "make coverage-plan  list the coverage builds and runs, and the runs in $(BUILD)/coverage/covered.tsv"
 	@echo "make formal         every SymbiYosys proof of dv/formal"
 	@echo "make perf           the long performance measurements (the sorting target)"
 	@echo "make model          run the node cache protocol models (outside CI)"
@@ -114,7 +117,7 @@ test:
 	$(shell mkdir -p $(TEST_OUT))
 	$(file >$(TEST_OUT)/manifest.tsv,$(test_manifest))
 	@$(PYTHON) dv/run_tests.py --manifest $(TEST_OUT)/manifest.tsv --known $(KNOWN_ISSUES) \
-	  --out $(TEST_OUT) --jobs $(JOBS)
+	  --out $(TEST_OUT) --jobs $(JOBS) $(if $(strip $(TEST_COVERED)),--covered $(TEST_COVERED))
 
 check-tools:
 	@missing=0; \

@@ -102,9 +102,29 @@ def main():
     parser.add_argument("--known", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--covered", help="runs (test and seed) that make coverage runs instead")
     options = parser.parse_args()
 
     tests, runs = read_manifest(options.manifest)
+
+    # Leave to make coverage the runs that it makes under Verilator, assertions on
+    if options.covered:
+        if not Path(options.covered).is_file():
+            print(f"test: {options.covered} does not exist, so no run can be left to make coverage")
+            print("0 passed, 1 failed")
+            return 1
+        covered = {tuple(line.split("\t")[:2]) for line in Path(options.covered).read_text().splitlines()
+                   if line.strip()}
+        left = [(name, seed) for name, seed, _ in runs if (name, seed) in covered]
+        runs = [run for run in runs if (run[0], run[1]) not in covered]
+        for name in [name for name in tests if not any(run[0] == name for run in runs)]:
+            if any(test == name for test, _ in left):
+                del tests[name]
+        print(f"test: {len(left)} runs are left to make coverage ({options.covered}), "
+              f"{len(runs)} runs remain")
+        if left and not tests:
+            print("test: every run is left to make coverage, so this target ran nothing")
+            return 0
     known = read_known_issues(options.known)
     out = Path(options.out)
     if not tests:

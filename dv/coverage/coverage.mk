@@ -12,18 +12,21 @@ COVERAGE_SKIP ?= formal_
 # One line per test: name, file list, top, seeds, time-out, arguments, pre-step, random-state modules
 coverage_manifest = $(foreach test,$(TESTS),test$(TAB)$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$($(test)_SEEDS)$(TAB)$(or $($(test)_TIMEOUT),$(TEST_TIMEOUT))$(TAB)$($(test)_ARGS)$(TAB)$($(test)_PRE)$(TAB)$($(test)_RANDOM_INIT)$(NEWLINE))
 
-.PHONY: coverage coverage-report coverage-annotate coverage-manifest
+.PHONY: coverage coverage-plan coverage-report coverage-annotate coverage-manifest
 
 # Plan the builds and runs, with the tests declared again under a moved BUILD so that every pre-step
-# writes below the coverage folder. Make builds each Verilator model once, and again only when one of
-# its sources changed, and runs each test when its model is built. The report fails for a failed build
-# or run.
-coverage:
+# writes below the coverage folder. The plan lists the runs in covered.tsv, which make test can leave
+# out through TEST_COVERED.
+coverage-plan:
 	@mkdir -p $(COVERAGE_OUT)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) BUILD=$(COVERAGE_OUT)/work \
 	  coverage-manifest
 	@$(PYTHON) dv/coverage/coverage.py plan --manifest $(COVERAGE_OUT)/work/manifest.tsv \
 	  --out $(COVERAGE_OUT) --skip '$(COVERAGE_SKIP)'
+
+# Make builds each Verilator model once, and again only when one of its sources changed, and runs each
+# test when its model is built. The report fails for a failed build or run.
+coverage: coverage-plan
 	@rm -rf $(COVERAGE_OUT)/data $(COVERAGE_OUT)/runs/*/ && mkdir -p $(COVERAGE_OUT)/data
 	-@$(MAKE) --no-print-directory -k -j $(JOBS) -f $(COVERAGE_OUT)/runs.mk PYTHON='$(PYTHON)' \
 	  KNOWN=$(KNOWN_ISSUES)

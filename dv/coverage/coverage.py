@@ -135,7 +135,7 @@ def plan(options):
         command = shlex.join([str(out / "obj" / build["name"] / f"V{top}"), f"+verilator+seed+{seed}",
                               f"+verilator+coverage+file+{out / 'data' / f'{name}.dat'}", *plusargs])
         runs[name] = (build, f"test\t{name}\t{file_list}\t{top}\t{timeout}\t{pre}\n"
-                      f"run\t{name}\t{seed}\t{command}\n")
+                      f"run\t{name}\t{seed}\t{command}\n", seed)
 
     # Start the runs of the largest models first, so that the longest builds start early
     size = {build["name"]: sum(map(os.path.getsize, build["inputs"])) for build in builds.values()}
@@ -159,13 +159,14 @@ def plan(options):
                   f"\t@echo 'coverage: built {name}'", ""]
     (out / "runs").mkdir(parents=True, exist_ok=True)
     for name in order:
-        build, manifest = runs[name]
+        build, manifest, _ = runs[name]
         (out / "runs" / f"{name}.tsv").write_text(manifest)
         rules += [f"run-{name}: {out / 'obj' / build['name'] / 'built'}",
                   f"\t-@$(PYTHON) dv/run_tests.py --manifest {out / 'runs' / name}.tsv --known $(KNOWN)"
                   f" --out {out / 'runs' / name} --jobs 1 | sed -n 's/^\\[ *1\\/1\\] /coverage: run /p'", ""]
     (out / "runs.mk").write_text("\n".join(rules))
     (out / "plan.tsv").write_text("".join("\t".join(row) + "\n" for row in rows))
+    (out / "covered.tsv").write_text("".join(f"{name}\t{runs[name][2]}\n" for name in order))
     states = [row[1] for row in rows]
     print(f"coverage: {states.count('run')} tests in {len(builds)} builds, first seed of each, "
           f"{states.count('skip')} not run")
