@@ -148,7 +148,7 @@ def plan(options):
         folder, name = out / "obj" / build["name"], build["name"]
         rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT}",
                   f"\t@echo 'coverage: building {name}'",
-                  f"\t@rm -rf {folder} && mkdir -p {folder} {logs}",
+                  f"\t@rm -rf {folder} && mkdir -p {folder} {logs} && date +%s > {folder}/started",
                   f"\t@{shlex.join(build['command'])} --Mdir {folder} > {logs}/build_{name}.log 2>&1"
                   f" || {{ tail -n 20 {logs}/build_{name}.log; exit 1; }}",
                   f"\t@$(PYTHON) {SCRIPT} settings {folder} {build['top']}",
@@ -156,7 +156,7 @@ def plan(options):
                   f" default > {logs}/compile_{name}.log 2>&1"
                   f" || {{ tail -n 20 {logs}/compile_{name}.log; exit 1; }}",
                   "\t@touch $@",
-                  f"\t@echo 'coverage: built {name}'", ""]
+                  f"\t@echo \"coverage: built {name} in $$(($$(date +%s) - $$(cat {folder}/started))) s\"", ""]
     (out / "runs").mkdir(parents=True, exist_ok=True)
     for name in order:
         build, manifest, _ = runs[name]
