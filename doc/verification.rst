@@ -272,7 +272,13 @@ You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="
 
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
-runner proves it again on every run (``dv/mutants/prove.py``). The proof reads the unit and the units below
+runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds.
+``dv/mutants/proofs.tsv`` records each passing proof with a SHA-256 key of what the proof reads: the row,
+the unit's sources, the harnesses, the prover scripts, the checker's script and settings, and the versions
+of the provers and the checker. The runner takes a row's proof from there only while the key of the present
+sources is the same, and proves the row otherwise. ``make mutants-record`` proves every equivalent row (or
+those of ``MUTANT_IDS``) and rewrites the record, which you commit with the change that altered a unit with
+equivalent rows. The proof reads the unit and the units below
 it from the unit's lint file list. Modules of other units that take no parameters, such as the FP32 library,
 are black boxes, the same in both designs, and a proof in which a black box changed the width of a port does
 not count. A module is proved inside its own harness in ``dv/mutants/harness/`` where there is one, which

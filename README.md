@@ -64,18 +64,37 @@ The test command is `make lint test elab mutants`. `.ci/run` installs the Python
 (NumPy and softfloatpy) into a virtual environment of its own, installing python3-venv where it is missing,
 and hands that interpreter to make as `PYTHON`. It takes the tools from your `PATH` as it is, and it sets
 `JOBS` to the cores that it may use (`nproc`, which follows an affinity mask such as that of `taskset`), not
-to the cores of the machine. It runs `make lint elab` and `make test` as a first stage, then `make formal`
-alone and `make coverage` with `make mutants` beside it as a second stage, and prints
-the time of each target and stage. Every target runs even where an earlier one failed, and the logs are in
+to the cores of the machine. It runs `make formal` first and alone, because the solvers have time limits
+that a loaded machine would exceed. It then writes the coverage plan (`make coverage-plan`), starts `make
+coverage` in the background and runs `make lint elab`, `make test` and `make mutants` one after another
+beside it, so that the long Verilator builds of coverage share the cores with the simulator's runs. It
+prints the time of each target. Every target runs even where an earlier one failed, and the logs are in
 `build/ci/`. The run ends with the mutants' counts on a line of their own and then one line
 `N passed, N failed` over every lint and elab target, test run, proof, coverage run and coverage check, and
-it exits non-zero if any of them failed. The mutant baseline repeats only the runs that `make test` did
-not pass, and each mutant stops at its first failing run. `make perf`, the long performance run, is not
-part of CI, and its functional version `full_perf_sort` runs in `make test`. `make help` lists every
-target, among them `make model` (protocol models of the node cache), `make synth`, `make pnr`, and
-`make gls` and `make gls-reset` (simulation of the synthesized netlists), which run outside CI. Everything
-that names a particular simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The
-register header for software is `include/bhr_regs.h`.
+it exits non-zero if any of them failed. `make perf`, the long performance run, is not part of CI, and its
+functional version `full_perf_sort` runs in `make test`. `make help` lists every target, among them `make
+model` (protocol models of the node cache), `make synth`, `make pnr`, and `make gls` and `make gls-reset`
+(simulation of the synthesized netlists), which run outside CI. Everything that names a particular
+simulator, synthesis or layout tool is in `tools/` (see `tools/README.rst`). The register header for
+software is `include/bhr_regs.h`.
+
+CI must finish within 90 minutes on two cores, so it leaves out these runs, which a full run of every
+target would make:
+
+- `make coverage` runs the first seed of each test, and of the tests that share a bench, arguments and
+  pre-step it runs only the first (`doc/verification.rst`, Coverage).
+- In CI, `make test` leaves to `make coverage` the runs that coverage makes, which it lists in
+  `build/coverage/covered.tsv` (`TEST_COVERED`). These are the first seed of each test that coverage runs,
+  86 of the 216 runs of `make test`, and Verilator runs them with assertions and coverage on. The
+  simulator's four-state run of these seeds is dropped, so an unknown value that only the simulator would
+  report goes unseen there. `make test` on its own runs every seed in the simulator.
+- The mutant baseline repeats only the runs that `make test` did not pass, which in CI are the first seeds
+  above wherever a mutant row lists them.
+- Each mutant stops at its first failing run, so the other listed seeds of a killed mutant are not run.
+- An equivalent mutant's proof is taken from `dv/mutants/proofs.tsv` while its key, a SHA-256 of the row,
+  the unit's sources and harnesses, the prover scripts, the checker's script and settings and the tools'
+  versions, is unchanged. The proofs of those rows are then not run. A change to any of these inputs
+  proves the row again in CI, and `make mutants-record` proves the equivalent rows and rewrites the record.
 
 ## Measured results
 
