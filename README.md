@@ -114,7 +114,7 @@ target would make:
 | Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 10 proved equivalent, 1 waived, no survivor | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but the proof of its routed netlist ran out of memory and ended with no answer | `make pnr-<unit>` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 77 minutes (4,638 s, commit `4c76f79`, see Known issues); four cores 2,730 s (commit `ee22c2c`); the landing run of commit `3930872` on the machine's eight cores 1,331 s | `.ci/run` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 116 minutes (6,970 s, commit `f1875bc`, before the present order of the run, see Known issues) | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds on the present RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
@@ -159,17 +159,28 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- `.ci/run` was measured once on two cores, on a clean clone of commit `4c76f79` under `taskset -c 0,1`
-  with an empty HOME: 4,638 s (77 minutes), every stage passing (376 passed, 0 failed). Its first stage took
-  1,324 s (`make lint elab` 161 s, `make test` 1,163 s), `make formal` 156 s, and `make coverage` 3,147 s
-  with `make mutants` (1,447 s) beside it. The machine's other six cores ran layouts, proofs and tests at a
-  load of 10 to 28 meanwhile, and the run's environment lacked the flow's platform settings, so every
-  mutant proof ran on the open provers rather than the team's equivalence checker. Later commits add ten
-  mutant rows, one proof task and the release chains' checker in the bin manager's benches, and were not
-  measured on two cores. With them, a clean clone of commit `ee22c2c` ran on four cores (`taskset -c 0-3`)
-  in 2,730 s, 377 passed, 0 failed, beside layouts and proofs. The margin to 90 minutes is thin. Two reductions keep it there: a mutant stops at
-  its first failing run, so the other listed seeds of a killed mutant are not run, and coverage runs the
-  first seed of each test.
+- `.ci/run` on a clean clone of commit `f1875bc` under `taskset -c 0,1`, with an empty HOME and the flow's
+  settings, took 6,970 s (116 minutes, 377 passed, 0 failed): `make lint elab` 174 s, `make test` 1,364 s,
+  `make formal` 262 s, and `make coverage` 5,156 s with `make mutants` (2,935 s) beside it. The present
+  order of the run (`make formal` alone, then `make coverage` beside `make lint elab`, `make test` and `make
+  mutants`, with the first seeds left to coverage and the mutant proofs taken from the record) has not been
+  timed whole on two cores. A run of it under `taskset -c 6,7` on a machine at a load of 55 to 65 was
+  stopped after 40 minutes. By then `make formal` had taken 491 s (30 passed), `make lint elab` 1,252 s and
+  `make test` 645 s (130 runs, 130 passed, 0 failed), the last two beside the coverage builds, and neither
+  top-level coverage model had finished compiling. At that load these figures are upper bounds and do not
+  show whether the run keeps to 90 minutes.
+- The Verilator coverage models are the largest part of CI. The full build's top-level model took 598 s
+  of user time and 81 s of system time to build on one core at a machine load of about 13 (365 compiles,
+  430 s in the evaluation code at `-O1` and 211 s in the start-up code at `-O0`). At a load of 55 to 65,
+  its runs took these user times against the simulator's runs of the same seed: `full_scene` 10 s against
+  15 s, `full_commit` 33 s against 21 s, `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s
+  against 44 s. Whether `-O0` for the evaluation code of the unit models, or fewer and larger C++ files,
+  would shorten coverage was not measured.
+- An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
+  s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
+  can hold a job for most of an hour (`m046` at a load of 60). The proofs on record avoid this while the
+  sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
+  `make mutants-record` is run and its record committed.
 - The scheduler's routed netlist was not proved equal to its RTL. The checker's first step, which follows
   the stages of synthesis back to the RTL, held 7.6 to 9.9 GB when the kernel ended it for lack of memory
   on the shared 24 GB machine, and the proof it then started without the stages ended with no answer
