@@ -135,7 +135,7 @@ def plan(options):
         command = shlex.join([str(out / "obj" / build["name"] / f"V{top}"), f"+verilator+seed+{seed}",
                               f"+verilator+coverage+file+{out / 'data' / f'{name}.dat'}", *plusargs])
         runs[name] = (build, f"test\t{name}\t{file_list}\t{top}\t{timeout}\t{pre}\n"
-                      f"run\t{name}\t{seed}\t{command}\n")
+                      f"run\t{name}\t{seed}\t{command}\n", seed)
 
     # Start the runs of the largest models first, so that the longest builds start early
     size = {build["name"]: sum(map(os.path.getsize, build["inputs"])) for build in builds.values()}
@@ -148,7 +148,7 @@ def plan(options):
         folder, name = out / "obj" / build["name"], build["name"]
         rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT}",
                   f"\t@echo 'coverage: building {name}'",
-                  f"\t@rm -rf {folder} && mkdir -p {folder} {logs}",
+                  f"\t@rm -rf {folder} && mkdir -p {folder} {logs} && date +%s > {folder}/started",
                   f"\t@{shlex.join(build['command'])} --Mdir {folder} > {logs}/build_{name}.log 2>&1"
                   f" || {{ tail -n 20 {logs}/build_{name}.log; exit 1; }}",
                   f"\t@$(PYTHON) {SCRIPT} settings {folder} {build['top']}",
@@ -156,16 +156,17 @@ def plan(options):
                   f" default > {logs}/compile_{name}.log 2>&1"
                   f" || {{ tail -n 20 {logs}/compile_{name}.log; exit 1; }}",
                   "\t@touch $@",
-                  f"\t@echo 'coverage: built {name}'", ""]
+                  f"\t@echo \"coverage: built {name} in $$(($$(date +%s) - $$(cat {folder}/started))) s\"", ""]
     (out / "runs").mkdir(parents=True, exist_ok=True)
     for name in order:
-        build, manifest = runs[name]
+        build, manifest, _ = runs[name]
         (out / "runs" / f"{name}.tsv").write_text(manifest)
         rules += [f"run-{name}: {out / 'obj' / build['name'] / 'built'}",
                   f"\t-@$(PYTHON) dv/run_tests.py --manifest {out / 'runs' / name}.tsv --known $(KNOWN)"
                   f" --out {out / 'runs' / name} --jobs 1 | sed -n 's/^\\[ *1\\/1\\] /coverage: run /p'", ""]
     (out / "runs.mk").write_text("\n".join(rules))
     (out / "plan.tsv").write_text("".join("\t".join(row) + "\n" for row in rows))
+    (out / "covered.tsv").write_text("".join(f"{name}\t{runs[name][2]}\n" for name in order))
     states = [row[1] for row in rows]
     print(f"coverage: {states.count('run')} tests in {len(builds)} builds, first seed of each, "
           f"{states.count('skip')} not run")
