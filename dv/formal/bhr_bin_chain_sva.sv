@@ -34,7 +34,13 @@ module bhr_bin_chain_sva
     input logic [NUM_CTX-1:0][    INDEX_W-1:0] chain_tail,
     input logic [NUM_CTX-1:0][PKT_COUNT_W-1:0] chain_size,
     input logic [  DEPTH-1:0][    INDEX_W-1:0] next_ptr,
-    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size
+    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size,
+
+    // Link writes registered in the cycle before, which land at the end of this one
+    input logic [2*SLOTS-1:0]                  write_valid,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
+    input logic [2*SLOTS-1:0][PKT_COUNT_W-1:0] write_size
 );
 
   localparam int PASSED_MAX = 2 * DEPTH;
@@ -48,30 +54,45 @@ module bhr_bin_chain_sva
   } packet_t;
 
   // Releases of the cycle before, and the model of chains, drain, groups and window
-  logic    [SLOTS-1:0] linking;
-  logic    [SLOTS-1:0] linking_must;
-  packet_t             linking_packet[  SLOTS];
-  int                  linking_ctx   [  SLOTS];
-  packet_t             queue         [NUM_CTX] [$];
-  int                  drain_ctx;
-  int                  drain_left;
-  int                  drain_tail;
-  logic                group_open    [  LISTS];
-  logic                group_started [  LISTS];
-  logic                closing       [  LISTS];
-  int                  group_ctx     [  LISTS];
-  int                  group_first   [  LISTS];
-  int                  window_count;
-  int                  worst_passed;
+  logic    [SLOTS-1:0]                  linking;
+  logic    [SLOTS-1:0]                  linking_must;
+  packet_t                              linking_packet[  SLOTS];
+  int                                   linking_ctx   [  SLOTS];
+  packet_t                              queue         [NUM_CTX] [$];
+  int                                   drain_ctx;
+  int                                   drain_left;
+  int                                   drain_tail;
+  logic                                 group_open    [  LISTS];
+  logic                                 group_started [  LISTS];
+  logic                                 closing       [  LISTS];
+  int                                   group_ctx     [  LISTS];
+  int                                   group_first   [  LISTS];
+  int                                   window_count;
+  int                                   worst_passed;
 
   // Checks of the cycle, asserted one cycle later
-  logic                front_ok;
-  logic                frame_ok;
-  logic                join_ok;
-  logic                passed_ok;
-  logic                chain_ok;
-  logic                link_ok;
-  logic                must_ok;
+  logic                                 front_ok;
+  logic                                 frame_ok;
+  logic                                 join_ok;
+  logic                                 passed_ok;
+  logic                                 chain_ok;
+  logic                                 link_ok;
+  logic                                 must_ok;
+
+  // Arrays as the drain reads them, with the registered writes in place
+  logic    [DEPTH-1:0][    INDEX_W-1:0] next_view;
+  logic    [DEPTH-1:0][PKT_COUNT_W-1:0] size_view;
+
+  always_comb begin
+    next_view = next_ptr;
+    size_view = link_size;
+    for (int w = 0; w < 2 * SLOTS; w++) begin
+      if (write_valid[w]) begin
+        next_view[write_entry[w]] = write_next[w];
+        size_view[write_entry[w]] = write_size[w];
+      end
+    end
+  end
 
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
@@ -106,13 +127,13 @@ module bhr_bin_chain_sva
                                  int'(chain_size[c]) != queue[c][0].size)) begin
           chain_ok = 1'b0;
         end
-        if (waiting && busy && (int'(next_ptr[drain_tail]) != queue[c][0].head ||
-                                int'(link_size[drain_tail]) != queue[c][0].size)) begin
+        if (waiting && busy && (int'(next_view[drain_tail]) != queue[c][0].head ||
+                                int'(size_view[drain_tail]) != queue[c][0].size)) begin
           link_ok = 1'b0;
         end
         for (int i = 1; i < queue[c].size(); i++) begin
-          if (int'(next_ptr[queue[c][i-1].tail]) != queue[c][i].head ||
-              int'(link_size[queue[c][i-1].tail]) != queue[c][i].size) begin
+          if (int'(next_view[queue[c][i-1].tail]) != queue[c][i].head ||
+              int'(size_view[queue[c][i-1].tail]) != queue[c][i].size) begin
             link_ok = 1'b0;
           end
         end
@@ -296,6 +317,10 @@ bind bhr_bin_chain bhr_bin_chain_sva #(
     .chain_tail   (chain_tail),
     .chain_size   (chain_size),
     .next_ptr     (next_ptr),
-    .link_size    (link_size)
+    .link_size    (link_size),
+    .write_valid  (write_valid_q),
+    .write_entry  (write_entry_q),
+    .write_next   (write_next_q),
+    .write_size   (write_size_q)
 );
 `endif

@@ -34,7 +34,13 @@ module bhr_bin_formal_chain
     input logic [NUM_CTX-1:0][    INDEX_W-1:0] chain_tail,
     input logic [NUM_CTX-1:0][PKT_COUNT_W-1:0] chain_size,
     input logic [  DEPTH-1:0][    INDEX_W-1:0] next_ptr,
-    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size
+    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size,
+
+    // Link writes registered in the cycle before, which land at the end of this one
+    input logic [2*SLOTS-1:0]                  write_valid,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
+    input logic [2*SLOTS-1:0][PKT_COUNT_W-1:0] write_size
 );
 
   // Packets waiting per context, at most one per store entry
@@ -244,8 +250,23 @@ module bhr_bin_formal_chain
   end
 
   // Compare each chain's valid bit, head, size, tail and links with the model
-  logic chain_ok;
-  logic link_ok;
+  logic                              chain_ok;
+  logic                              link_ok;
+
+  // Arrays as the drain reads them, with the registered writes in place
+  logic [DEPTH-1:0][    INDEX_W-1:0] next_view;
+  logic [DEPTH-1:0][PKT_COUNT_W-1:0] size_view;
+
+  always_comb begin
+    next_view = next_ptr;
+    size_view = link_size;
+    for (int w = 0; w < 2 * SLOTS; w++) begin
+      if (write_valid[w]) begin
+        next_view[write_entry[w]] = write_next[w];
+        size_view[write_entry[w]] = write_size[w];
+      end
+    end
+  end
 
   always_comb begin
     chain_ok = 1'b1;
@@ -267,12 +288,12 @@ module bhr_bin_formal_chain
         chain_ok = 1'b0;
       end
       if (waiting && busy &&
-          (next_ptr[drain_tail] != queue[c][0].head || link_size[drain_tail] != queue[c][0].size)) begin
+          (next_view[drain_tail] != queue[c][0].head || size_view[drain_tail] != queue[c][0].size)) begin
         link_ok = 1'b0;
       end
       for (int i = 1; i < QUEUE; i++) begin
-        if (QUEUE_W'(i) < queued[c] && (next_ptr[queue[c][i-1].tail] != queue[c][i].head ||
-                                        link_size[queue[c][i-1].tail] != queue[c][i].size)) begin
+        if (QUEUE_W'(i) < queued[c] && (next_view[queue[c][i-1].tail] != queue[c][i].head ||
+                                        size_view[queue[c][i-1].tail] != queue[c][i].size)) begin
           link_ok = 1'b0;
         end
       end
@@ -359,5 +380,9 @@ bind bhr_bin_chain bhr_bin_formal_chain #(
     .chain_tail   (chain_tail),
     .chain_size   (chain_size),
     .next_ptr     (next_ptr),
-    .link_size    (link_size)
+    .link_size    (link_size),
+    .write_valid  (write_valid_q),
+    .write_entry  (write_entry_q),
+    .write_next   (write_next_q),
+    .write_size   (write_size_q)
 );

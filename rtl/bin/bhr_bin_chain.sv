@@ -102,6 +102,7 @@ module bhr_bin_chain
 
   entry_t                          current;
   entry_t                          following;
+  count_t                          following_size;
   logic                            at_tail;
   logic                            last;
   logic                            finishing;
@@ -137,7 +138,6 @@ module bhr_bin_chain
   end
 
   assign current = chain_head[active_ctx];
-  assign following = next_ptr[current];
   assign at_tail = current == chain_tail[active_ctx];
   assign last = remaining == count_t'(1);
   assign decide = active && (32'(outstanding) < OUT_DEPTH) && !yield_q;
@@ -276,21 +276,38 @@ module bhr_bin_chain
     end
   end
 
+  // Link and follower writes, registered for a cycle
+  localparam int WRITES = 2 * SLOTS;
+
+  logic   [ WRITES-1:0]             write_valid;
+  entry_t [ WRITES-1:0]             write_entry;
+  entry_t [ WRITES-1:0]             write_next;
+  count_t [ WRITES-1:0]             write_size;
+  logic   [ WRITES-1:0]             write_valid_q;
+  entry_t [ WRITES-1:0]             write_entry_q;
+  entry_t [ WRITES-1:0]             write_next_q;
+  count_t [ WRITES-1:0]             write_size_q;
+
+  logic   [  SLOTS-1:0]             follow_valid_q;
+  logic   [  SLOTS-1:0][LIST_W-1:0] follow_group_q;
+  entry_t [  SLOTS-1:0]             follow_head_q;
+  count_t [  SLOTS-1:0]             follow_size_q;
+
   // Place each release behind its open group, or at the chain's end as a new group
-  logic [SLOTS-1:0] link_valid;
-  entry_t [SLOTS-1:0] link_entry;
-  logic [SLOTS-1:0] carry_valid;
-  entry_t [SLOTS-1:0] carry_head;
-  count_t [SLOTS-1:0] carry_size;
-  logic [SLOTS-1:0] joined;
-  logic [SLOTS-1:0] behind_valid;
-  logic [SLOTS-1:0][LIST_W-1:0] behind_group;
-  logic [NUM_CTX-1:0] valid_next;
-  entry_t [NUM_CTX-1:0] head_next;
-  entry_t [NUM_CTX-1:0] tail_next;
-  count_t [NUM_CTX-1:0] size_next;
-  logic [NUM_CTX-1:0] tail_group_valid_next;
-  logic [NUM_CTX-1:0][LIST_W-1:0] tail_group_next;
+  logic   [  SLOTS-1:0]             link_valid;
+  entry_t [  SLOTS-1:0]             link_entry;
+  logic   [  SLOTS-1:0]             carry_valid;
+  entry_t [  SLOTS-1:0]             carry_head;
+  count_t [  SLOTS-1:0]             carry_size;
+  logic   [  SLOTS-1:0]             joined;
+  logic   [  SLOTS-1:0]             behind_valid;
+  logic   [  SLOTS-1:0][LIST_W-1:0] behind_group;
+  logic   [NUM_CTX-1:0]             valid_next;
+  entry_t [NUM_CTX-1:0]             head_next;
+  entry_t [NUM_CTX-1:0]             tail_next;
+  count_t [NUM_CTX-1:0]             size_next;
+  logic   [NUM_CTX-1:0]             tail_group_valid_next;
+  logic   [NUM_CTX-1:0][LIST_W-1:0] tail_group_next;
 
   always_comb begin
     logic   [NUM_CTX-1:0] empty;
@@ -319,7 +336,7 @@ module bhr_bin_chain
       valid_next[c] = !empty[c];
       head_next[c] = drained ? following : chain_head[c];
       tail_next[c] = chain_tail[c];
-      size_next[c] = (drained && last) ? link_size[current] : chain_size[c];
+      size_next[c] = (drained && last) ? following_size : chain_size[c];
       tail_group_valid_next[c] = tail_group_valid[c] && !empty[c];
       tail_group_next[c] = tail_group[c];
     end
@@ -327,6 +344,12 @@ module bhr_bin_chain
     for (int s = 0; s < SLOTS; s++) begin
       follow_head_now[s] = follow_head[release_list_q[s]];
       follow_size_now[s] = follow_size[release_list_q[s]];
+      for (int r = 0; r < SLOTS; r++) begin
+        if (follow_valid_q[r] && follow_group_q[r] == release_list_q[s]) begin
+          follow_head_now[s] = follow_head_q[r];
+          follow_size_now[s] = follow_size_q[r];
+        end
+      end
     end
 
     // Follow the slots in order, so that a later slot sees the links of an earlier one. The join and
@@ -433,10 +456,10 @@ module bhr_bin_chain
           start_head = release_head_q[s];
           new_tail = release_tail_q[s];
         end
-        if (behind_valid[s] && behind_group[s] == LIST_W'(l)) begin
+        if (follow_valid_q[s] && follow_group_q[s] == LIST_W'(l)) begin
           follow = 1'b1;
-          new_follow = release_head_q[s];
-          new_follow_size = release_count_q[s];
+          new_follow = follow_head_q[s];
+          new_follow_size = follow_size_q[s];
         end
       end
     end
@@ -464,39 +487,84 @@ module bhr_bin_chain
     end
   end
 
+  // Register every link and follower write of the cycle and write them in the next, so that the
+  // chain state never drives the arrays' write decoders. Of two writes to one entry the later slot
+  // wins, as it would in slot order, so the earlier one is dropped here.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      write_valid[2*s]   = carry_valid[s];
+      write_entry[2*s]   = release_tail_q[s];
+      write_next[2*s]    = carry_head[s];
+      write_size[2*s]    = carry_size[s];
+      write_valid[2*s+1] = link_valid[s];
+      write_entry[2*s+1] = link_entry[s];
+      write_next[2*s+1]  = release_head_q[s];
+      write_size[2*s+1]  = release_count_q[s];
+    end
+    for (int w = 0; w < WRITES; w++) begin
+      for (int v = w + 1; v < WRITES; v++) begin
+        if (write_valid[v] && write_entry[v] == write_entry[w]) write_valid[w] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q  <= '0;
+      follow_valid_q <= '0;
+    end else begin
+      write_valid_q  <= write_valid;
+      follow_valid_q <= behind_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_entry_q  <= write_entry;
+    write_next_q   <= write_next;
+    write_size_q   <= write_size;
+    follow_group_q <= behind_group;
+    follow_head_q  <= release_head_q;
+    follow_size_q  <= release_count_q;
+  end
+
+  // Read the drain's next pointer through the writes still registered, which land at the end of
+  // this cycle. A join decided in the cycle of its group's pick is read here, one cycle after it.
+  always_comb begin
+    following = next_ptr[current];
+    following_size = link_size[current];
+    for (int w = 0; w < WRITES; w++) begin
+      if (write_valid_q[w] && write_entry_q[w] == current) begin
+        following = write_next_q[w];
+        following_size = write_size_q[w];
+      end
+    end
+  end
+
   // Link arrays, built as registers with a write per entry because they have several write ports.
   // A link also writes the size of the packet that starts behind the entry, so that the drain reads
-  // the next packet's size beside the next pointer. An entry is written before it is read.
+  // the next packet's size beside the next pointer.
   for (genvar e = 0; e < DEPTH; e++) begin : g_link
-    logic   next_write;
-    logic   size_write;
-    entry_t next_value;
-    count_t size_value;
+    logic   [WRITES-1:0] hit;
+    entry_t              next_value;
+    count_t              size_value;
 
     always_comb begin
-      next_write = append_q && append_entry_q == entry_t'(e);
-      size_write = 1'b0;
-      next_value = append_next_q;
-      size_value = release_count_q[0];
-      for (int s = 0; s < SLOTS; s++) begin
-        if (carry_valid[s] && release_tail_q[s] == entry_t'(e)) begin
-          next_write = 1'b1;
-          size_write = 1'b1;
-          next_value = carry_head[s];
-          size_value = carry_size[s];
-        end
-        if (link_valid[s] && link_entry[s] == entry_t'(e)) begin
-          next_write = 1'b1;
-          size_write = 1'b1;
-          next_value = release_head_q[s];
-          size_value = release_count_q[s];
-        end
+      next_value = '0;
+      size_value = '0;
+      for (int w = 0; w < WRITES; w++) begin
+        hit[w] = write_valid_q[w] && write_entry_q[w] == entry_t'(e);
+        next_value |= hit[w] ? write_next_q[w] : '0;
+        size_value |= hit[w] ? write_size_q[w] : '0;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (next_write) next_ptr[e] <= next_value;
-      if (size_write) link_size[e] <= size_value;
+      if (hit != '0) begin
+        next_ptr[e]  <= next_value;
+        link_size[e] <= size_value;
+      end else if (append_q && append_entry_q == entry_t'(e)) begin
+        next_ptr[e] <= append_next_q;
+      end
     end
   end
 
