@@ -477,6 +477,87 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Record the first pick and the first link after the watch starts
+  logic   pick_watch;
+  longint pick_cycle;
+  longint link_cycle;
+  logic   link_joined;
+
+  always @(posedge clk) begin
+    if (!pick_watch) begin
+      pick_cycle  <= -1;
+      link_cycle  <= -1;
+      link_joined <= 1'b0;
+    end else begin
+      if (pick_cycle < 0 && u_dut.u_chain.pick) pick_cycle <= cycle;
+      if (link_cycle < 0 && u_dut.u_chain.link_release != '0) begin
+        link_cycle  <= cycle;
+        link_joined <= u_dut.u_chain.link_join != '0;
+      end
+    end
+  end
+
+  // Link a second packet of bin A in the cycles around the pick of A's group. The first packet of A
+  // holds one ray, so the drain reads the link at its end in the cycle after the pick, where a join
+  // linked in the pick cycle has not reached the link array yet. A packet of B waits behind A. Each
+  // trial starts the drain one cycle later against the same release of A, and the trials must cover
+  // the link in the cycle before, of and after the pick.
+  task automatic test_join_pick();
+    localparam int BinA = 5;
+    localparam int BinB = 11;
+    localparam int Trials = 26;
+    logic [2:0] covered;
+    int         flushes;
+    int         offset;
+    begin_test("join_pick");
+    covered = '0;
+    pick_watch <= 1'b0;
+    for (int delay = 0; delay < Trials; delay++) begin
+      // Release one ray of A by a flush, then a full list of B, with the drain stopped
+      drain_on <= 1'b0;
+      packet_bins.delete();
+      send(0, BinA);
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+      flushes = u_sb.reason_count[REASON_FLUSH];
+      pulse_flush(0);
+      while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+      release_full(0, BinB);
+      repeat (4) @(posedge clk);
+
+      // Start the drain while the second list of A fills
+      pick_watch <= 1'b1;
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          drain_on <= 1'b1;
+        end
+        for (int i = 0; i < THRESHOLD_LARGE; i++) send(0, BinA);
+      join
+      while (packet_bins.size() < 3 || pick_cycle < 0 || link_cycle < 0) @(posedge clk);
+      repeat (40) @(posedge clk);
+
+      // Check the join and the packet order against the offset of the link from the pick
+      offset = int'(link_cycle - pick_cycle);
+      $display("[%0d] join_pick: drain after %0d cycles, link %0d cycles after the pick, %s",
+               cycle, delay, offset, link_joined ? "joined" : "not joined");
+      if (offset >= -1 && offset <= 1) covered[offset+1] = 1'b1;
+      expect_that(link_joined == (offset <= 0), $sformatf(
+                  "a link %0d cycles after its group's pick %s",
+                  offset,
+                  link_joined ? "joined" : "did not join"
+                  ));
+      if (offset <= 0) expect_bins("A joined before the pick", '{BinA, BinA, BinB});
+      else expect_bins("A released after the pick", '{BinA, BinB, BinA});
+      pick_watch <= 1'b0;
+      @(posedge clk);
+    end
+    expect_that(covered == 3'b111, $sformatf(
+                "links before, at and after the pick covered as %b", covered));
+    drain_all();
+    end_test();
+  endtask
+
   // Push one packet toward the bound on the rays that may pass it. With the drain stopped, lists of
   // bins A and B are released, then the packet of bin P, then lists of A until the store is full,
   // all of which join the group of A ahead of P. The drain then starts on A, the first window of
@@ -1130,6 +1211,7 @@ module bhr_bin_tb
         if (which == "all" || which == "threshold") test_threshold();
         if (which == "all" || which == "drain_order") test_drain_order();
         if (which == "all" || which == "chain_bound") test_chain_bound();
+        if (which == "all" || which == "join_pick") test_join_pick();
         if (which == "all" || which == "order") test_order();
         if (which == "all" || which == "flush") test_flush();
         if (which == "all" || which == "flush_intake") test_flush_intake();
