@@ -36,7 +36,7 @@ module bhr_bin_chain_sva
     input logic [  DEPTH-1:0][    INDEX_W-1:0] next_ptr,
     input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size,
 
-    // Link writes registered in the cycle before, which land at the end of this one
+    // Link writes decided in the cycle before, which land at the end of this one
     input logic [2*SLOTS-1:0]                  write_valid,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
@@ -320,7 +320,7 @@ bind bhr_bin_chain bhr_bin_chain_sva #(
     .link_size    (link_size),
     .write_valid  (write_valid_q),
     .write_entry  (write_entry_q),
-    .write_next   (write_next_q),
-    .write_size   (write_size_q)
+    .write_next   (write_next),
+    .write_size   (write_size)
 );
 `endif

@@ -36,7 +36,7 @@ module bhr_bin_formal_chain
     input logic [  DEPTH-1:0][    INDEX_W-1:0] next_ptr,
     input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size,
 
-    // Link writes registered in the cycle before, which land at the end of this one
+    // Link writes decided in the cycle before, which land at the end of this one
     input logic [2*SLOTS-1:0]                  write_valid,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
@@ -58,6 +58,7 @@ module bhr_bin_formal_chain
     count_t              size;
     logic [LIST_W-1:0]   list;
     logic [PASSED_W-1:0] passed;
+    logic                joined;
   } packet_t;
 
   // Hold each release a cycle for its link, as the chain does
@@ -109,6 +110,7 @@ module bhr_bin_formal_chain
   logic                                passed_ok;
   logic                                room_ok;
   logic                                join_passes;
+  logic                                join_drained;
   logic    [   LISTS-1:0]              group_started;
   logic    [   LISTS-1:0]              closing;
   logic                                must_ok;
@@ -128,6 +130,7 @@ module bhr_bin_formal_chain
     passed_ok        = 1'b1;
     room_ok          = 1'b1;
     join_passes      = 1'b0;
+    join_drained     = 1'b0;
     group_started    = '0;
     must_ok          = 1'b1;
     must_next        = '0;
@@ -158,6 +161,7 @@ module bhr_bin_formal_chain
           group_first_next[front.list] == front.head) begin
         group_open_next[front.list] = 1'b0;
       end
+      join_drained    = front.joined;
       drain_ctx_next  = decide_ctx;
       drain_left_next = front.size - 1'b1;
       drain_tail_next = front.tail;
@@ -202,7 +206,8 @@ module bhr_bin_formal_chain
             tail: linking_tail[s],
             size: linking_count[s],
             list: linking_list[s],
-            passed: '0
+            passed: '0,
+            joined: link_join[s]
         };
         for (int i = QUEUE - 1; i >= 1; i--) begin
           if (QUEUE_W'(i) > at && QUEUE_W'(i) <= queued_next[c]) begin
@@ -353,6 +358,10 @@ module bhr_bin_formal_chain
   c_chain_join_passes :
   cover property (@(posedge clk) rst_n && join_passes);
 
+  // Reach the start of a joined packet, which the drain finds through the join's link
+  c_chain_join_drained :
+  cover property (@(posedge clk) rst_n && join_drained);
+
 endmodule
 
 bind bhr_bin_chain bhr_bin_formal_chain #(
@@ -383,6 +392,6 @@ bind bhr_bin_chain bhr_bin_formal_chain #(
     .link_size    (link_size),
     .write_valid  (write_valid_q),
     .write_entry  (write_entry_q),
-    .write_next   (write_next_q),
-    .write_size   (write_size_q)
+    .write_next   (write_next),
+    .write_size   (write_size)
 );

@@ -276,7 +276,7 @@ module bhr_bin_chain
     end
   end
 
-  // Link and follower writes, registered for a cycle
+  // Link and follower writes, decided in the link cycle and written in the next
   localparam int WRITES = 2 * SLOTS;
 
   logic   [ WRITES-1:0]             write_valid;
@@ -285,13 +285,22 @@ module bhr_bin_chain
   count_t [ WRITES-1:0]             write_size;
   logic   [ WRITES-1:0]             write_valid_q;
   entry_t [ WRITES-1:0]             write_entry_q;
-  entry_t [ WRITES-1:0]             write_next_q;
-  count_t [ WRITES-1:0]             write_size_q;
+  logic   [  SLOTS-1:0][ SLOTS-1:0] carry_from_q;
+  entry_t [  SLOTS-1:0]             carry_head_q;
+  count_t [  SLOTS-1:0]             carry_size_q;
 
   logic   [  SLOTS-1:0]             follow_valid_q;
   logic   [  SLOTS-1:0][LIST_W-1:0] follow_group_q;
-  entry_t [  SLOTS-1:0]             follow_head_q;
-  count_t [  SLOTS-1:0]             follow_size_q;
+  entry_t [  SLOTS-1:0]             linked_head_q;
+  count_t [  SLOTS-1:0]             linked_count_q;
+
+  // Read the record context of each chain's tail group from registers, ahead of the slots. A slot
+  // needs it only while no earlier slot has moved that tail group in this cycle.
+  logic   [NUM_CTX-1:0][ CTX_W-1:0] tail_group_ctx;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_tail_group
+    assign tail_group_ctx[c] = group_ctx[tail_group[c]];
+  end
 
   // Place each release behind its open group, or at the chain's end as a new group
   logic   [  SLOTS-1:0]             link_valid;
@@ -299,6 +308,7 @@ module bhr_bin_chain
   logic   [  SLOTS-1:0]             carry_valid;
   entry_t [  SLOTS-1:0]             carry_head;
   count_t [  SLOTS-1:0]             carry_size;
+  logic   [  SLOTS-1:0][ SLOTS-1:0] carry_from;
   logic   [  SLOTS-1:0]             joined;
   logic   [  SLOTS-1:0]             behind_valid;
   logic   [  SLOTS-1:0][LIST_W-1:0] behind_group;
@@ -322,6 +332,7 @@ module bhr_bin_chain
     carry_valid = '0;
     carry_head = '0;
     carry_size = '0;
+    carry_from = '0;
     joined = '0;
     behind_valid = '0;
     behind_group = '0;
@@ -346,8 +357,8 @@ module bhr_bin_chain
       follow_size_now[s] = follow_size[release_list_q[s]];
       for (int r = 0; r < SLOTS; r++) begin
         if (follow_valid_q[r] && follow_group_q[r] == release_list_q[s]) begin
-          follow_head_now[s] = follow_head_q[r];
-          follow_size_now[s] = follow_size_q[r];
+          follow_head_now[s] = linked_head_q[r];
+          follow_size_now[s] = linked_count_q[r];
         end
       end
     end
@@ -366,8 +377,7 @@ module bhr_bin_chain
         at_end = !joined[s] || (tail_seen[c] && tail_group_next[c] == release_list_q[s]);
         for (int r = 0; r < s; r++) begin
           if (behind_valid[r] && behind_group[r] == release_list_q[s]) begin
-            follow_head_now[s] = release_head_q[r];
-            follow_size_now[s] = release_count_q[r];
+            carry_from[s] = SLOTS'(1) << r;
           end
         end
         if (empty[c]) begin
@@ -381,7 +391,7 @@ module bhr_bin_chain
         if (at_end) begin
           // Give the tail group its follower only while its list still describes it, which fails
           // once the list has opened a group in another context, in this cycle or before
-          tail_kept = tail_fresh[c] || group_ctx[tail_group_next[c]] == c;
+          tail_kept = tail_fresh[c] || tail_group_ctx[c] == c;
           for (int r = 0; r < SLOTS; r++) begin
             if (release_valid_q[r] && release_list_q[r] == tail_group_next[c] &&
                 release_ctx_q[r] != c) begin
@@ -458,8 +468,8 @@ module bhr_bin_chain
         end
         if (follow_valid_q[s] && follow_group_q[s] == LIST_W'(l)) begin
           follow = 1'b1;
-          new_follow = follow_head_q[s];
-          new_follow_size = follow_size_q[s];
+          new_follow = linked_head_q[s];
+          new_follow_size = linked_count_q[s];
         end
       end
     end
@@ -494,12 +504,8 @@ module bhr_bin_chain
     for (int s = 0; s < SLOTS; s++) begin
       write_valid[2*s]   = carry_valid[s];
       write_entry[2*s]   = release_tail_q[s];
-      write_next[2*s]    = carry_head[s];
-      write_size[2*s]    = carry_size[s];
       write_valid[2*s+1] = link_valid[s];
       write_entry[2*s+1] = link_entry[s];
-      write_next[2*s+1]  = release_head_q[s];
-      write_size[2*s+1]  = release_count_q[s];
     end
     for (int w = 0; w < WRITES; w++) begin
       for (int v = w + 1; v < WRITES; v++) begin
@@ -520,11 +526,29 @@ module bhr_bin_chain
 
   always_ff @(posedge clk) begin
     write_entry_q  <= write_entry;
-    write_next_q   <= write_next;
-    write_size_q   <= write_size;
+    carry_from_q   <= carry_from;
+    carry_head_q   <= carry_head;
+    carry_size_q   <= carry_size;
     follow_group_q <= behind_group;
-    follow_head_q  <= release_head_q;
-    follow_size_q  <= release_count_q;
+    linked_head_q  <= release_head_q;
+    linked_count_q <= release_count_q;
+  end
+
+  // Select the written values from registers. A joining packet whose follower an earlier slot of its
+  // cycle appended takes that slot's head, so that the slot order stays off the link cycle's data path.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      write_next[2*s+1] = linked_head_q[s];
+      write_size[2*s+1] = linked_count_q[s];
+      write_next[2*s]   = carry_head_q[s];
+      write_size[2*s]   = carry_size_q[s];
+      for (int r = 0; r < s; r++) begin
+        if (carry_from_q[s][r]) begin
+          write_next[2*s] = linked_head_q[r];
+          write_size[2*s] = linked_count_q[r];
+        end
+      end
+    end
   end
 
   // Read the drain's next pointer through the writes still registered, which land at the end of
@@ -534,8 +558,8 @@ module bhr_bin_chain
     following_size = link_size[current];
     for (int w = 0; w < WRITES; w++) begin
       if (write_valid_q[w] && write_entry_q[w] == current) begin
-        following = write_next_q[w];
-        following_size = write_size_q[w];
+        following = write_next[w];
+        following_size = write_size[w];
       end
     end
   end
@@ -553,8 +577,8 @@ module bhr_bin_chain
       size_value = '0;
       for (int w = 0; w < WRITES; w++) begin
         hit[w] = write_valid_q[w] && write_entry_q[w] == entry_t'(e);
-        next_value |= hit[w] ? write_next_q[w] : '0;
-        size_value |= hit[w] ? write_size_q[w] : '0;
+        next_value |= hit[w] ? write_next[w] : '0;
+        size_value |= hit[w] ? write_size[w] : '0;
       end
     end
 
