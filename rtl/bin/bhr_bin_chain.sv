@@ -320,18 +320,16 @@ module bhr_bin_chain
   logic   [NUM_CTX-1:0][LIST_W-1:0] tail_group_next;
 
   always_comb begin
-    logic   [NUM_CTX-1:0] empty;
-    logic   [NUM_CTX-1:0] tail_fresh;
-    logic   [NUM_CTX-1:0] tail_seen;
-    logic                 tail_kept;
-    entry_t [  SLOTS-1:0] follow_head_now;
-    count_t [  SLOTS-1:0] follow_size_now;
+    logic [NUM_CTX-1:0] empty;
+    logic [NUM_CTX-1:0] tail_fresh;
+    logic [NUM_CTX-1:0] tail_seen;
+    logic               tail_kept;
+    logic [  SLOTS-1:0] first_tail;
+    logic [  SLOTS-1:0] first_kept;
 
     link_valid = '0;
     link_entry = '0;
     carry_valid = '0;
-    carry_head = '0;
-    carry_size = '0;
     carry_from = '0;
     joined = '0;
     behind_valid = '0;
@@ -352,13 +350,29 @@ module bhr_bin_chain
       tail_group_next[c] = tail_group[c];
     end
 
+    // Read each slot's follower whether or not the slot joins, to keep the slot order off its path
     for (int s = 0; s < SLOTS; s++) begin
-      follow_head_now[s] = follow_head[release_list_q[s]];
-      follow_size_now[s] = follow_size[release_list_q[s]];
+      carry_head[s] = follow_head[release_list_q[s]];
+      carry_size[s] = follow_size[release_list_q[s]];
       for (int r = 0; r < SLOTS; r++) begin
         if (follow_valid_q[r] && follow_group_q[r] == release_list_q[s]) begin
-          follow_head_now[s] = linked_head_q[r];
-          follow_size_now[s] = linked_count_q[r];
+          carry_head[s] = linked_head_q[r];
+          carry_size[s] = linked_count_q[r];
+        end
+      end
+    end
+
+    // Compare each slot with its chain's tail group as the cycle starts, from registers. A slot needs
+    // these only while no earlier slot of its context has moved the tail, because a list is released at
+    // most once per cycle, so a tail group set in this cycle is never the list of a later slot.
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [CTX_W-1:0] c;
+      c = release_ctx_q[s];
+      first_tail[s] = tail_group_valid[c] && tail_group[c] == release_list_q[s];
+      first_kept[s] = tail_group_ctx[c] == c;
+      for (int r = 0; r < SLOTS; r++) begin
+        if (release_valid_q[r] && release_list_q[r] == tail_group[c] && release_ctx_q[r] != c) begin
+          first_kept[s] = 1'b0;
         end
       end
     end
@@ -374,7 +388,7 @@ module bhr_bin_chain
       at_end = 1'b0;
       if (release_valid_q[s]) begin
         joined[s] = record_open_q[s] && record_ctx_q[s] == c;
-        at_end = !joined[s] || (tail_seen[c] && tail_group_next[c] == release_list_q[s]);
+        at_end = !joined[s] || (!tail_fresh[c] && first_tail[s]);
         for (int r = 0; r < s; r++) begin
           if (behind_valid[r] && behind_group[r] == release_list_q[s]) begin
             carry_from[s] = SLOTS'(1) << r;
@@ -391,13 +405,7 @@ module bhr_bin_chain
         if (at_end) begin
           // Give the tail group its follower only while its list still describes it, which fails
           // once the list has opened a group in another context, in this cycle or before
-          tail_kept = tail_fresh[c] || tail_group_ctx[c] == c;
-          for (int r = 0; r < SLOTS; r++) begin
-            if (release_valid_q[r] && release_list_q[r] == tail_group_next[c] &&
-                release_ctx_q[r] != c) begin
-              tail_kept = 1'b0;
-            end
-          end
+          tail_kept = tail_fresh[c] || first_kept[s];
           if (!joined[s] && tail_seen[c] && tail_kept) begin
             behind_valid[s] = 1'b1;
             behind_group[s] = tail_group_next[c];
@@ -410,8 +418,6 @@ module bhr_bin_chain
           tail_seen[c] = 1'b1;
         end else begin
           carry_valid[s] = 1'b1;
-          carry_head[s]  = follow_head_now[s];
-          carry_size[s]  = follow_size_now[s];
         end
       end
     end
