@@ -1211,7 +1211,6 @@ module bhr_bin_tb
         if (which == "all" || which == "threshold") test_threshold();
         if (which == "all" || which == "drain_order") test_drain_order();
         if (which == "all" || which == "chain_bound") test_chain_bound();
-        if (which == "all" || which == "join_pick") test_join_pick();
         if (which == "all" || which == "order") test_order();
         if (which == "all" || which == "flush") test_flush();
         if (which == "all" || which == "flush_intake") test_flush_intake();
@@ -1228,6 +1227,8 @@ module bhr_bin_tb
         if (which == "all" || which == "abort_age") test_abort_age();
         if (which == "all" || which == "reset") test_reset();
         if (which == "all" || which == "random") test_random();
+        // Last, so that the random draws of the scenarios before it stay as they were
+        if (which == "all" || which == "join_pick") test_join_pick();
       end
       begin
         wait (cycle >= WATCHDOG_CYCLES);
