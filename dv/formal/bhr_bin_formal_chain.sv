@@ -358,9 +358,12 @@ module bhr_bin_formal_chain
   c_chain_join_passes :
   cover property (@(posedge clk) rst_n && join_passes);
 
-  // Reach the start of a joined packet, which the drain finds through the join's link
+  // Reach the start of a joined packet, which the drain finds through the join's link. It takes 17
+  // cycles, past the depth of the cover task, so a task of its own defines the macro.
+`ifdef BHR_FORMAL_JOIN_DRAINED
   c_chain_join_drained :
   cover property (@(posedge clk) rst_n && join_drained);
+`endif
 
 endmodule
 
