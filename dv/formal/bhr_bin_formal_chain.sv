@@ -34,7 +34,13 @@ module bhr_bin_formal_chain
     input logic [NUM_CTX-1:0][    INDEX_W-1:0] chain_tail,
     input logic [NUM_CTX-1:0][PKT_COUNT_W-1:0] chain_size,
     input logic [  DEPTH-1:0][    INDEX_W-1:0] next_ptr,
-    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size
+    input logic [  DEPTH-1:0][PKT_COUNT_W-1:0] link_size,
+
+    // Link writes decided in the cycle before, which land at the end of this one
+    input logic [2*SLOTS-1:0]                  write_valid,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
+    input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
+    input logic [2*SLOTS-1:0][PKT_COUNT_W-1:0] write_size
 );
 
   // Packets waiting per context, at most one per store entry
@@ -52,6 +58,7 @@ module bhr_bin_formal_chain
     count_t              size;
     logic [LIST_W-1:0]   list;
     logic [PASSED_W-1:0] passed;
+    logic                joined;
   } packet_t;
 
   // Hold each release a cycle for its link, as the chain does
@@ -103,6 +110,7 @@ module bhr_bin_formal_chain
   logic                                passed_ok;
   logic                                room_ok;
   logic                                join_passes;
+  logic                                join_drained;
   logic    [   LISTS-1:0]              group_started;
   logic    [   LISTS-1:0]              closing;
   logic                                must_ok;
@@ -122,6 +130,7 @@ module bhr_bin_formal_chain
     passed_ok        = 1'b1;
     room_ok          = 1'b1;
     join_passes      = 1'b0;
+    join_drained     = 1'b0;
     group_started    = '0;
     must_ok          = 1'b1;
     must_next        = '0;
@@ -152,6 +161,7 @@ module bhr_bin_formal_chain
           group_first_next[front.list] == front.head) begin
         group_open_next[front.list] = 1'b0;
       end
+      join_drained    = front.joined;
       drain_ctx_next  = decide_ctx;
       drain_left_next = front.size - 1'b1;
       drain_tail_next = front.tail;
@@ -196,7 +206,8 @@ module bhr_bin_formal_chain
             tail: linking_tail[s],
             size: linking_count[s],
             list: linking_list[s],
-            passed: '0
+            passed: '0,
+            joined: link_join[s]
         };
         for (int i = QUEUE - 1; i >= 1; i--) begin
           if (QUEUE_W'(i) > at && QUEUE_W'(i) <= queued_next[c]) begin
@@ -244,8 +255,23 @@ module bhr_bin_formal_chain
   end
 
   // Compare each chain's valid bit, head, size, tail and links with the model
-  logic chain_ok;
-  logic link_ok;
+  logic                              chain_ok;
+  logic                              link_ok;
+
+  // Arrays as the drain reads them, with the registered writes in place
+  logic [DEPTH-1:0][    INDEX_W-1:0] next_view;
+  logic [DEPTH-1:0][PKT_COUNT_W-1:0] size_view;
+
+  always_comb begin
+    next_view = next_ptr;
+    size_view = link_size;
+    for (int w = 0; w < 2 * SLOTS; w++) begin
+      if (write_valid[w]) begin
+        next_view[write_entry[w]] = write_next[w];
+        size_view[write_entry[w]] = write_size[w];
+      end
+    end
+  end
 
   always_comb begin
     chain_ok = 1'b1;
@@ -267,12 +293,12 @@ module bhr_bin_formal_chain
         chain_ok = 1'b0;
       end
       if (waiting && busy &&
-          (next_ptr[drain_tail] != queue[c][0].head || link_size[drain_tail] != queue[c][0].size)) begin
+          (next_view[drain_tail] != queue[c][0].head || size_view[drain_tail] != queue[c][0].size)) begin
         link_ok = 1'b0;
       end
       for (int i = 1; i < QUEUE; i++) begin
-        if (QUEUE_W'(i) < queued[c] && (next_ptr[queue[c][i-1].tail] != queue[c][i].head ||
-                                        link_size[queue[c][i-1].tail] != queue[c][i].size)) begin
+        if (QUEUE_W'(i) < queued[c] && (next_view[queue[c][i-1].tail] != queue[c][i].head ||
+                                        size_view[queue[c][i-1].tail] != queue[c][i].size)) begin
           link_ok = 1'b0;
         end
       end
@@ -332,6 +358,13 @@ module bhr_bin_formal_chain
   c_chain_join_passes :
   cover property (@(posedge clk) rst_n && join_passes);
 
+  // Reach the start of a joined packet, which the drain finds through the join's link. It takes 17
+  // cycles, past the depth of the cover task, so a task of its own defines the macro.
+`ifdef BHR_FORMAL_JOIN_DRAINED
+  c_chain_join_drained :
+  cover property (@(posedge clk) rst_n && join_drained);
+`endif
+
 endmodule
 
 bind bhr_bin_chain bhr_bin_formal_chain #(
@@ -359,5 +392,9 @@ bind bhr_bin_chain bhr_bin_formal_chain #(
     .chain_tail   (chain_tail),
     .chain_size   (chain_size),
     .next_ptr     (next_ptr),
-    .link_size    (link_size)
+    .link_size    (link_size),
+    .write_valid  (write_valid_q),
+    .write_entry  (write_entry_q),
+    .write_next   (write_next),
+    .write_size   (write_size)
 );
