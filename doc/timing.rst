@@ -952,10 +952,10 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 6.7
      - 0
      - all
-     - no answer (3,164 s), out of memory
+     - equivalent (942 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
-corner, and its routed netlist is proved equal to its RTL, but for the scheduler's proof (see below). The
+corner, and its routed netlist is proved equal to its RTL. The
 worst setup paths are feed-throughs and paths from a register to an output,
 which now keep their budgets with the clock tree's insertion delay of 400 to 500 ps on both ends. In the
 earlier variants of the constraints, that delay was taken from the 950 ps of a register-to-output path
@@ -965,18 +965,13 @@ ports timed from the tree, from the limit of every feed-through (``sched`` -441.
 every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
 ``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler does not pass, because its routed netlist has not been proved equal to its RTL. The row above
-was laid out again on commit ``3930872``, whose scheduler RTL is that of ``e8a7e58``, with the same figures
-(layout 1,545 s). Its proof ran out of memory after 1,200 s of search (see Equivalence), and the run that the
-checker then started without the stages of synthesis ended with no answer (exit 2) after 3,164 s in all.
-Without the stages the checker found no partner for 1,602 registers, as did the earlier proofs of commit
-``c40a1fc``, which ended with no answer after 3,221 s with the RTL's x values free and after 2,686 s with the
-reset named. A further proof of the routed netlist, with 12 GB free, was spoiled when its working folder was
-removed during the run, and ended with no answer after 7 minutes with the same 1,602 registers. With 10 to
-21 GB free and no layout beside it, the same job proved the scheduler's synthesized netlist (``make
-pnr-synth-sched``, 265,295 cells, with the netlist in place of the routed one) equal to its RTL in 1,184 s,
-with the checker at 8.9 GB or less in samples every 20 s. That netlist is not the routed one, so the row does not pass,
-but it shows that the proof decides when it has the memory.
+The scheduler's row was laid out from the start with ``make pnr-synth-sched`` and ``make pnr-layout-sched``
+on the RTL of ``e8a7e58`` (layout 635 s on four cores), with the figures of its earlier runs to the cell.
+Its proof then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to
+its RTL in 942 s, through the stages of synthesis. The checker held up to 12.1 GB and the machine up to
+13.8 GB in samples every 20 s. Earlier proofs of the routed netlist had shared the machine with layouts and
+proofs of other units and were ended for lack of memory, after which the checker found no partner for
+1,602 registers without the stages and ended with no answer.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
@@ -1007,9 +1002,9 @@ index (the two issue banks and the refill), which the reference writes as shifts
 array. There the checker held 7.6 to 9.9 GB when the kernel ended it for lack of memory, four times on the
 synthesized netlist and once on the routed one, after up to 1,200 s of search, while layouts and proofs of
 other units ran on the same 24 GB machine. The checker then starts again without the stages, and the
-result of ``make pnr-<unit>`` ends in "without the stages". You should run the scheduler's proof with at
-least 12 GB of memory free. That figure is the largest seen, 9.9 GB, with about 1 GB for the proof's own
-checker beside it and some margin, because no walk ran to its end.
+result of ``make pnr-<unit>`` ends in "without the stages". The walk that ran to its end, with nothing
+else on the machine, held up to 12.1 GB, so you should run the scheduler's proof alone with at least
+14 GB of memory free. ``make pnr-eq-sched`` reruns it on an existing layout.
 
 Synthesis moves no register of the scheduler. Its record of registers lists 53,588 bits as kept, 346 as
 merged with an equal bit and 1,319 as removed (constant or unread), and none as moved, and layout
@@ -1017,7 +1012,7 @@ synthesis sets no retiming. The refill's read-address register ``u_refill.u_ar.o
 bit, and in the synthesized netlist each bit of ``ar_addr`` comes from it through one inverter, so the
 spill-base add stays before it. A cheaper proof would need smaller reads of the state array in the RTL,
 such as a read of only the fields needed (the group count and the spill count) from an array of those
-fields. That was not done, because the layout would have had to run again.
+fields. That was not done, because the proof decides as the RTL stands.
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
 fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
