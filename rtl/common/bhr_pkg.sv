@@ -129,7 +129,7 @@ package bhr_pkg;
   // Ray at the intake, 384 bits
   localparam int RAY_W = 384;
   localparam int TAG_W = 16;
-  localparam int RAY_USER_W = 94;
+  localparam int RAY_USER_W = 62;
 
   localparam int RAY_FLAG_TERMINATE_FIRST = 0;
   localparam int RAY_FLAG_CULL_BACK = 1;
@@ -138,8 +138,10 @@ package bhr_pkg;
   localparam int RAY_FLAG_FORCE_NON_OPAQUE = 4;
   localparam int RAY_FLAG_SKIP_PROCEDURAL = 5;
 
+  // Only the full build reads ray_time, which the sort-only build carries as user bits
   typedef struct packed {
     logic [RAY_USER_W-1:0] user;
+    fp32_t                 ray_time;
     logic [CTX_W-1:0]      ctx;
     logic [7:0]            flags;
     logic [7:0]            mask;
@@ -222,7 +224,8 @@ package bhr_pkg;
     CHILD_BOX   = 3'd1,
     CHILD_TRI   = 3'd2,
     CHILD_INST  = 3'd3,
-    CHILD_PROC  = 3'd4
+    CHILD_PROC  = 3'd4,
+    CHILD_MINST = 3'd5
   } child_kind_e;
 
   localparam int CHILDREN = 4;
@@ -429,8 +432,17 @@ package bhr_pkg;
     tri_rec_t          rec;
   } tri_in_t;
 
+  // Line of an instance record: a static record, or line 0 or line 1 of a motion record
+  typedef enum logic [1:0] {
+    INST_LINE_STATIC  = 2'd0,
+    INST_LINE_MOTION0 = 2'd1,
+    INST_LINE_MOTION1 = 2'd2
+  } inst_line_e;
+
+  // Line 1 of a motion record holds the time-1 matrix in the bits of xform and nothing else
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    inst_line_e        line;
     inst_rec_t         rec;
   } inst_in_t;
 
@@ -463,6 +475,7 @@ package bhr_pkg;
   } tri_ray_t;
 
   typedef struct packed {
+    fp32_t      ray_time;
     logic [7:0] mask;
     logic [7:0] flags;
     fp32_t      tmin;
@@ -502,9 +515,11 @@ package bhr_pkg;
     fp32_t             t;
   } tri_res_t;
 
+  // A passing mask on line 0 of a motion record answers with more set and enter clear
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              enter;
+    logic              more;
     logic [31:0]       inst_id;
     logic [7:0]        inst_flags;
     line_ptr_t         blas_root;
