@@ -219,9 +219,14 @@ packet, are little-endian, so byte *n* holds bits 8 *n* + 7 to 8 *n*.
    * - 289:288
      - ``ctx``
      - Dispatch context, 0 to 3
-   * - 383:290
+   * - 321:290
+     - ``time``
+     - Time of the ray within the frame (FP32) in the full build (see Motion interpolation). In the sort-only
+       build these bits belong to ``user``
+   * - 383:322
      - ``user``
-     - Carried unchanged into sort-only packets, otherwise ignored
+     - Carried unchanged into sort-only packets, otherwise ignored. In the sort-only build ``user`` takes
+       bits 383:290
 
 .. list-table::
    :header-rows: 1
@@ -251,9 +256,15 @@ packet, are little-endian, so byte *n* holds bits 8 *n* + 7 to 8 *n*.
      - reserved
      - Ignored
 
-A ray is invalid if any of its eight FP32 fields is a NaN, if ``tmin`` is greater than ``tmax``, or if all
-three direction components are zero (either sign). An invalid ray is accepted and returns a result with status
-INVALID after a few cycles, in both builds, without entering a bin.
+A ray is invalid if any of its FP32 fields is a NaN, if ``tmin`` is greater than ``tmax``, or if all three
+direction components are zero (either sign). The full build checks nine FP32 fields, ``time`` included. The
+sort-only build checks the other eight and never looks at bits 321:290, so any pattern there, a NaN pattern
+included, leaves the ray valid. An invalid ray is accepted and returns a result with status INVALID after a
+few cycles, in both builds, without entering a bin.
+
+Every other value of ``time`` is valid. Where the time is used it is clamped to [0, 1]: a value below 0, -0
+and -infinity included, acts as 0, and a value above 1, +infinity included, acts as 1. A ray that meets no
+motion instance returns the same result whatever its time.
 
 Result format
 ~~~~~~~~~~~~~
@@ -427,10 +438,13 @@ origin, with one power-of-two scale per axis.
      - PROCEDURAL
      - nothing; bits 31:0 of the pointer field are the primitive index of a procedural leaf (bits 33:32 and
        the count are ignored)
+   * - 5
+     - MOTION_INSTANCE
+     - count + 1 consecutive motion instance records of two lines each
 
 A node is built correctly when, for every non-empty child, ``lo`` is not greater than ``hi`` on every axis and
-every dequantized plane is exact (see Box test). Kinds 5 to 7 are treated as EMPTY, and so is an INSTANCE
-child in a node of a BLAS, because instances do not nest.
+every dequantized plane is exact (see Box test). Kinds 6 and 7 are treated as EMPTY, and so are INSTANCE and
+MOTION_INSTANCE children in a node of a BLAS, because instances do not nest.
 
 Triangle record
 ~~~~~~~~~~~~~~~
@@ -481,6 +495,36 @@ Instance record
    * - 52 (bits 7:2), 53 to 55, 62, 63
      - reserved
      -
+
+Motion instance record
+~~~~~~~~~~~~~~~~~~~~~~
+
+A motion instance moves over the frame. Its record is two lines (128 bytes), and record *i* of a
+MOTION_INSTANCE child starts at line pointer + 2 *i*, so line 0 of record *i* is at line pointer + 2 *i* and
+line 1 at line pointer + 2 *i* + 1. The record need not be aligned to 128 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Bytes
+     - Field
+   * - 0
+     - 0 to 63
+     - An instance record as above, with the world-to-object matrix for time 0 in ``xform``
+   * - 1
+     - 0 to 47
+     - ``xform1``, the world-to-object matrix for time 1, laid out as ``xform``
+   * - 1
+     - 48 to 63
+     - reserved
+
+Only the matrix moves. ``blas_root``, ``inst_id``, ``mask`` and ``flags`` are taken from line 0. The ray is
+transformed with the matrix interpolated at its clamped time (see Motion interpolation). The box of a
+MOTION_INSTANCE child is tested against the world ray alone, so the TLAS builder must make it contain the
+instance's BLAS at every time in [0, 1]. A box that bounds the two poses alone is not enough when the
+instance rotates. An instance that does not move should be written as an INSTANCE child, because equal
+matrices need not reproduce the static transform between the two times.
 
 Stack spill area
 ~~~~~~~~~~~~~~~~
@@ -540,7 +584,7 @@ past the last ray are not written.
      - Zero
 
 The rays of one entry are rays of one (context, epoch, bin) list in their arrival order. The rays keep every
-bit of the ray as accepted, ``user`` field included.
+bit of the ray as accepted, ``user`` field included, which in this build takes bits 383:290.
 
 Registers
 ---------
@@ -773,9 +817,9 @@ and takes effect at a commit. The other registers act at once.
 
 Both active banks of a context take the reset values of the shadow set.
 
-Fault kinds: 1 FILL (node, triangle or instance line read), 2 REFILL (stack refill read), 3 SPILL (stack spill
-write), 4 PACKET (sort-only ring entry write), 5 OVERFLOW (stack push past the spill area; the response field is
-zero).
+Fault kinds: 1 FILL (node, triangle, instance or motion instance line read), 2 REFILL (stack refill read),
+3 SPILL (stack spill write), 4 PACKET (sort-only ring entry write), 5 OVERFLOW (stack push past the spill
+area; the response field is zero).
 
 Contexts and epochs
 -------------------
@@ -847,7 +891,8 @@ Sort key
 ~~~~~~~~
 
 The key of a valid ray is computed from its origin and direction with the bank of its (context, epoch). The
-FP32 operations are those of the arithmetic section, in round to nearest even.
+time and the other fields do not enter it. The FP32 operations are those of the arithmetic section, in round
+to nearest even.
 
 1. For each axis *a*: ``d = add(org_a, -SCENE_MIN_a)``, ``s = mul(d, RCP_EXT_a)``, ``g`` = GRID bits of *a*
    limited to 2 to 4, ``q = to_fixed(s, g)`` and ``Q_a = q << (4 - g)``, a 4-bit value.
@@ -959,8 +1004,8 @@ Box test
 ~~~~~~~~
 
 A node is tested against a ray with interval [``tmin``, ``tc``], where ``tc`` is the ray's closest hit
-distance so far (``tmax`` before any hit). For each child *c* whose kind is BOX, TRIANGLE, INSTANCE or
-PROCEDURAL, and each axis *a*:
+distance so far (``tmax`` before any hit). For each child *c* whose kind is BOX, TRIANGLE, INSTANCE,
+PROCEDURAL or MOTION_INSTANCE, and each axis *a*:
 
 1. ``e`` is ``exp_a`` limited to -126 to 127 and ``P = 2^e`` (a normal FP32 value). ``lo = add_rd(org_a,
    mul_rd(float(lo_a), P))`` and ``hi = add_ru(org_a, mul_ru(float(hi_a), P))``, where ``float(q)`` is the
@@ -1047,6 +1092,21 @@ for rows *r* = 0, 1, 2 of the matrix ``m``:
 and it goes through the ray setup above. ``tmin`` and the closest hit distance are the same in both spaces,
 so ``t`` needs no conversion. Leaving the BLAS restores the world-space ray.
 
+Motion interpolation
+~~~~~~~~~~~~~~~~~~~~
+
+A motion instance record is transformed with the matrix ``m`` interpolated from its time-0 matrix ``m0``
+(line 0) and its time-1 matrix ``m1`` (line 1) at the clamped time ``t`` of the ray. For each of the 12
+elements:
+
+- at ``t`` = 0, ``m = m0``, and at ``t`` = 1, ``m = m1``, both selected bit for bit and not computed;
+- for 0 < ``t`` < 1, ``m = add(mul(sub(1, t), m0), mul(t, m1))``.
+
+``m`` then goes through the instance transform above unchanged. Because the ends are selected, the element is
+exact at ``t`` = 0 and 1 whatever the other matrix holds, an infinity or a NaN included, and a -0 stays -0.
+Between the ends the formula rounds, so two equal matrices can give a slightly different element (3.0 at
+``t`` = 0.1 gives 0x403FFFFF).
+
 Closest hit
 ~~~~~~~~~~~
 
@@ -1075,9 +1135,19 @@ Traversal
 A ray starts at the TLAS root of its (context, epoch) bank with level 0. A box node's hit children are visited
 nearest first, and the others are pushed on the ray's stack. A triangle leaf tests its records one after the
 other. An instance leaf transforms the ray into each instance in turn and traverses its BLAS from the root with
-level 1. A procedural leaf becomes a candidate. When the stack is empty, or the ray ends, the ray returns HIT
-with its closest hit or MISS. A stack entry whose entry distance is above the closest ``t`` is skipped when
-popped.
+level 1. A motion instance leaf does the same with each motion record in turn. A procedural leaf becomes a
+candidate. When the stack is empty, or the ray ends, the ray returns HIT with its closest hit or MISS. A stack
+entry whose entry distance is above the closest ``t`` is skipped when popped.
+
+A motion record takes two steps of the ray, because a ray has one memory operation in flight at a time. The
+first reads line 0 and tests the mask. A failed mask ends the record as for a static instance, and the ray goes
+on to the next record (two lines further) or leaves the leaf, without reading line 1. A passing mask is followed
+by a read of line 1 for the same ray, and only then is the ray transformed and its BLAS traversed. No other
+step of the ray comes between the two reads. A ray whose context is aborted between the two steps returns
+ABORTED, and whether it still reads line 1 is free. A read error on either line ends the ray with FAULT
+and records a FILL fault with the address of the line that failed (see Memory port). The node cache keeps both
+lines as it keeps any other line, so either line may be answered from the cache or merged with another ray's
+read of the same line.
 
 The stack holds eight entries per slot and spills the four oldest to the spill area when a push finds it
 full, and refills the four most recent when a pop finds it empty and spilled groups remain.
@@ -1088,7 +1158,8 @@ reaching the memory port to its last read beat or write response, the scheduler 
 
 - 1,025 cycles per lookup, not counting cycles in which the node cache holds that bank's lookups back;
 - 4 cycles per box result, 280 more if it ends the ray or names a procedural leaf, and 280 per triangle,
-  instance or procedural result;
+  instance or procedural result, where a motion record whose mask passes counts as two lookups and two
+  instance results;
 - 16 (*L* + 14) + 4 cycles per spill;
 - 17 (*L* + 42) + 280 cycles per refill.
 
@@ -1172,6 +1243,9 @@ Ordering and meeting points
      - Release order, within one ring. Packets of different contexts are in any relative order.
    * - Rays of one list
      - Arrival order within the packets, which leave in order.
+   * - Line 0 and line 1 of a motion record, for one ray
+     - Line 1 is read only after the answer to line 0, and never when the mask failed. Another ray's read of
+       either line may come in between, and the node cache may answer from a line it holds.
    * - A spill and a later refill of one slot
      - The refill read is issued only after every earlier spill write of the slot has its response.
    * - Commit and a ray of the context in one cycle
