@@ -406,11 +406,20 @@ package bhr_pkg;
     STEP_INST = 2'd2
   } step_kind_e;
 
+  // Line of an instance record: a static record, or line 0 or line 1 of a motion record
+  typedef enum logic [1:0] {
+    INST_LINE_STATIC  = 2'd0,
+    INST_LINE_MOTION0 = 2'd1,
+    INST_LINE_MOTION1 = 2'd2
+  } inst_line_e;
+
+  // The record line matters to instance steps only and is INST_LINE_STATIC on the others
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [CTX_W-1:0]  ctx;
     logic              level;
     step_kind_e        kind;
+    inst_line_e        inst_line;
     line_ptr_t         line;
   } lookup_req_t;
 
@@ -431,13 +440,6 @@ package bhr_pkg;
     logic              level;
     tri_rec_t          rec;
   } tri_in_t;
-
-  // Line of an instance record: a static record, or line 0 or line 1 of a motion record
-  typedef enum logic [1:0] {
-    INST_LINE_STATIC  = 2'd0,
-    INST_LINE_MOTION0 = 2'd1,
-    INST_LINE_MOTION1 = 2'd2
-  } inst_line_e;
 
   // Line 1 of a motion record holds the time-1 matrix in the bits of xform and nothing else
   typedef struct packed {
