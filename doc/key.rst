@@ -66,8 +66,9 @@ Stages are counted in cycles after acceptance.
    * - 0
      - Accept the ray, stamp the epoch, report ``accept_*``
    * - 1
-     - NaN in any of the eight FP32 fields, ``tmin`` above ``tmax``, zero direction, octant and dominant
-       axis, read of the scene minimum. An invalid ray is written to the invalid queue.
+     - NaN in any of the FP32 fields (nine in the full build with ``ray_time``, eight in the sort-only
+       build), ``tmin`` above ``tmax``, zero direction, octant and dominant axis, read of the scene minimum.
+       An invalid ray is written to the invalid queue.
    * - 2 to 4
      - Origin minus scene minimum, three adders in round to nearest even
    * - 2

@@ -184,6 +184,7 @@ module bhr_key_tb;
   function automatic bit ref_invalid(input ray_t ray);
     if (is_nan(ray.org.x) || is_nan(ray.org.y) || is_nan(ray.org.z) || is_nan(ray.tmin)) return 1;
     if (is_nan(ray.dir.x) || is_nan(ray.dir.y) || is_nan(ray.dir.z) || is_nan(ray.tmax)) return 1;
+    if (BUILD == BUILD_FULL && is_nan(ray.ray_time)) return 1;
     if (ordered(ray.tmin) > ordered(ray.tmax)) return 1;
     return is_zero(ray.dir.x) && is_zero(ray.dir.y) && is_zero(ray.dir.z);
   endfunction
@@ -506,6 +507,14 @@ module bhr_key_tb;
 
   int next_tag = 0;
 
+  // A valid time in the full build, any bits in the sort-only build
+  function automatic logic [31:0] random_time();
+    logic [31:0] bits;
+    bits = $urandom();
+    if (BUILD == BUILD_FULL && is_nan(bits)) bits[30] = 1'b0;
+    return bits;
+  endfunction
+
   function automatic ray_t make_ray(
       input int c, input logic [31:0] ox, input logic [31:0] oy, input logic [31:0] oz,
       input logic [31:0] dx, input logic [31:0] dy, input logic [31:0] dz,
@@ -524,7 +533,8 @@ module bhr_key_tb;
     ray.mask  = 8'($urandom());
     ray.flags = 8'($urandom());
     ray.ctx   = 2'(c);
-    ray.user  = {$urandom(), $urandom(), $urandom()};
+    ray.user  = {$urandom(), $urandom()};
+    ray.ray_time = random_time();
     return ray;
   endfunction
 
@@ -553,6 +563,7 @@ module bhr_key_tb;
       ray.dir.z = random_float($urandom_range(0, 5));
       ray.tmin  = random_float($urandom_range(0, 5));
       ray.tmax  = random_float($urandom_range(0, 5));
+      ray.ray_time = random_float($urandom_range(0, 5));
     end else begin
       ray.org.x = from_real(uniform(-210.0, 410.0));
       ray.org.y = from_real(uniform(-210.0, 410.0));
@@ -697,6 +708,35 @@ module bhr_key_tb;
         endcase
         pending_rays.push_back(ray);
       end
+    end
+
+    // Times: NaNs, infinities, signed zeros, negatives, out of range and the ends of [0, 1]
+    special = '{
+        32'h7fc0_0000,
+        32'hffc0_0000,
+        32'h7f80_0001,
+        32'hff80_0001,
+        32'h7fff_ffff,
+        32'hffff_ffff,
+        32'h7f80_0000,
+        32'hff80_0000,
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h8000_0001,
+        32'hbf80_0000,
+        32'hc000_0000,
+        32'h3f80_0000,
+        32'h3f7f_ffff,
+        32'h3f80_0001,
+        32'h4000_0000,
+        32'h7f7f_ffff,
+        32'h0000_0001
+    };
+    foreach (special[i]) begin
+      ray_t ray;
+      ray = make_ray(i % 4, 32'h4000_0000, 32'h4000_0000, 32'h4000_0000, 32'h3f80_0000, 0, 0);
+      ray.ray_time = special[i];
+      pending_rays.push_back(ray);
     end
 
     // Interval order: reversed, equal, signed zeros, infinities

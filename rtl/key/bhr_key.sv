@@ -151,7 +151,7 @@ module bhr_key
 
   // Check the ray
   vec3_t s1_scene_min;
-  logic [7:0] field_nan;
+  logic [8:0] field_nan;
   logic [2:0] dir_zero;
   logic any_nan;
   logic reversed;
@@ -167,6 +167,10 @@ module bhr_key
   assign field_nan[5] = fp_is_nan(s1_ray.dir.y);
   assign field_nan[6] = fp_is_nan(s1_ray.dir.z);
   assign field_nan[7] = fp_is_nan(s1_ray.tmax);
+
+  // Check the time in the full build only, because the sort-only build keeps these bits as user bits
+  assign field_nan[8] = (BUILD == BUILD_FULL) && fp_is_nan(s1_ray.ray_time);
+
   assign dir_zero[0] = fp_is_zero(s1_ray.dir.x);
   assign dir_zero[1] = fp_is_zero(s1_ray.dir.y);
   assign dir_zero[2] = fp_is_zero(s1_ray.dir.z);
