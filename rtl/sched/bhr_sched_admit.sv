@@ -238,6 +238,7 @@ module bhr_sched_admit
       world_data.ray.tmin  <= pkt.data.ray.tmin;
       world_data.ray.dir   <= pkt.data.ray.dir;
       world_data.ray.org   <= pkt.data.ray.org;
+      world_data.ray.ray_time <= pkt.data.ray.ray_time;
       setup_slot           <= free_slot;
       setup_org            <= pkt.data.ray.org;
       setup_dir            <= pkt.data.ray.dir;
