@@ -166,6 +166,10 @@ the end of the ray, because only the leaf lane drives ``proc_req``, ``finish`` a
      - The BLAS root as a box step with level 1
    * - Instance not entered, records left
      - The next instance record
+   * - Line 0 of a motion record with ``more``
+     - Line 1 of the same record (line plus one)
+   * - Line 0 of a motion record without ``more``, records left
+     - The next motion record (line plus two)
    * - Leaf done on the last record, or on a procedural leaf
      - A pop
    * - Leaf done with ``terminate``
@@ -180,11 +184,20 @@ a ray with SKIP_PROCEDURAL. The new step takes the entry's level, so popping a T
 When the stack holds no entry that is not skipped, the pop refills from memory if spilled groups remain, and
 otherwise ends the ray with ``ST_HIT``.
 
+A motion instance child (kind 5) at level 0 starts with a lookup of line 0 of its first record, sent as an
+instance step with ``inst_line`` INST_LINE_MOTION0. The instance transformer tests the mask on that line and
+answers either ``more`` or neither ``more`` nor ``enter``. On ``more`` the leaf lane sends line 1 of the same
+record with INST_LINE_MOTION1, and that answer is taken as the answer to a static record. The slot keeps
+its one operation throughout, because the second lookup is only made from the event of the first. The step
+kind ``WORK_MOTION0`` or ``WORK_MOTION1`` says which line the slot fetches, so the next record is two lines
+after line 0 and one line after line 1. The instance cursor keeps whether its leaf holds motion records,
+and so does the stack entry that it becomes (kind 5 instead of 3).
+
 The records of an instance leaf that remain when the ray enters one of its instances are kept as one stack
 entry below the BLAS entries. It is pushed at the first box result of the BLAS that has hits, has an entry
 distance of minus infinity, so it is never skipped, and takes one place of the 8. If the BLAS root has no
-hits the ray goes to the next instance record at once. An instance child of a BLAS node counts as empty,
-because instances do not nest, and the box lane drops it from the box result.
+hits the ray goes to the next instance record at once. An instance or motion instance child of a BLAS node
+counts as empty, because instances do not nest, and the box lane drops it from the box result.
 
 Through empty queues the next lookup of a ray reaches ``lookup`` five cycles after its box result and seven
 cycles after its leaf done, and a ray's first lookup comes 20 cycles after its packet beat. These are the
@@ -247,7 +260,8 @@ Errors and abort
 A record is made for every error, also when the ray ends as aborted. An abort is checked whenever a lane
 takes the slot, so a ray waiting on memory ends when the response arrives and an abort wins over the status
 of a fault found at the same step. A ray that is queued for a lookup when the abort starts makes that one
-lookup first. Fault records from spill responses wait in a 16-entry queue and leave in the cycles in which
+lookup first. A ray whose abort is seen at the event of line 0 of a motion record ends there and reads
+no line 1. Fault records from spill responses wait in a 16-entry queue and leave in the cycles in which
 the leaf lane has none, and the leaf lane holds back an event that would make a record while that queue is
 not empty.
 
@@ -304,7 +318,8 @@ For a ray, the scheduler's share of its time in traversal is at most the sum of:
 - ``ISSUE_WAIT_MAX`` cycles with room, plus 1 cycle of skid buffer, per lookup;
 - 4 cycles of box lane per box result, and ``EVENT_WAIT_MAX`` + 4 cycles more for a box result that ends
   the ray or names a procedural leaf;
-- ``EVENT_WAIT_MAX`` + 4 cycles per leaf done, instance result or fill fault;
+- ``EVENT_WAIT_MAX`` + 4 cycles per leaf done, instance result or fill fault, where a motion record whose
+  mask passes makes two lookups and two instance results;
 - 16 (*L* + 14) + 4 cycles per spill;
 - 17 (*L* + 42) + ``EVENT_WAIT_MAX`` + 4 cycles per refill.
 
@@ -344,7 +359,8 @@ Verification
 
 The unit testbench (``dv/sched``) replaces the bin manager, the node cache, the testers, the hit unit and the
 memory with stand-ins, and runs rays through a small hand-written scene of TLAS and BLAS spines, instance
-leaves, triangle leaves and procedural leaves. The stand-ins decide hits, entry distances, instance masks and
+leaves, motion instance leaves of one and of three records, a motion instance child in a BLAS node, triangle
+leaves and procedural leaves. The stand-ins decide hits, entry distances, instance masks and
 verdicts from a hash of the ray and the line, and a traversal model written from the traversal rules of the
 specification follows every ray through the same decisions. The testbench checks each lookup and procedural
 request against the model's sequence, the context carried by every lookup, the status of every finish, that every admitted ray finishes exactly
@@ -353,8 +369,12 @@ refill is read before the spill responses of its slot and no slot is reused with
 and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
 on a second operation in flight, checks stack depth and spill area bounds, the group count that a refill
 writes, RAM read and write collisions, the lookup handshakes and the internal queues, that nothing is
-admitted while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, and the
-progress bounds. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
+admitted while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, the record line
+of every lookup, that ``more`` comes only for line 0 of a motion record and that line 1 is looked up only
+after it, one line further, and the progress bounds. The testbench also checks the world ray of every
+admitted ray, its time included, and requires that each run meets passing and failing masks on motion
+records and a motion child in a BLAS node, that ``sched_errors`` fails lines 0 and 1 of motion records, and
+that ``sched_abort`` ends a ray between the two lines. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +388,8 @@ progress bounds. In ``sched_errors`` half of the fill faults carry DECERR and th
    * - ``sched_overflow``
      - A spill area of two groups
    * - ``sched_abort``
-     - An abort of context 2 for 3,000 cycles
+     - An abort of context 2 for 3,000 cycles, started in the cycle in which a ray of that context gets
+       ``more`` from line 0 of a motion record, so that ray ends between the two lines
    * - ``sched_rate``
      - Every context at its quota with stand-in latencies of 20 to 30 cycles, 5,000 rays
    * - ``sched_issue_fair``

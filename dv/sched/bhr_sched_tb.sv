@@ -92,6 +92,7 @@ module bhr_sched_tb;
   int            fastest          [        3];
   int            abort_start;
   int            abort_end;
+  bit            abort_placed;
   bit            reset_test;
   int            reset_at;
   int            lost_rays;
@@ -147,6 +148,12 @@ module bhr_sched_tb;
   int            relaxed_ok;
   int            faults_seen;
   int            max_depth;
+  int            motion_passed;
+  int            motion_failed;
+  int            motion_second;
+  int            motion_blas_drops;
+  int            motion_aborted;
+  int            motion_faults    [        2];
 
   function automatic void report(input string message);
     errors++;
@@ -180,6 +187,7 @@ module bhr_sched_tb;
         ray.tmin = ray.coarse ? 32'hc2c8_0000 : FP_POS_ZERO;
         ray.tmax = ($urandom_range(99) < 20) ? 32'h4120_0000 : 32'h7149_f2ca;
         ray.seed = $urandom();
+        ray.ray_time = $urandom();
         ray.hit_percent = ($urandom_range(99) < 40) ? 100 : $urandom_range(30, 95);
         ray.refill_error = 0;
         ray.spill_error = 0;
@@ -310,6 +318,7 @@ module bhr_sched_tb;
     beat.ray.flags = rays[id].flags;
     beat.ray.tmin  = rays[id].tmin;
     beat.ray.tmax  = rays[id].tmax;
+    beat.ray.ray_time = rays[id].ray_time;
     beat.ray.mask  = 8'hff;
     beat.ray.org   = '{x: 32'h3f80_0000, y: 32'h4000_0000, z: 32'h4040_0000};
     beat.ray.dir   = '{x: 32'h3f80_0000, y: 32'h0000_0000, z: 32'hbf80_0000};
@@ -409,6 +418,12 @@ module bhr_sched_tb;
         if (slot_init.data.tmax != rays[id].tmax || slot_init.data.flags != rays[id].flags) begin
           report($sformatf("slot init of ray %0d carries the wrong fields", id));
         end
+        if (!world_ray_wr.valid || world_ray_wr.data.slot != slot_init.data.slot ||
+            world_ray_wr.data.ray.ray_time != rays[id].ray_time ||
+            world_ray_wr.data.ray.tmin != rays[id].tmin ||
+            world_ray_wr.data.ray.flags != rays[id].flags) begin
+          report($sformatf("world ray of ray %0d missing or with the wrong fields", id));
+        end
         since_kind[s]  = 2;
         since_cycle[s] = cycle - 1;
         admitted[id]   = 1;
@@ -470,13 +485,13 @@ module bhr_sched_tb;
                        request.ctx
                        ));
               end
-              if (int'(request.kind) != int'(op.kind) || request.line != op.line ||
-                  request.level != op.level) begin
+              if (op_of_request(request.kind, request.inst_line) != op.kind ||
+                  request.line != op.line || request.level != op.level) begin
                 report($sformatf(
                        "ray %0d step %0d: kind %0d line %h level %0d, expected %0d %h %0d",
                        id,
                        op_done[id],
-                       request.kind,
+                       op_of_request(request.kind, request.inst_line),
                        request.line,
                        request.level,
                        op.kind,
@@ -495,7 +510,12 @@ module bhr_sched_tb;
           lookup_out[s]    = 1;
           response.due     = cycle + latency();
           response.slot    = s;
-          response.kind    = op_kind_e'(request.kind);
+          response.kind    = op_of_request(request.kind, request.inst_line);
+          if (response.kind == OP_MOTION1) motion_second++;
+          if (request.kind != STEP_INST && request.inst_line != INST_LINE_STATIC) begin
+            report($sformatf("slot %0d looks up a line of kind %0d as record line %0d", s,
+                             request.kind, request.inst_line));
+          end
           response.line    = request.line;
           response.level   = request.level;
           response.inst_id = '0;
@@ -576,6 +596,13 @@ module bhr_sched_tb;
               cycle >= abort_start && cycle <= abort_end + STEP_SLACK && steps_late[id] <= 1) begin
             allowed = 1;
             aborted++;
+
+            // Count the rays that the abort ended between the two lines of a motion record
+            if (op_done[id] > 0 && op_done[id] < expects[id].ops.size() &&
+                expects[id].ops[op_done[id]-1].kind == OP_MOTION0 &&
+                expects[id].ops[op_done[id]].kind == OP_MOTION1) begin
+              motion_aborted++;
+            end
           end
           if (normal && spill_fault_at[id] >= 0 && cycle > spill_fault_at[id] + STEP_SLACK) begin
             report($sformatf(
@@ -753,6 +780,9 @@ module bhr_sched_tb;
         response = box_queue[i];
         box_queue.delete(i);
         box_hits(rays[slot_ray[response.slot]], response.line, num_hit, child, entry);
+        for (int c = 0; c < num_hit; c++) begin
+          if (response.level && child[c].kind == CHILD_MINST) motion_blas_drops++;
+        end
         result         = '0;
         result.slot    = SLOT_W'(response.slot);
         result.level   = response.level;
@@ -778,14 +808,37 @@ module bhr_sched_tb;
       if (i >= 0) begin
         response_t response;
         inst_res_t result;
+        line_ptr_t record;
+        bit        pass;
         response = inst_queue[i];
         inst_queue.delete(i);
+        record = (response.kind == OP_MOTION1) ? response.line - 1 : response.line;
+        pass = inst_enter(rays[slot_ray[response.slot]], record);
         result                    = '0;
         result.slot               = SLOT_W'(response.slot);
-        result.enter              = inst_enter(rays[slot_ray[response.slot]], response.line);
-        result.inst_id            = inst_recs[response.line].inst_id;
         result.inst_flags         = 8'h5a;
-        result.blas_root          = inst_recs[response.line].blas_root;
+        result.inst_id            = inst_recs[record].inst_id;
+        result.blas_root          = inst_recs[record].blas_root;
+
+        // Line 0 of a motion record asks for line 1 when the mask passes, and line 1 enters
+        case (response.kind)
+          OP_MOTION0: begin
+            result.more = pass;
+            if (pass) motion_passed++;
+            else motion_failed++;
+
+            // Start the abort as a ray of its context gets this answer, so that it ends
+            // between the two lines
+            if (abort_test && !abort_placed && cycle >= abort_start - 200 && pass &&
+                rays[slot_ray[response.slot]].ctx == ABORT_CTX) begin
+              abort_placed = 1;
+              abort_start  = cycle + 1;
+              abort_end    = abort_start + 3000;
+            end
+          end
+          OP_MOTION1: result.enter = 1'b1;
+          default:    result.enter = pass;
+        endcase
         lookup_out[response.slot] = 0;
         inst_results++;
         inst_result.valid <= 1'b1;
@@ -847,6 +900,8 @@ module bhr_sched_tb;
         fault_queue.delete(i);
         lookup_out[response.slot] = 0;
         fill_faults++;
+        if (response.kind == OP_MOTION0) motion_faults[0]++;
+        if (response.kind == OP_MOTION1) motion_faults[1]++;
         resp = $urandom_range(1) ? AXI_DECERR : AXI_SLVERR;
         if (resp == AXI_DECERR) fill_decerrs++;
         expect_fault(rays[slot_ray[response.slot]].ctx, FAULT_FILL, resp, {response.line, 6'd0});
@@ -1094,6 +1149,7 @@ module bhr_sched_tb;
     rays_after_reset = 0;
     abort_start      = 3000;
     abort_end        = 6000;
+    abort_placed     = 0;
     if (num_rays > MAX_RAYS) num_rays = MAX_RAYS;
 
     build_scene(test_name == "errors");
@@ -1240,6 +1296,12 @@ module bhr_sched_tb;
              in_use_peak[0], in_use_peak[1], in_use_peak[2], in_use_peak[3], quota[0], quota[1],
              quota[2], quota[3]);
     $display("sched: %0d packets in %0d cycles", packets_started, cycle);
+    $display("sched: motion records: %0d masks passed, %0d failed, %0d line 1 lookups, %0d BLAS",
+             motion_passed, motion_failed, motion_second, motion_blas_drops);
+    $display("sched: motion children dropped as empty, %0d rays aborted between the two lines",
+             motion_aborted);
+    $display("sched: %0d fill faults on line 0 and %0d on line 1 of a motion record",
+             motion_faults[0], motion_faults[1]);
     $display(
         "sched: fastest next lookup %0d cycles after a box result, %0d after a leaf done, %0d after a packet beat",
         fastest[0], fastest[1], fastest[2]);
@@ -1263,6 +1325,14 @@ module bhr_sched_tb;
       report("an error kind was never injected");
     end
     if (test_name == "overflow" && overflows == 0) report("no overflow took place");
+    if (motion_passed == 0 || motion_failed == 0 || motion_second == 0 ||
+        motion_blas_drops == 0) begin
+      report("motion records were not met with passing and failing masks and in a BLAS");
+    end
+    if (test_name == "abort" && motion_aborted == 0) report("no ray was aborted between two lines");
+    if (test_name == "errors" && (motion_faults[0] == 0 || motion_faults[1] == 0)) begin
+      report("no fill fault on either line of a motion record");
+    end
     if (test_name == "abort" && aborted == 0) report("no ray was aborted");
     if (reset_test) begin
       $display("sched: %0d rays lost to the reset, %0d finished after it", lost_rays,

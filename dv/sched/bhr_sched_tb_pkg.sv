@@ -27,6 +27,7 @@ package bhr_sched_tb_pkg;
     logic [7:0]  flags;
     fp32_t       tmin;
     fp32_t       tmax;
+    fp32_t       ray_time;
     int unsigned seed;
     int          hit_percent;
     bit          coarse;
@@ -34,12 +35,15 @@ package bhr_sched_tb_pkg;
     bit          spill_error;
   } tb_ray_t;
 
-  // One thing the scheduler asks for: a lookup of a line, or a procedural candidate
+  // One thing the scheduler asks for: a lookup of a line, or a procedural candidate. A motion
+  // record is looked up as its line 0 and, when the mask passes, its line 1.
   typedef enum int {
-    OP_BOX  = 0,
-    OP_TRI  = 1,
-    OP_INST = 2,
-    OP_PROC = 3
+    OP_BOX     = 0,
+    OP_TRI     = 1,
+    OP_INST    = 2,
+    OP_PROC    = 3,
+    OP_MOTION0 = 4,
+    OP_MOTION1 = 5
   } op_kind_e;
 
   typedef struct {
@@ -147,12 +151,51 @@ package bhr_sched_tb_pkg;
     return ref_of(CHILD_INST, first, roots.size());
   endfunction
 
+  // Motion records take two lines, and only line 0 is listed
+  function automatic child_ref_t motion_leaf(line_ptr_t roots[$], int first_id);
+    line_ptr_t first;
+    first = next_line;
+    foreach (roots[i]) begin
+      inst_recs[new_line()] = '{blas_root: roots[i], inst_id: 32'(first_id + i)};
+      void'(new_line());
+    end
+    return ref_of(CHILD_MINST, first, roots.size());
+  endfunction
+
+  // Lookup that a child leads to
+  function automatic op_kind_e op_of_child(child_kind_e kind);
+    case (kind)
+      CHILD_BOX:   return OP_BOX;
+      CHILD_TRI:   return OP_TRI;
+      CHILD_INST:  return OP_INST;
+      CHILD_MINST: return OP_MOTION0;
+      default:     return OP_PROC;
+    endcase
+  endfunction
+
+  // Lookup that a request of the scheduler names
+  function automatic op_kind_e op_of_request(step_kind_e kind, inst_line_e line);
+    case (kind)
+      STEP_BOX: return OP_BOX;
+      STEP_TRI: return OP_TRI;
+      default:
+      case (line)
+        INST_LINE_MOTION0: return OP_MOTION0;
+        INST_LINE_MOTION1: return OP_MOTION1;
+        default:           return OP_INST;
+      endcase
+    endcase
+  endfunction
+
   function automatic void build_scene(bit with_bad_lines);
     line_ptr_t blas_deep;
     line_ptr_t blas_small;
     line_ptr_t blas_bad;
+    line_ptr_t blas_moving;
     line_ptr_t top_spine;
     line_ptr_t side;
+    line_ptr_t moving;
+    child_ref_t motion_many;
     node_t     node;
     box_nodes.delete();
     inst_recs.delete();
@@ -171,12 +214,33 @@ package bhr_sched_tb_pkg;
     blas_bad = spine(2, 2);
     if (with_bad_lines) bad_lines[blas_bad] = 1;
 
+    // A BLAS node with a motion instance child, which counts as empty there
+    blas_moving = new_line();
+    node.child[0] = tri_leaf(2);
+    node.child[1] = motion_leaf('{blas_small}, 700);
+    node.child[2] = tri_leaf(1);
+    node.child[3] = proc_leaf(78);
+    box_nodes[blas_moving] = node;
+
+    // TLAS node with motion leaves of three records and of one, the first with failing lines
+    moving = new_line();
+    motion_many = motion_leaf('{blas_moving, blas_deep, blas_small}, 300);
+    node.child[0] = motion_many;
+    node.child[1] = motion_leaf('{blas_moving}, 400);
+    node.child[2] = tri_leaf(2);
+    node.child[3] = ref_of(CHILD_BOX, spine(3, 3), 1);
+    box_nodes[moving] = node;
+    if (with_bad_lines) begin
+      bad_lines[motion_many.ptr+3] = 1;
+      bad_lines[motion_many.ptr+4] = 1;
+    end
+
     // TLAS: a deep spine, an instance leaf of three, a side node with a triangle leaf
     top_spine = spine(9, 0);
     side = new_line();
     node.child[0] = inst_leaf('{blas_small, blas_deep}, 500);
     node.child[1] = tri_leaf(4);
-    node.child[2] = ref_of(CHILD_BOX, spine(3, 3), 1);
+    node.child[2] = ref_of(CHILD_BOX, moving, 1);
     node.child[3] = proc_leaf(9);
     box_nodes[side] = node;
     if (with_bad_lines) bad_lines[box_nodes[side].child[1].ptr+2] = 1;
@@ -204,7 +268,7 @@ package bhr_sched_tb_pkg;
     for (int c = 0; c < CHILDREN; c++) begin
       int unsigned h;
       h = mix(ray.seed, line_key(line), 32'(c));
-      if (node.child[c].kind inside {CHILD_BOX, CHILD_TRI, CHILD_INST, CHILD_PROC} &&
+      if (node.child[c].kind inside {CHILD_BOX, CHILD_TRI, CHILD_INST, CHILD_PROC, CHILD_MINST} &&
           int'(h % 100) < ray.hit_percent) begin
         hit_child[num_hit] = node.child[c];
         hit_entry[num_hit] = distance_for(ray, mix(h, 3, 5), 1'b1);
@@ -246,6 +310,7 @@ package bhr_sched_tb_pkg;
     return h % 100 < 45;
   endfunction
 
+  // Instance mask test, on the record's line 0 for a motion record
   function automatic bit inst_enter(input tb_ray_t ray, input line_ptr_t line);
     return mix(ray.seed, line_key(line), 32'd202) % 100 < 75;
   endfunction
@@ -300,6 +365,7 @@ package bhr_sched_tb_pkg;
     fp32_t               closest;
     bit                  has_hit;
     bit                  cursor_held;
+    bit                  cursor_motion;
     line_ptr_t           cursor_line;
     int                  cursor_rest;
     logic         [31:0] inst_id;
@@ -320,6 +386,7 @@ package bhr_sched_tb_pkg;
     closest        = ray.tmax;
     has_hit        = 0;
     cursor_held    = 0;
+    cursor_motion  = 0;
     inst_id        = INST_NONE;
     kind           = OP_BOX;
     line           = tlas_root;
@@ -360,7 +427,7 @@ package bhr_sched_tb_pkg;
           int kept;
           kept = 0;
           for (int c = 0; c < num_hit; c++) begin
-            if (child[c].kind != CHILD_INST) begin
+            if (!(child[c].kind inside {CHILD_INST, CHILD_MINST})) begin
               child[kept] = child[c];
               entry[kept] = entry[c];
               kept++;
@@ -371,7 +438,7 @@ package bhr_sched_tb_pkg;
         if (num_hit == 0) begin
           if (cursor_held) begin
             cursor_held = 0;
-            kind        = OP_INST;
+            kind        = cursor_motion ? OP_MOTION0 : OP_INST;
             line        = cursor_line;
             rest        = cursor_rest;
             level       = 0;
@@ -394,17 +461,15 @@ package bhr_sched_tb_pkg;
           end
           if (!done) begin
             if (cursor_held) begin
-              stack.push_back('{child: ref_of(CHILD_INST, cursor_line, cursor_rest + 1), level: 0,
-                              distance: FP_NEG_INF});
+              stack.push_back('{child: ref_of(cursor_motion ? CHILD_MINST : CHILD_INST, cursor_line,
+                                              cursor_rest + 1), level: 0, distance: FP_NEG_INF});
               cursor_held = 0;
             end
             for (int c = num_hit - 1; c >= 1; c--) begin
               stack.push_back('{child: child[c], level: level, distance: keep_bits(entry[c])});
             end
             depth += pushes;
-            kind  = op_kind_e'(child[0].kind == CHILD_BOX ? OP_BOX :
-                               child[0].kind == CHILD_TRI ? OP_TRI :
-                               child[0].kind == CHILD_INST ? OP_INST : OP_PROC);
+            kind = op_of_child(child[0].kind);
             line = child[0].ptr;
             rest = int'(child[0].count_m1);
           end
@@ -419,16 +484,30 @@ package bhr_sched_tb_pkg;
         end else begin
           need_pop = 1;
         end
-      end else if (kind == OP_INST) begin
+      end else if (kind == OP_MOTION0) begin
+        // A passing mask reads line 1 of the same record, a failing one goes two lines on
         if (inst_enter(ray, line)) begin
+          kind = OP_MOTION1;
+          line = line + 1;
+        end else if (rest > 0) begin
+          line = line + 2;
+          rest--;
+        end else begin
+          need_pop = 1;
+        end
+      end else if (kind == OP_INST || kind == OP_MOTION1) begin
+        line_ptr_t record;
+        record = (kind == OP_MOTION1) ? line - 1 : line;
+        if (kind == OP_MOTION1 || inst_enter(ray, line)) begin
           if (rest > 0) begin
-            cursor_held = 1;
-            cursor_line = line + 1;
-            cursor_rest = rest - 1;
+            cursor_held   = 1;
+            cursor_motion = kind == OP_MOTION1;
+            cursor_line   = line + 1;
+            cursor_rest   = rest - 1;
           end
-          inst_id = inst_recs[line].inst_id;
+          inst_id = inst_recs[record].inst_id;
           kind    = OP_BOX;
-          line    = inst_recs[line].blas_root;
+          line    = inst_recs[record].blas_root;
           rest    = 0;
           level   = 1;
         end else if (rest > 0) begin
@@ -475,9 +554,7 @@ package bhr_sched_tb_pkg;
           continue;
         end
         need_pop = 0;
-        kind  = op_kind_e'(popped.child.kind == CHILD_BOX ? OP_BOX :
-                           popped.child.kind == CHILD_TRI ? OP_TRI :
-                           popped.child.kind == CHILD_INST ? OP_INST : OP_PROC);
+        kind = op_of_child(popped.child.kind);
         line = popped.child.ptr;
         rest = int'(popped.child.count_m1);
         level = popped.level;

@@ -68,6 +68,7 @@ module bhr_sched
     done_data <= leaf_done.data;
     inst_slot <= inst_res.data.slot;
     inst_note <= '{
+        more: inst_res.data.more,
         enter: inst_res.data.enter,
         inst_id: inst_res.data.inst_id,
         blas_root: inst_res.data.blas_root

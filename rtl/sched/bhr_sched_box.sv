@@ -75,8 +75,8 @@ module bhr_sched_box
     kept_child = '0;
     kept_entry = '0;
     for (int c = 0; c < CHILDREN; c++) begin
-      if (3'(c) < box_res.data.num_hit &&
-          !(box_res.data.level && box_res.data.child[c].kind == CHILD_INST)) begin
+      if (3'(c) < box_res.data.num_hit && !(box_res.data.level &&
+          box_res.data.child[c].kind inside {CHILD_INST, CHILD_MINST})) begin
         kept_child[kept_count] = box_res.data.child[c];
         kept_entry[kept_count] = box_res.data.entry[c];
         kept_count             = kept_count + 1'b1;
@@ -268,7 +268,7 @@ module bhr_sched_box
           line: gather.cursor.line,
           rest: gather.cursor.rest,
           level: 1'b0,
-          work: WORK_INST
+          work: gather.cursor.motion ? WORK_MOTION0 : WORK_INST
       };
     end else if (found) begin
       decide.depth    = found_index;

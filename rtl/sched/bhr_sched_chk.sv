@@ -25,6 +25,7 @@ module bhr_sched_chk
     input logic        [        SLOT_W-1:0]                    done_slot,
     input logic                                                inst_valid,
     input logic        [        SLOT_W-1:0]                    inst_slot,
+    input logic                                                inst_more,
     input logic                                                fault_valid,
     input logic        [        SLOT_W-1:0]                    fault_slot,
     input logic                                                free_valid,
@@ -627,6 +628,60 @@ module bhr_sched_chk
     else $error("lookup of line %h sent to bank %0d", lookup_data[b].line, b);
   end
 
+  // Record lines of instance lookups
+  for (genvar b = 0; b < 2; b++) begin : g_lookup_line
+    a_lookup_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[b] |-> lookup_data[b].inst_line inside {
+        INST_LINE_STATIC, INST_LINE_MOTION0, INST_LINE_MOTION1} &&
+        (lookup_data[b].kind == STEP_INST || lookup_data[b].inst_line == INST_LINE_STATIC) &&
+        (lookup_data[b].inst_line == INST_LINE_STATIC || !lookup_data[b].level))
+    else $error("bank %0d lookup of kind %0d with record line %0d", b, lookup_data[b].kind,
+                lookup_data[b].inst_line);
+  end
+
+  a_inst_result_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inst_valid |-> state[inst_slot].step.work inside {WORK_INST, WORK_MOTION0, WORK_MOTION1})
+  else $error("instance result for slot %0d, whose step is not an instance", inst_slot);
+
+  a_inst_more_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inst_valid && inst_more |-> state[inst_slot].step.work == WORK_MOTION0)
+  else $error("second line wanted for slot %0d, whose step is not line 0 of a motion record",
+              inst_slot);
+
+  // Line 1 of a motion record is looked up only after its line 0 asked for it, one line further
+  logic      [NUM_SLOTS-1:0] line1_wanted;
+  line_ptr_t                 line0_of     [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line1_wanted <= '0;
+    end else begin
+      if (admit_valid) line1_wanted[admit_slot] <= 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        if (lookup_valid[b] && lookup_ready[b]) line1_wanted[lookup_data[b].slot] <= 1'b0;
+      end
+      if (inst_valid && inst_more) line1_wanted[inst_slot] <= 1'b1;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (lookup_valid[b] && lookup_ready[b] && lookup_data[b].inst_line == INST_LINE_MOTION0) begin
+        line0_of[lookup_data[b].slot] <= lookup_data[b].line;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_line1
+    a_line1_after_line0 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[b] && lookup_ready[b] && lookup_data[b].inst_line == INST_LINE_MOTION1 |->
+        line1_wanted[lookup_data[b].slot] &&
+        lookup_data[b].line == line0_of[lookup_data[b].slot] + 1'b1)
+    else $error("line 1 lookup of slot %0d at line %h without its line 0 asking for it",
+                lookup_data[b].slot, lookup_data[b].line);
+  end
+
   // Packets
   a_packet_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -701,6 +756,7 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .done_slot         (done_data.slot),
     .inst_valid        (inst_valid),
     .inst_slot         (inst_slot),
+    .inst_more         (inst_note.more),
     .fault_valid       (fault_in_valid),
     .fault_slot        (fault_in.slot),
     .free_valid        (free_valid),

@@ -150,7 +150,8 @@ module bhr_sched_issue
           slot: slot[b],
           ctx: state[slot[b]].ctx,
           level: state[slot[b]].step.level,
-          kind: step_kind_e'(state[slot[b]].step.work),
+          kind: step_kind_of(state[slot[b]].step.work),
+          inst_line: inst_line_of(state[slot[b]].step.work),
           line: state[slot[b]].step.line
       };
     end

@@ -142,9 +142,7 @@ module bhr_sched_leaf
     logic                     found_level;
     logic       [GROUP_W-1:0] fault_group;
 
-    next_record      = gather.step;
-    next_record.line = gather.step.line + 1'b1;
-    next_record.rest = gather.step.rest - 1'b1;
+    next_record      = next_record_of(gather.step);
 
     // Pop the newest entry that is not skipped
     found            = 1'b0;
@@ -227,9 +225,18 @@ module bhr_sched_leaf
           end
         end
         EVENT_INST: begin
-          if (gather.note.enter) begin
+          if (gather.note.more) begin
+            // Fetch line 1 of the same record
+            decide.set_step  = 1'b1;
+            decide.step.line = gather.step.line + 1'b1;
+            decide.step.work = WORK_MOTION1;
+          end else if (gather.note.enter) begin
             decide.set_cursor = gather.step.rest != '0;
-            decide.cursor = '{line: next_record.line, rest: next_record.rest};
+            decide.cursor = '{
+                motion: next_record.work == WORK_MOTION0,
+                line: next_record.line,
+                rest: next_record.rest
+            };
             decide.set_step = 1'b1;
             decide.step = '{line: gather.note.blas_root, rest: '0, level: 1'b1, work: WORK_BOX};
           end else if (gather.step.rest != '0) begin

@@ -16,12 +16,14 @@ package bhr_sched_pkg;
   typedef stack_entry_t [STACK_DEPTH-1:0] stack_row_t;
   typedef stack_entry_t [SPILL_GROUP-1:0] spill_group_t;
 
-  // What a slot does next
-  typedef enum logic [1:0] {
-    WORK_BOX  = 2'd0,
-    WORK_TRI  = 2'd1,
-    WORK_INST = 2'd2,
-    WORK_PROC = 2'd3
+  // What a slot does next. A motion record takes two steps, one for each of its lines.
+  typedef enum logic [2:0] {
+    WORK_BOX     = 3'd0,
+    WORK_TRI     = 3'd1,
+    WORK_INST    = 3'd2,
+    WORK_PROC    = 3'd3,
+    WORK_MOTION0 = 3'd4,
+    WORK_MOTION1 = 3'd5
   } work_e;
 
   // A step: the line to fetch, the records left after it in its leaf, and the level
@@ -34,12 +36,14 @@ package bhr_sched_pkg;
 
   // Instance records left to visit after the BLAS of an entered instance
   typedef struct packed {
+    logic               motion;
     line_ptr_t          line;
     logic [COUNT_W-1:0] rest;
   } cursor_t;
 
   // Instance result fields kept for the leaf lane
   typedef struct packed {
+    logic        more;
     logic        enter;
     logic [31:0] inst_id;
     line_ptr_t   blas_root;
@@ -184,11 +188,39 @@ package bhr_sched_pkg;
 
   function automatic work_e work_of(child_kind_e kind);
     case (kind)
-      CHILD_TRI:  return WORK_TRI;
-      CHILD_INST: return WORK_INST;
-      CHILD_PROC: return WORK_PROC;
-      default:    return WORK_BOX;
+      CHILD_TRI:   return WORK_TRI;
+      CHILD_INST:  return WORK_INST;
+      CHILD_PROC:  return WORK_PROC;
+      CHILD_MINST: return WORK_MOTION0;
+      default:     return WORK_BOX;
     endcase
+  endfunction
+
+  // Kind and record line of the lookup that a step makes
+  function automatic step_kind_e step_kind_of(work_e work);
+    case (work)
+      WORK_TRI:                            return STEP_TRI;
+      WORK_INST, WORK_MOTION0, WORK_MOTION1: return STEP_INST;
+      default:                             return STEP_BOX;
+    endcase
+  endfunction
+
+  function automatic inst_line_e inst_line_of(work_e work);
+    case (work)
+      WORK_MOTION0: return INST_LINE_MOTION0;
+      WORK_MOTION1: return INST_LINE_MOTION1;
+      default:      return INST_LINE_STATIC;
+    endcase
+  endfunction
+
+  // The next record of a leaf: a line on, or two from line 0 of a motion record
+  function automatic step_t next_record_of(step_t step);
+    step_t next;
+    next      = step;
+    next.line = step.line + ((step.work == WORK_MOTION0) ? LINE_PTR_W'(2) : LINE_PTR_W'(1));
+    next.rest = step.rest - 1'b1;
+    if (step.work == WORK_MOTION1) next.work = WORK_MOTION0;
+    return next;
   endfunction
 
   function automatic step_t step_of(child_ref_t child, logic level);
@@ -217,7 +249,7 @@ package bhr_sched_pkg;
   function automatic stack_entry_t cursor_entry(cursor_t cursor);
     stack_entry_t entry;
     entry.child.ptr      = cursor.line;
-    entry.child.kind     = CHILD_INST;
+    entry.child.kind     = cursor.motion ? CHILD_MINST : CHILD_INST;
     entry.child.count_m1 = cursor.rest;
     entry.level          = 1'b0;
     entry.entry_hi       = entry_key(FP_NEG_INF);
