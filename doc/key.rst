@@ -110,8 +110,9 @@ exact FP32 add and multiply with one rounding to nearest even, its own conversio
 coordinates compared on the exact magnitudes as integers in units of 2^-149, not on the exponent gap. A ray
 on which the two disagree fails the test, and every keyed ray and every INVALID result is compared in order
 with the expected one. Directed sections cover signed zeros, denormals, infinities and NaNs (quiet and
-signaling, both signs) in every field, reversed and equal intervals with signed zeros, zero directions of
-every sign, origins outside the scene, every GRID value on every axis, every fold width, bases at and above
+signaling, both signs) in every field, times that are NaN, infinite, signed zero, negative, above 1 and
+next to 0 and 1 (INVALID only for a NaN in the full build, and passed through bit for bit in the sort-only
+build), reversed and equal intervals with signed zeros, zero directions of every sign, origins outside the scene, every GRID value on every axis, every fold width, bases at and above
 the bin count, bypass and partial hash masks.
 
 The face-coordinate section sends every direction on all four contexts. Contexts 0 and 1 mask the key so
