@@ -158,7 +158,8 @@ Results
 
 ``box_res_t`` holds the slot and level of the node, ``num_hit`` (0 to 4), and the hit children with
 their entry distances in places 0 to ``num_hit`` - 1. The places behind them are zero. Children of
-kind EMPTY and of kinds 5 to 7 are never hit.
+kind EMPTY and of kinds 6 and 7 are never hit. A MOTION_INSTANCE child is tested like an instance child,
+also at level 1, where the scheduler drops both.
 
 Ray setup
 ---------

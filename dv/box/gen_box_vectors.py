@@ -157,9 +157,9 @@ def random_kinds(rng):
     kinds = []
     for _ in range(4):
         if rng.random() < 0.85:
-            kinds.append(rng.choice([rm.KIND_BOX, rm.KIND_TRI, rm.KIND_INST, rm.KIND_PROC]))
+            kinds.append(rng.choice(rm.LIVE_KINDS))
         else:
-            kinds.append(rng.choice([rm.KIND_EMPTY, 5, 6, 7]))
+            kinds.append(rng.choice([rm.KIND_EMPTY, 6, 7]))
     return kinds
 
 

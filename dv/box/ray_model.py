@@ -32,6 +32,9 @@ KIND_BOX = 1
 KIND_TRI = 2
 KIND_INST = 3
 KIND_PROC = 4
+KIND_MINST = 5
+
+LIVE_KINDS = (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC, KIND_MINST)
 
 ROUNDING = {
     "rne": sf.RoundingMode.NEAR_EVEN,
@@ -333,7 +336,7 @@ def box_test(node, ray, tc):
     hit_mask = []
     for child in range(4):
         kind = node["kind"][child]
-        if kind not in (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC):
+        if kind not in LIVE_KINDS:
             hit_mask.append(False)
             continue
         entry, exit_ = box_child(planes[child], ray, tc)
@@ -366,7 +369,7 @@ def box_float64(node, org, direction, tmin, tc):
     hit_mask = []
     for child in range(4):
         kind = node["kind"][child]
-        if kind not in (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC):
+        if kind not in LIVE_KINDS:
             hit_mask.append(False)
             continue
         entry = f32_to_f64(tmin)
