@@ -20,11 +20,13 @@ Ports
      - Description
    * - ``lookup[2]``
      - ``bhr_vr_if.dst`` of ``lookup_req_t``
-     - One lookup port per bank, with the slot, context, level, kind and line. A request on port *b* must
-       have ``line[0]`` = *b*.
+     - One lookup port per bank, with the slot, context, level, kind, record line and line. A request on
+       port *b* must have ``line[0]`` = *b*.
    * - ``box_out``, ``tri_out``, ``inst_out``
      - ``bhr_credit_if.src``
-     - Lines to the testers, chosen by the request's ``kind``, with 16 credits each
+     - Lines to the testers, chosen by the request's ``kind``, with 16 credits each. ``inst_out`` also
+       carries the request's record line (``inst_line``), which tells the instance transformer whether the
+       line is a static record or line 0 or 1 of a motion record
    * - ``fill_fault``
      - ``bhr_pipe_if.src`` of ``fill_fault_t``
      - A waiting ray whose line read failed, with the read's response (SLVERR or DECERR), one per cycle
@@ -83,7 +85,7 @@ Storage
    * - Stored requests
      - 2 x 256 entries
      - 1R1W RAM
-     - Context, level, kind and line of each slot's lookup, read for its replay
+     - Context, level, kind, record line and line of each slot's lookup, read for its replay
    * - Replay lists
      - one per bank
      - flops, reset
@@ -396,7 +398,9 @@ TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, whic
      - three resets in random traffic, each followed by a lookup taken in the first cycle after it
    * - ``ncache_random``
      - 20,000 lookups of four contexts over private and shared lines, with read errors, commits that rewrite a
-       context's lines under traffic, resets, and changing tester and address-channel rates
+       context's lines under traffic, resets, and changing tester and address-channel rates. Instance
+       lookups name a random record line, which must reach ``inst_out`` unchanged through hits, merges and
+       replays, and the run must deliver lines 0 and 1 of motion records
    * - ``ncache_perf``
      - the figures below
 

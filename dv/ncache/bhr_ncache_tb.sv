@@ -11,6 +11,7 @@ module bhr_ncache_tb;
   typedef struct {
     line_ptr_t        line;
     step_kind_e       kind;
+    inst_line_e       inst_line;
     logic             level;
     logic [CTX_W-1:0] ctx;
   } want_t;
@@ -19,6 +20,7 @@ module bhr_ncache_tb;
     logic             busy;
     line_ptr_t        line;
     step_kind_e       kind;
+    inst_line_e       inst_line;
     logic             level;
     logic [CTX_W-1:0] ctx;
     longint           issued;
@@ -110,6 +112,7 @@ module bhr_ncache_tb;
   want_t                       wants            [  NUM_BANKS] [$];
   slot_rec_t                   slots            [  NUM_SLOTS];
   int                          free_slots       [          $];
+  longint                      inst_lines       [          3];
   int                          outstanding;
   longint                      answered;
   longint                      faults;
@@ -222,6 +225,7 @@ module bhr_ncache_tb;
           slots[slot].busy   = 1'b1;
           slots[slot].line   = lookup_data[bank].line;
           slots[slot].kind   = lookup_data[bank].kind;
+          slots[slot].inst_line = lookup_data[bank].inst_line;
           slots[slot].level  = lookup_data[bank].level;
           slots[slot].ctx    = lookup_data[bank].ctx;
           slots[slot].issued = cycle;
@@ -237,6 +241,7 @@ module bhr_ncache_tb;
                 ctx: want.ctx,
                 level: want.level,
                 kind: want.kind,
+                inst_line: want.inst_line,
                 line: want.line
             };
           end else begin
@@ -264,7 +269,8 @@ module bhr_ncache_tb;
   endfunction
 
   // Check an answer against the slot's request and the memory
-  task automatic take_answer(int tester, int slot, logic level, line_t data);
+  task automatic take_answer(int tester, int slot, logic level, line_t data,
+                            inst_line_e inst_line = INST_LINE_STATIC);
     step_kind_e expected_kind;
     logic matched;
     int oldest;
@@ -280,6 +286,11 @@ module bhr_ncache_tb;
     if (tester != 2 && level != slots[slot].level) begin
       fail($sformatf("slot %0d level changed", slot));
     end
+    if (tester == 2 && inst_line != slots[slot].inst_line) begin
+      fail($sformatf("slot %0d record line %0d answered as %0d", slot, slots[slot].inst_line,
+                     inst_line));
+    end
+    if (tester == 2) inst_lines[slots[slot].inst_line]++;
     oldest  = oldest_version(slot);
     matched = 1'b0;
     for (int line_version = oldest; line_version <= version_of(slots[slot].line); line_version++) begin
@@ -307,7 +318,9 @@ module bhr_ncache_tb;
         take_answer(0, int'(box_in.data.slot), box_in.data.level, line_t'(box_in.data.node));
       if (tri_in.valid)
         take_answer(1, int'(tri_in.data.slot), tri_in.data.level, line_t'(tri_in.data.rec));
-      if (inst_in.valid) take_answer(2, int'(inst_in.data.slot), 1'b0, line_t'(inst_in.data.rec));
+      if (inst_in.valid) begin
+        take_answer(2, int'(inst_in.data.slot), 1'b0, line_t'(inst_in.data.rec), inst_in.data.line);
+      end
       for (int tester = 0; tester < NUM_TESTERS; tester++) begin
         logic pop;
         pop = queue_count[tester] != 0 && ($urandom_range(99) < pop_percent[tester]);
@@ -444,8 +457,15 @@ module bhr_ncache_tb;
   task automatic want(int bank, line_ptr_t line, step_kind_e kind = STEP_BOX, logic level = 1'b0,
                       int ctx = 0);
     if (line[0] != 1'(bank)) $fatal(1, "line %h does not belong to bank %0d", line, bank);
-    wants[bank].push_back('{line: line, kind: kind, level: level, ctx: CTX_W'(ctx)});
+    wants[bank].push_back('{line: line, kind: kind, inst_line: record_line_of(kind), level: level,
+                            ctx: CTX_W'(ctx)});
   endtask
+
+  // Instance steps name one of the three record lines, the others the static one
+  function automatic inst_line_e record_line_of(step_kind_e kind);
+    if (kind != STEP_INST) return INST_LINE_STATIC;
+    return inst_line_e'($urandom_range(2));
+  endfunction
 
   function automatic step_kind_e random_kind();
     int pick;
@@ -1226,6 +1246,11 @@ module bhr_ncache_tb;
         answered, faults, total_fetches(), hit_pulses, miss_pulses);
     $display("bhr_ncache_tb: %0d cycles with a waiting step and a lookup asking for one tester",
              waiting_first);
+    $display("bhr_ncache_tb: instance answers of %0d static records, %0d lines 0 and %0d lines 1",
+             inst_lines[0], inst_lines[1], inst_lines[2]);
+    if (test_name == "random" && (inst_lines[1] == 0 || inst_lines[2] == 0)) begin
+      fail("no motion record line reached the instance transformer");
+    end
     if (errors == 0) begin
       $display("bhr_ncache_tb: PASS");
     end else begin

@@ -114,6 +114,7 @@ module bhr_ncache
     assign new_request[bank].ctx   = lookup_data[bank].ctx;
     assign new_request[bank].level = lookup_data[bank].level;
     assign new_request[bank].kind  = lookup_data[bank].kind;
+    assign new_request[bank].inst_line = lookup_data[bank].inst_line;
     assign new_request[bank].line  = lookup_data[bank].line;
   end
 
@@ -488,6 +489,7 @@ module bhr_ncache
     end
     if (to_inst != '0) begin
       inst_out.data.slot <= out_request[inst_bank].slot;
+      inst_out.data.line <= out_request[inst_bank].inst_line;
       inst_out.data.rec  <= inst_rec_t'(out_line[inst_bank]);
     end
   end

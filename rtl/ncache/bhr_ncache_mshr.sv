@@ -299,6 +299,7 @@ module bhr_ncache_mshr
     assign written.ctx   = accept_request[bank].ctx;
     assign written.level = accept_request[bank].level;
     assign written.kind  = accept_request[bank].kind;
+    assign written.inst_line = accept_request[bank].inst_line;
     assign written.line  = accept_request[bank].line;
 
     bhr_ram_1r1w #(
@@ -319,6 +320,7 @@ module bhr_ncache_mshr
     assign replay_head[bank].ctx   = stored[bank].ctx;
     assign replay_head[bank].level = stored[bank].level;
     assign replay_head[bank].kind  = stored[bank].kind;
+    assign replay_head[bank].inst_line = stored[bank].inst_line;
     assign replay_head[bank].line  = stored[bank].line;
   end
 

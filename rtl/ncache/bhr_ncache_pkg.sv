@@ -47,6 +47,7 @@ package bhr_ncache_pkg;
     logic [CTX_W-1:0]  ctx;
     logic              level;
     step_kind_e        kind;
+    inst_line_e        inst_line;
     line_ptr_t         line;
   } request_t;
 
@@ -55,6 +56,7 @@ package bhr_ncache_pkg;
     logic [CTX_W-1:0] ctx;
     logic             level;
     step_kind_e       kind;
+    inst_line_e       inst_line;
     line_ptr_t        line;
   } stored_t;
 
