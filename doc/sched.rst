@@ -271,8 +271,8 @@ ray three cycles later. A ray of an aborted context that waits for a verdict the
 with ``ST_ABORTED`` no later than 280 cycles after the hit unit's ``leaf_done`` for it, whatever the leaf
 traffic. The bound assumes that spill write errors do not arrive in every cycle, because each spill fault
 record that arrives while an event waits can hold it back by one more cycle. The bound checker asserts
-``EVENT_WAIT_MAX`` and prints the longest stay, which was 201 cycles in ``sched_rate``, where each of the
-0.867 leaf steps issued a cycle returns an event.
+``EVENT_WAIT_MAX`` and prints the longest stay, which was 205 cycles in ``sched_rate``, where each of the
+0.861 leaf steps issued a cycle returns an event.
 
 Progress bounds
 ---------------
@@ -331,7 +331,7 @@ cycles in which a skid buffer has no room are cycles in which the node cache hol
 The bound checker asserts ``ISSUE_WAIT_MAX``, ``EVENT_WAIT_MAX`` and ``REFILL_LAND_MAX``, and that a slot leaves
 the spill or the refill queue within 256 pops of its arrival. Because the spill and refill bounds depend on
 the memory, the checker asserts only their order. It prints the longest issue wait and landing of a run,
-which were 324 and 7 cycles in the scheduler's tests.
+which were 326 and 6 cycles in the scheduler's tests.
 
 Reset
 -----
@@ -402,8 +402,8 @@ that ``sched_abort`` ends a ray between the two lines. In ``sched_errors`` half 
        a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The
        rays in flight at the reset are dropped, and the rest must finish as the model expects. Three seeds.
 
-On the scene of the testbench, ``sched_rate`` measured 0.475 box steps and 0.867 leaf steps issued a
-cycle with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
+On the scene of the testbench, with its motion leaves, ``sched_rate`` measured 0.453 box steps and 0.861
+leaf steps issued a cycle with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
 issue is the limit there.
 
 Known limitations
