@@ -2647,6 +2647,15 @@ by name with its reason.
      - A valid ray is accepted for a context in bypass mode
      - Both
      - ``bhr_key_cover.sv``
+   * - ``key_time_nan``
+     - An accepted ray has a NaN pattern in bits 321:290 and is otherwise valid (INVALID in the full build,
+       valid in the sort-only build)
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_time_outside``
+     - A valid ray has a time that is negative, -0 included, or above 1
+     - Full
+     - ``bhr_key_cover.sv``
    * - ``key_keyed_stall``
      - A keyed ray waits because the bin manager is not ready
      - Both
@@ -2755,6 +2764,26 @@ by name with its reason.
      - A leaf ends a ray that terminates on its first hit
      - Full
      - ``bhr_sched_cover.sv``
+   * - ``sched_motion_line1``
+     - Line 1 of a motion record is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_mask_fail``
+     - Line 0 of a motion record answers with a failed mask
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_next_record``
+     - Line 0 of a motion record is looked up after a failed mask or a BLAS of the same leaf
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_blas_empty``
+     - A BLAS node names a hit motion instance child, which counts as empty
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_abort``
+     - A ray ends ABORTED between the two lines of a motion record
+     - Full
+     - ``bhr_sched_cover.sv``
    * - ``ncache_hit_under_miss``
      - A lookup hits while a fill is in flight
      - Full
@@ -2773,6 +2802,10 @@ by name with its reason.
      - ``bhr_ncache_cover.sv``
    * - ``ncache_fill_fault``
      - A failed fill ends a waiting ray
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_motion_replay``
+     - A lookup of a line of a motion record waits on an MSHR and is answered by its replay
      - Full
      - ``bhr_ncache_cover.sv``
    * - ``ncache_merge``

@@ -1,6 +1,7 @@
 // Node cache cover points
 module bhr_ncache_cover
   import bhr_pkg::*;
+  import bhr_ncache_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,8 +14,24 @@ module bhr_ncache_cover
     input logic            fill_r_valid,
     input logic            fill_r_last,
     input axi_resp_e       fill_r_resp,
-    input logic            fill_fault_valid
+    input logic            fill_fault_valid,
+    input op_t             search_op       [2],
+    input logic      [1:0] search_hit
 );
+
+  // Replays that answer an instance lookup of line 0 or line 1 of a motion record
+  logic [1:0] motion_replay;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      motion_replay[b] = search_op[b].valid && search_op[b].kind == OP_REPLAY && search_hit[b] &&
+          search_op[b].request.kind == STEP_INST &&
+          search_op[b].request.inst_line inside {INST_LINE_MOTION0, INST_LINE_MOTION1};
+    end
+  end
+
+  ncache_motion_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) motion_replay != '0);
 
   // Count the fills in flight
   int fills;
@@ -52,5 +69,7 @@ bind bhr_ncache bhr_ncache_cover u_ncache_cover (
     .fill_r_valid    (fill_rd.r_valid),
     .fill_r_last     (fill_rd.r_last),
     .fill_r_resp     (fill_rd.r_resp),
-    .fill_fault_valid(fill_fault.valid)
+    .fill_fault_valid(fill_fault.valid),
+    .search_op       (search_op),
+    .search_hit      (search_hit)
 );

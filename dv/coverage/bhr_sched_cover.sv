@@ -29,7 +29,14 @@ module bhr_sched_cover
     input logic                                       spill_b_valid,
     input axi_resp_e                                  spill_b_resp,
     input logic                                       fault_valid,
-    input fault_evt_t                                 fault
+    input fault_evt_t                                 fault,
+    input logic                                       inst_valid,
+    input inst_res_t                                  inst,
+    input logic                                       inst_line0,
+    input logic                                       box_valid,
+    input box_res_t                                   box,
+    input logic                                       finish_valid,
+    input finish_t                                    finish
 );
 
   // Contexts at their quota with a packet waiting, and contexts passed over while another is taken
@@ -72,6 +79,64 @@ module bhr_sched_cover
       if (slot_init_valid) in_blas[slot_init.slot] <= 1'b0;
     end
   end
+
+  // Follow the motion records of every slot: line 1 wanted, and a line 0 lookup that continues a leaf
+  logic [NUM_SLOTS-1:0] line1_wanted;
+  logic [NUM_SLOTS-1:0] after_line0;
+  logic                 line1_lookup;
+  logic                 next_record;
+  logic                 blas_motion;
+
+  always_comb begin
+    line1_lookup = 1'b0;
+    next_record  = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      if (lookup_valid[b] && lookup_ready[b]) begin
+        if (lookup[b].inst_line == INST_LINE_MOTION1) line1_lookup = 1'b1;
+        if (lookup[b].inst_line == INST_LINE_MOTION0 &&
+            (after_line0[lookup[b].slot] || in_blas[lookup[b].slot])) begin
+          next_record = 1'b1;
+        end
+      end
+    end
+    blas_motion = 1'b0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      if (3'(c) < box.num_hit && box.level && box.child[c].kind == CHILD_MINST) blas_motion = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line1_wanted <= '0;
+      after_line0  <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (lookup_valid[b] && lookup_ready[b]) begin
+          line1_wanted[lookup[b].slot] <= 1'b0;
+          after_line0[lookup[b].slot]  <= lookup[b].inst_line == INST_LINE_MOTION0;
+        end
+      end
+      if (inst_valid && inst.more) line1_wanted[inst.slot] <= 1'b1;
+      if (slot_init_valid) after_line0[slot_init.slot] <= 1'b0;
+    end
+  end
+
+  sched_motion_line1 :
+  cover property (@(posedge clk) disable iff (!rst_n) line1_lookup);
+
+  sched_motion_mask_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      inst_valid && inst_line0 && !inst.more && !inst.enter);
+
+  sched_motion_next_record :
+  cover property (@(posedge clk) disable iff (!rst_n) next_record);
+
+  sched_motion_blas_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) box_valid && blas_motion);
+
+  sched_motion_abort :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      finish_valid && finish.status == ST_ABORTED && line1_wanted[finish.slot]);
 
   sched_all_slots_busy :
   cover property (@(posedge clk) disable iff (!rst_n) free_slots == '0);
@@ -138,5 +203,12 @@ bind bhr_sched bhr_sched_cover u_sched_cover (
     .spill_b_valid  (spill_wr.b_valid),
     .spill_b_resp   (spill_wr.b_resp),
     .fault_valid    (evt.trav_fault_valid),
-    .fault          (evt.trav_fault)
+    .fault          (evt.trav_fault),
+    .inst_valid     (inst_res.valid),
+    .inst           (inst_res.data),
+    .inst_line0     (state[inst_res.data.slot].step.work == WORK_MOTION0),
+    .box_valid      (box_res.valid),
+    .box            (box_res.data),
+    .finish_valid   (finish.valid),
+    .finish         (finish.data)
 );
