@@ -73,13 +73,16 @@ module bhr_key_cover
       accept && valid_ray && bank[ray.ctx][epoch[ray.ctx]].bypass);
 
   key_time_nan :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      accept && fp_is_nan(ray.ray_time) && !any_nan && !reversed && !zero_dir);
+  cover property (@(posedge clk) disable iff (!rst_n) accept && fp_is_nan(
+      ray.ray_time
+  ) && !any_nan && !reversed && !zero_dir);
 
   key_time_outside :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      accept && valid_ray && !fp_is_nan(ray.ray_time) &&
-      (ray.ray_time[31] || fp_lt(FP_ONE, ray.ray_time)));
+  cover property (@(posedge clk) disable iff (!rst_n) accept && valid_ray && !fp_is_nan(
+      ray.ray_time
+  ) && (ray.ray_time[31] || fp_lt(
+      FP_ONE, ray.ray_time
+  )));
 
   key_keyed_stall :
   cover property (@(posedge clk) disable iff (!rst_n) keyed_valid && !keyed_ready);

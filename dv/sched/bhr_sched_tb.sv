@@ -151,7 +151,7 @@ module bhr_sched_tb;
   int            motion_passed;
   int            motion_failed;
   int            motion_second;
-  int            motion_blas_drops;
+  int            blas_motion;
   int            motion_aborted;
   int            motion_faults    [        2];
 
@@ -312,20 +312,20 @@ module bhr_sched_tb;
 
   function automatic pkt_ray_t beat_of(int id, int size, bit first, bit last, logic epoch);
     pkt_ray_t beat;
-    beat           = '0;
-    beat.ray.ctx   = rays[id].ctx;
-    beat.ray.tag   = 16'(id);
-    beat.ray.flags = rays[id].flags;
-    beat.ray.tmin  = rays[id].tmin;
-    beat.ray.tmax  = rays[id].tmax;
+    beat              = '0;
+    beat.ray.ctx      = rays[id].ctx;
+    beat.ray.tag      = 16'(id);
+    beat.ray.flags    = rays[id].flags;
+    beat.ray.tmin     = rays[id].tmin;
+    beat.ray.tmax     = rays[id].tmax;
     beat.ray.ray_time = rays[id].ray_time;
-    beat.ray.mask  = 8'hff;
-    beat.ray.org   = '{x: 32'h3f80_0000, y: 32'h4000_0000, z: 32'h4040_0000};
-    beat.ray.dir   = '{x: 32'h3f80_0000, y: 32'h0000_0000, z: 32'hbf80_0000};
-    beat.epoch     = epoch;
-    beat.count     = PKT_COUNT_W'(size);
-    beat.sop       = first;
-    beat.eop       = last;
+    beat.ray.mask     = 8'hff;
+    beat.ray.org      = '{x: 32'h3f80_0000, y: 32'h4000_0000, z: 32'h4040_0000};
+    beat.ray.dir      = '{x: 32'h3f80_0000, y: 32'h0000_0000, z: 32'hbf80_0000};
+    beat.epoch        = epoch;
+    beat.count        = PKT_COUNT_W'(size);
+    beat.sop          = first;
+    beat.eop          = last;
     return beat;
   endfunction
 
@@ -449,8 +449,10 @@ module bhr_sched_tb;
           int        s;
           int        id;
           response_t response;
-          s  = int'(request.slot);
-          id = slot_ray[s];
+          op_kind_e  asked;
+          s     = int'(request.slot);
+          id    = slot_ray[s];
+          asked = op_of_request(request.kind, request.inst_line);
           lookups++;
           if (since_kind[s] >= 0 && cycle - since_cycle[s] < fastest[since_kind[s]]) begin
             fastest[since_kind[s]] = cycle - since_cycle[s];
@@ -485,13 +487,12 @@ module bhr_sched_tb;
                        request.ctx
                        ));
               end
-              if (op_of_request(request.kind, request.inst_line) != op.kind ||
-                  request.line != op.line || request.level != op.level) begin
+              if (asked != op.kind || request.line != op.line || request.level != op.level) begin
                 report($sformatf(
                        "ray %0d step %0d: kind %0d line %h level %0d, expected %0d %h %0d",
                        id,
                        op_done[id],
-                       op_of_request(request.kind, request.inst_line),
+                       asked,
                        request.line,
                        request.level,
                        op.kind,
@@ -507,14 +508,18 @@ module bhr_sched_tb;
               steps_late[id]++;
             end
           end
-          lookup_out[s]    = 1;
-          response.due     = cycle + latency();
-          response.slot    = s;
-          response.kind    = op_of_request(request.kind, request.inst_line);
+          lookup_out[s] = 1;
+          response.due  = cycle + latency();
+          response.slot = s;
+          response.kind = asked;
           if (response.kind == OP_MOTION1) motion_second++;
           if (request.kind != STEP_INST && request.inst_line != INST_LINE_STATIC) begin
-            report($sformatf("slot %0d looks up a line of kind %0d as record line %0d", s,
-                             request.kind, request.inst_line));
+            report($sformatf(
+                   "slot %0d looks up a line of kind %0d as record line %0d",
+                   s,
+                   request.kind,
+                   request.inst_line
+                   ));
           end
           response.line    = request.line;
           response.level   = request.level;
@@ -781,7 +786,7 @@ module bhr_sched_tb;
         box_queue.delete(i);
         box_hits(rays[slot_ray[response.slot]], response.line, num_hit, child, entry);
         for (int c = 0; c < num_hit; c++) begin
-          if (response.level && child[c].kind == CHILD_MINST) motion_blas_drops++;
+          if (response.level && child[c].kind == CHILD_MINST) blas_motion++;
         end
         result         = '0;
         result.slot    = SLOT_W'(response.slot);
@@ -812,13 +817,13 @@ module bhr_sched_tb;
         bit        pass;
         response = inst_queue[i];
         inst_queue.delete(i);
-        record = (response.kind == OP_MOTION1) ? response.line - 1 : response.line;
-        pass = inst_enter(rays[slot_ray[response.slot]], record);
-        result                    = '0;
-        result.slot               = SLOT_W'(response.slot);
-        result.inst_flags         = 8'h5a;
-        result.inst_id            = inst_recs[record].inst_id;
-        result.blas_root          = inst_recs[record].blas_root;
+        record            = (response.kind == OP_MOTION1) ? response.line - 1 : response.line;
+        pass              = inst_enter(rays[slot_ray[response.slot]], record);
+        result            = '0;
+        result.slot       = SLOT_W'(response.slot);
+        result.inst_flags = 8'h5a;
+        result.inst_id    = inst_recs[record].inst_id;
+        result.blas_root  = inst_recs[record].blas_root;
 
         // Line 0 of a motion record asks for line 1 when the mask passes, and line 1 enters
         case (response.kind)
@@ -1297,7 +1302,7 @@ module bhr_sched_tb;
              quota[2], quota[3]);
     $display("sched: %0d packets in %0d cycles", packets_started, cycle);
     $display("sched: motion records: %0d masks passed, %0d failed, %0d line 1 lookups, %0d BLAS",
-             motion_passed, motion_failed, motion_second, motion_blas_drops);
+             motion_passed, motion_failed, motion_second, blas_motion);
     $display("sched: motion children dropped as empty, %0d rays aborted between the two lines",
              motion_aborted);
     $display("sched: %0d fill faults on line 0 and %0d on line 1 of a motion record",
@@ -1325,8 +1330,7 @@ module bhr_sched_tb;
       report("an error kind was never injected");
     end
     if (test_name == "overflow" && overflows == 0) report("no overflow took place");
-    if (motion_passed == 0 || motion_failed == 0 || motion_second == 0 ||
-        motion_blas_drops == 0) begin
+    if (motion_passed == 0 || motion_failed == 0 || motion_second == 0 || blas_motion == 0) begin
       report("motion records were not met with passing and failing masks and in a BLAS");
     end
     if (test_name == "abort" && motion_aborted == 0) report("no ray was aborted between two lines");

@@ -188,15 +188,15 @@ package bhr_sched_tb_pkg;
   endfunction
 
   function automatic void build_scene(bit with_bad_lines);
-    line_ptr_t blas_deep;
-    line_ptr_t blas_small;
-    line_ptr_t blas_bad;
-    line_ptr_t blas_moving;
-    line_ptr_t top_spine;
-    line_ptr_t side;
-    line_ptr_t moving;
+    line_ptr_t  blas_deep;
+    line_ptr_t  blas_small;
+    line_ptr_t  blas_bad;
+    line_ptr_t  blas_moving;
+    line_ptr_t  top_spine;
+    line_ptr_t  side;
+    line_ptr_t  moving;
     child_ref_t motion_many;
-    node_t     node;
+    node_t      node;
     box_nodes.delete();
     inst_recs.delete();
     tri_recs.delete();
@@ -359,7 +359,7 @@ package bhr_sched_tb_pkg;
 
   function automatic expect_t simulate(tb_ray_t ray, int capacity);
     expect_t             result;
-    model_entry_t        stack       [$];
+    model_entry_t        stack         [$];
     int                  depth;
     int                  groups;
     fp32_t               closest;
@@ -461,8 +461,10 @@ package bhr_sched_tb_pkg;
           end
           if (!done) begin
             if (cursor_held) begin
-              stack.push_back('{child: ref_of(cursor_motion ? CHILD_MINST : CHILD_INST, cursor_line,
-                                              cursor_rest + 1), level: 0, distance: FP_NEG_INF});
+              child_kind_e cursor_kind;
+              cursor_kind = cursor_motion ? CHILD_MINST : CHILD_INST;
+              stack.push_back('{child: ref_of(cursor_kind, cursor_line, cursor_rest + 1),
+                              level: 0, distance: FP_NEG_INF});
               cursor_held = 0;
             end
             for (int c = num_hit - 1; c >= 1; c--) begin

@@ -110,12 +110,12 @@ module bhr_ncache
         .out_data (lookup_data[bank])
     );
 
-    assign new_request[bank].slot  = lookup_data[bank].slot;
-    assign new_request[bank].ctx   = lookup_data[bank].ctx;
+    assign new_request[bank].slot = lookup_data[bank].slot;
+    assign new_request[bank].ctx = lookup_data[bank].ctx;
     assign new_request[bank].level = lookup_data[bank].level;
-    assign new_request[bank].kind  = lookup_data[bank].kind;
+    assign new_request[bank].kind = lookup_data[bank].kind;
     assign new_request[bank].inst_line = lookup_data[bank].inst_line;
-    assign new_request[bank].line  = lookup_data[bank].line;
+    assign new_request[bank].line = lookup_data[bank].line;
   end
 
   // Pick one install at a time, because both banks share the fill buffer read port

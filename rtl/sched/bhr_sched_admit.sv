@@ -225,25 +225,25 @@ module bhr_sched_admit
 
   always_ff @(posedge clk) begin
     if (take_beat) begin
-      init_data.slot       <= free_slot;
-      init_data.tag        <= pkt.data.ray.tag;
-      init_data.ctx        <= beat_ctx;
-      init_data.epoch      <= pkt.data.epoch;
-      init_data.flags      <= pkt.data.ray.flags;
-      init_data.tmin       <= pkt.data.ray.tmin;
-      init_data.tmax       <= pkt.data.ray.tmax;
-      world_data.slot      <= free_slot;
-      world_data.ray.mask  <= pkt.data.ray.mask;
-      world_data.ray.flags <= pkt.data.ray.flags;
-      world_data.ray.tmin  <= pkt.data.ray.tmin;
-      world_data.ray.dir   <= pkt.data.ray.dir;
-      world_data.ray.org   <= pkt.data.ray.org;
+      init_data.slot          <= free_slot;
+      init_data.tag           <= pkt.data.ray.tag;
+      init_data.ctx           <= beat_ctx;
+      init_data.epoch         <= pkt.data.epoch;
+      init_data.flags         <= pkt.data.ray.flags;
+      init_data.tmin          <= pkt.data.ray.tmin;
+      init_data.tmax          <= pkt.data.ray.tmax;
+      world_data.slot         <= free_slot;
+      world_data.ray.mask     <= pkt.data.ray.mask;
+      world_data.ray.flags    <= pkt.data.ray.flags;
+      world_data.ray.tmin     <= pkt.data.ray.tmin;
+      world_data.ray.dir      <= pkt.data.ray.dir;
+      world_data.ray.org      <= pkt.data.ray.org;
       world_data.ray.ray_time <= pkt.data.ray.ray_time;
-      setup_slot           <= free_slot;
-      setup_org            <= pkt.data.ray.org;
-      setup_dir            <= pkt.data.ray.dir;
-      setup_tmin           <= pkt.data.ray.tmin;
-      setup_flags          <= pkt.data.ray.flags;
+      setup_slot              <= free_slot;
+      setup_org               <= pkt.data.ray.org;
+      setup_dir               <= pkt.data.ray.dir;
+      setup_tmin              <= pkt.data.ray.tmin;
+      setup_flags             <= pkt.data.ray.flags;
     end
   end
 

@@ -142,13 +142,13 @@ module bhr_sched_leaf
     logic                     found_level;
     logic       [GROUP_W-1:0] fault_group;
 
-    next_record      = next_record_of(gather.step);
+    next_record = next_record_of(gather.step);
 
     // Pop the newest entry that is not skipped
-    found            = 1'b0;
-    found_index      = '0;
-    found_child      = gather.row[0].child;
-    found_level      = gather.row[0].level;
+    found       = 1'b0;
+    found_index = '0;
+    found_child = gather.row[0].child;
+    found_level = gather.row[0].level;
     for (int e = 0; e < STACK_DEPTH; e++) begin
       if (DEPTH_W'(e) < gather.depth && !entry_skipped(
               gather.row[e].entry_hi, gather.row[e].child.kind, gather.closest, gather.skip_proc

@@ -199,9 +199,9 @@ package bhr_sched_pkg;
   // Kind and record line of the lookup that a step makes
   function automatic step_kind_e step_kind_of(work_e work);
     case (work)
-      WORK_TRI:                            return STEP_TRI;
+      WORK_TRI:                              return STEP_TRI;
       WORK_INST, WORK_MOTION0, WORK_MOTION1: return STEP_INST;
-      default:                             return STEP_BOX;
+      default:                               return STEP_BOX;
     endcase
   endfunction
 
