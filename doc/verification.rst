@@ -380,6 +380,13 @@ tester's pairwise folds replaced, and ``m031``, the scheduler's stack write data
 refilled groups moved to RAMs of their own. The runner follows a drawn line that edits above it have moved: to the line
 with the same text nearest to the drawn number, when no other line with that text is as near.
 
+Motion instances added six rows, ``m110`` to ``m115``, drawn with ``--lines`` over the blocks of the key
+generator, the scheduler's box and leaf lanes and the node cache that the change touched, three of them
+control logic. ``make mutants MUTANT_IDS="m110 m111 m112 m113 m114 m115"`` killed five and left ``m111``, the
+default of the box lane's unused child places, which the Yosys equivalence passes prove equal register for
+register. The same change rewrote the line of ``m034``, the drop of instance children of BLAS nodes, which
+now also drops motion instance children, so that row has left the table because its line is gone.
+
 The table below is of the run of ``.ci/run`` before ``m031`` left. In a run of ``.ci/run`` on a clean clone
 of the present design, beside coverage, the 55 rows gave 48 killed, 6 equivalent, 1 waived and no
 survivor in 1,952 s.
