@@ -439,6 +439,12 @@ registers with 14 ps (the layout estimate with 52 ps). Its only failing endpoint
 ``take``, the scheduler's feed-through, which a unit run times with the top's budget. Every other failing
 endpoint of a unit run is a port path, timed with the top's budget as Constraints explains.
 
+With motion instances (the wider step kind, the record line of the lookups and the second instance step),
+``make synth-sched`` gives 263,672 cells and 53,891 registers, and its netlist meets the clock between
+registers with 124 ps (the layout estimate with 68 ps). Besides the four bits of ``take`` it misses the
+clock at one port path, from ``pkt_valid`` through the free-slot count of admission, by 32 ps with the top's
+budget on the port.
+
 Paths that missed the clock
 ---------------------------
 
