@@ -386,6 +386,13 @@ tester's pairwise folds replaced, and ``m031``, the scheduler's stack write data
 refilled groups moved to RAMs of their own. The runner follows a drawn line that edits above it have moved: to the line
 with the same text nearest to the drawn number, when no other line with that text is as near.
 
+Motion instances added six rows, ``m110`` to ``m115``, drawn with ``--lines`` over the blocks of the key
+generator, the scheduler's box and leaf lanes and the node cache that the change touched, three of them
+control logic. ``make mutants MUTANT_IDS="m110 m111 m112 m113 m114 m115"`` killed five and left ``m111``, the
+default of the box lane's unused child places, which the Yosys equivalence passes prove equal register for
+register. The same change rewrote the line of ``m034``, the drop of instance children of BLAS nodes, which
+now also drops motion instance children, so that row has left the table because its line is gone.
+
 The table below is of the run of ``.ci/run`` before ``m031`` left. In a run of ``.ci/run`` on a clean clone
 of the present design, beside coverage, the 55 rows gave 48 killed, 6 equivalent, 1 waived and no
 survivor in 1,952 s.
@@ -2653,6 +2660,15 @@ by name with its reason.
      - A valid ray is accepted for a context in bypass mode
      - Both
      - ``bhr_key_cover.sv``
+   * - ``key_time_nan``
+     - An accepted ray has a NaN pattern in bits 321:290 and is otherwise valid (INVALID in the full build,
+       valid in the sort-only build)
+     - Both
+     - ``bhr_key_cover.sv``
+   * - ``key_time_outside``
+     - A valid ray has a time that is negative, -0 included, or above 1
+     - Full
+     - ``bhr_key_cover.sv``
    * - ``key_keyed_stall``
      - A keyed ray waits because the bin manager is not ready
      - Both
@@ -2761,6 +2777,26 @@ by name with its reason.
      - A leaf ends a ray that terminates on its first hit
      - Full
      - ``bhr_sched_cover.sv``
+   * - ``sched_motion_line1``
+     - Line 1 of a motion record is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_mask_fail``
+     - Line 0 of a motion record answers with a failed mask
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_next_record``
+     - Line 0 of a motion record is looked up after a failed mask or a BLAS of the same leaf
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_blas_empty``
+     - A BLAS node names a hit motion instance child, which counts as empty
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_motion_abort``
+     - A ray ends ABORTED between the two lines of a motion record
+     - Full
+     - ``bhr_sched_cover.sv``
    * - ``ncache_hit_under_miss``
      - A lookup hits while a fill is in flight
      - Full
@@ -2779,6 +2815,10 @@ by name with its reason.
      - ``bhr_ncache_cover.sv``
    * - ``ncache_fill_fault``
      - A failed fill ends a waiting ray
+     - Full
+     - ``bhr_ncache_cover.sv``
+   * - ``ncache_motion_replay``
+     - A lookup of a line of a motion record waits on an MSHR and is answered by its replay
      - Full
      - ``bhr_ncache_cover.sv``
    * - ``ncache_merge``
