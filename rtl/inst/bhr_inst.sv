@@ -12,38 +12,78 @@ module bhr_inst
 
   localparam int TESTER_QUEUE_DEPTH = 16;
   localparam int COUNT_QUEUE_W = $clog2(TESTER_QUEUE_DEPTH + 1);
-  localparam int WORLD_RAY_W = $bits(world_ray_t);
-
-  // One row of the matrix per cycle, so an instance takes three cycles
-  localparam int ROW_W = 2;
+  localparam int ELEMENTS = XFORM_ROWS * XFORM_COLS;
+  localparam int STASH_FLAGS_W = 4;
   localparam int TRANSFORM_LAT = FP_MUL_LAT + 3 * FP_ADD_LAT;
 
-  // Room for the instances inside the ray setup, which takes under 30 cycles
-  localparam int META_DEPTH = 16;
-  localparam int COUNT_META_W = $clog2(META_DEPTH + 1);
+  // Cycle after its pop at which a record reaches each step. The time-1 row enters the interpolation
+  // the cycle after the load, and the time-0 row once sub(1, t) is ready.
+  localparam int AT_LOAD = 1;
+  localparam int AT_END_ROW = AT_LOAD + 1;
+  localparam int AT_START_ROW = AT_END_ROW + FP_ADD_LAT;
+  localparam int AT_STASH_DATA = AT_START_ROW - 1;
+  localparam int AT_STASH_READ = AT_STASH_DATA - 1;
+  localparam int AT_ROWS = AT_START_ROW + FP_MUL_LAT + FP_ADD_LAT;
+  localparam int AT_RAY_DATA = AT_ROWS - 1;
+  localparam int AT_RAY_READ = AT_RAY_DATA - 1;
+  localparam int AT_ROW_OUT = AT_ROWS + TRANSFORM_LAT;
+  localparam int AT_SETUP = AT_ROW_OUT + XFORM_ROWS - 1;
+  localparam int LATENCY = AT_SETUP + RAY_SETUP_LAT;
 
   typedef struct packed {
+    fp32_t      ray_time;
+    logic [7:0] mask;
+  } ray_gate_t;
+
+  typedef struct packed {
+    logic [7:0] flags;
+    fp32_t      tmin;
+    vec3_t      dir;
+    vec3_t      org;
+  } ray_path_t;
+
+  typedef struct packed {
+    fp32_t [ELEMENTS-1:0]     xform;
+    line_ptr_t                blas_root;
+    logic [31:0]              inst_id;
+    logic [STASH_FLAGS_W-1:0] flags;
+  } stash_t;
+
+  typedef struct packed {
+    inst_line_e        line;
     logic [SLOT_W-1:0] slot;
-    logic              enter;
-    logic [31:0]       inst_id;
-    logic [7:0]        inst_flags;
-    line_ptr_t         blas_root;
-  } result_meta_t;
+    logic              end_zero;
+    logic              start_zero;
+  } track_t;
 
   typedef struct packed {
-    fp32_t [XFORM_ROWS*XFORM_COLS-1:0] xform;
-    line_ptr_t                         blas_root;
-    logic [31:0]                       inst_id;
-    logic [7:0]                        mask;
-    logic [7:0]                        flags;
-    logic [SLOT_W-1:0]                 slot;
+    logic        enter;
+    logic        more;
+    logic [31:0] inst_id;
+    logic [7:0]  inst_flags;
+    line_ptr_t   blas_root;
+  } answer_t;
+
+  typedef struct packed {
+    logic      enter;
+    logic      more;
+    line_ptr_t blas_root;
+  } tail_t;
+
+  typedef struct packed {
+    fp32_t      tmin;
+    logic [7:0] flags;
+  } ray_rest_t;
+
+  typedef struct packed {
+    inst_line_e                line;
+    logic       [SLOT_W-1:0]   slot;
+    fp32_t      [ELEMENTS-1:0] xform;
+    line_ptr_t                 blas_root;
+    logic       [31:0]         inst_id;
+    logic       [7:0]          mask;
+    logic       [7:0]          flags;
   } load_t;
-
-  typedef struct packed {
-    result_meta_t result;
-    fp32_t        tmin;
-    logic [7:0]   ray_flags;
-  } inst_meta_t;
 
   // Input queue
 
@@ -72,141 +112,304 @@ module bhr_inst
 
   assign inst_in.credit = pop;
 
-  // World rays, written at admission
+  // Record track, one stage per cycle after the pop
 
-  logic                   world_we;
-  logic                   world_re;
-  logic [WORLD_RAY_W-1:0] world_rdata;
+  logic   [AT_SETUP:1] track_valid;
+  track_t              track       [1:AT_SETUP];
+  logic   [AT_SETUP:1] track_row;
+  logic                start_zero;
+  logic                end_zero;
 
-  // Gate the RAM enables with the reset, because the enables must be known from the first edge
-  assign world_we = world_ray.valid && rst_n;
-  assign world_re = pop && rst_n;
-
-  bhr_ram_1r1w #(
-      .WIDTH(WORLD_RAY_W),
-      .DEPTH(NUM_SLOTS)
-  ) u_world_rays (
-      .clk  (clk),
-      .re   (world_re),
-      .raddr(queue_data.slot),
-      .rdata(world_rdata),
-      .we   (world_we),
-      .waddr(world_ray.data.slot),
-      .wdata(world_ray.data.ray)
-  );
-
-  // Load an instance, then issue its three rows
-
-  typedef enum logic [1:0] {
-    ISSUE_IDLE = 2'd0,
-    ISSUE_ROW0 = 2'd1,
-    ISSUE_ROW1 = 2'd2,
-    ISSUE_ROW2 = 2'd3
-  } issue_e;
-
-  issue_e                                        issue_state;
-  logic                                          load_valid;
-  load_t                                         load;
-  fp32_t        [XFORM_ROWS-1:0][XFORM_COLS-1:0] load_matrix;
-  fp32_t        [XFORM_ROWS-1:1][XFORM_COLS-1:0] matrix;
-  result_meta_t                                  hold_meta;
-  vec3_t                                         hold_org;
-  vec3_t                                         hold_dir;
-  fp32_t                                         hold_tmin;
-  logic         [           7:0]                 hold_flags;
-
-  // Pop while the held instance issues its second row, so a new one issues every three cycles
-  assign pop = queue_valid &&
-      ((issue_state == ISSUE_IDLE && !load_valid) || issue_state == ISSUE_ROW1);
+  always_comb begin
+    for (int stage = 1; stage <= AT_SETUP; stage++) begin
+      track_row[stage] = track_valid[stage] && track[stage].line != INST_LINE_MOTION0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load_valid <= 1'b0;
+      track_valid <= '0;
     end else begin
-      load_valid <= pop;
+      track_valid <= {track_valid[AT_SETUP-1:1], pop};
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop) begin
+      track[1] <= '{line: queue_data.line, slot: queue_data.slot, end_zero: 1'b0, start_zero: 1'b0};
+    end
+    if (track_valid[AT_LOAD]) begin
+      track[AT_LOAD+1] <= '{
+          line: track[AT_LOAD].line,
+          slot: track[AT_LOAD].slot,
+          end_zero: end_zero,
+          start_zero: start_zero
+      };
+    end
+    for (int stage = AT_LOAD + 2; stage <= AT_SETUP; stage++) begin
+      if (track_valid[stage-1]) begin
+        track[stage] <= track[stage-1];
+      end
+    end
+  end
+
+  // Pop a line 0 in one cycle and a static record or a line 1 in three, one row a cycle
+  assign pop = queue_valid && !track_row[1] && !track_row[2];
+
+  // World rays, written at admission. The time and mask are read at the pop, the rest when the rows
+  // start, so that neither waits in a delay line.
+
+  logic      world_we;
+  logic      gate_re;
+  logic      path_re;
+  ray_gate_t gate_wdata;
+  ray_gate_t gate_rdata;
+  ray_path_t path_wdata;
+  ray_path_t path_rdata;
+
+  // Gate the RAM enables with the reset, because the enables must be known from the first edge
+  assign world_we = world_ray.valid && rst_n;
+  assign gate_re  = pop && rst_n;
+  assign path_re  = track_row[AT_RAY_READ] && rst_n;
+
+  assign gate_wdata = '{ray_time: world_ray.data.ray.ray_time, mask: world_ray.data.ray.mask};
+  assign path_wdata = '{
+          flags: world_ray.data.ray.flags,
+          tmin: world_ray.data.ray.tmin,
+          dir: world_ray.data.ray.dir,
+          org: world_ray.data.ray.org
+      };
+
+  bhr_ram_1r1w #(
+      .WIDTH($bits(ray_gate_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_ray_gates (
+      .clk  (clk),
+      .re   (gate_re),
+      .raddr(queue_data.slot),
+      .rdata(gate_rdata),
+      .we   (world_we),
+      .waddr(world_ray.data.slot),
+      .wdata(gate_wdata)
+  );
+
+  bhr_ram_1r1w #(
+      .WIDTH($bits(ray_path_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_ray_paths (
+      .clk  (clk),
+      .re   (path_re),
+      .raddr(track[AT_RAY_READ].slot),
+      .rdata(path_rdata),
+      .we   (world_we),
+      .waddr(world_ray.data.slot),
+      .wdata(path_wdata)
+  );
+
+  // Load the record
+
+  load_t load;
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      load.line      <= queue_data.line;
+      load.slot      <= queue_data.slot;
       load.xform     <= queue_data.rec.xform;
       load.blas_root <= queue_data.rec.blas_root;
       load.inst_id   <= queue_data.rec.inst_id;
       load.mask      <= queue_data.rec.mask;
       load.flags     <= queue_data.rec.flags;
-      load.slot      <= queue_data.slot;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_state <= ISSUE_IDLE;
+  // Test the mask and clamp the time. A negative time, -0 included, counts as 0 and one of 1 or
+  // more as 1. A static record runs as a motion record at t = 1 whose time-0 side drops out.
+
+  logic  mask_pass;
+  logic  load_static;
+  logic  time_low;
+  logic  time_high;
+  fp32_t clamped_time;
+
+  assign mask_pass   = (gate_rdata.mask & load.mask) != '0;
+  assign load_static = load.line != INST_LINE_MOTION0 && load.line != INST_LINE_MOTION1;
+  assign time_low    = gate_rdata.ray_time[FP_W-1] || fp_is_zero(gate_rdata.ray_time);
+  assign time_high   = !gate_rdata.ray_time[FP_W-1] && gate_rdata.ray_time[FP_W-2:0] >= FP_ONE[FP_W-2:0];
+
+  always_comb begin
+    if (load_static || time_high) begin
+      clamped_time = FP_ONE;
+    end else if (time_low) begin
+      clamped_time = FP_POS_ZERO;
     end else begin
-      case (issue_state)
-        ISSUE_ROW0: issue_state <= ISSUE_ROW1;
-        ISSUE_ROW1: issue_state <= ISSUE_ROW2;
-        default:    issue_state <= load_valid ? ISSUE_ROW0 : ISSUE_IDLE;
-      endcase
+      clamped_time = gate_rdata.ray_time;
     end
   end
 
-  // Hold the instance and its world ray while its rows issue. Row 0 goes to the row register at once.
-  world_ray_t load_ray;
+  assign start_zero = load_static || time_high;
+  assign end_zero   = !load_static && time_low;
 
-  assign load_ray    = world_ray_t'(world_rdata);
+  // Stash line 0 of a passing motion record for its line 1
+
+  logic   stash_we;
+  logic   stash_re;
+  stash_t stash_wdata;
+  stash_t stash_rdata;
+
+  assign stash_we = track_valid[AT_LOAD] && load.line == INST_LINE_MOTION0 && mask_pass && rst_n;
+  assign stash_re = track_valid[AT_STASH_READ] && track[AT_STASH_READ].line == INST_LINE_MOTION1 &&
+      rst_n;
+  assign stash_wdata = '{
+          xform: load.xform,
+          blas_root: load.blas_root,
+          inst_id: load.inst_id,
+          flags: load.flags[STASH_FLAGS_W-1:0]
+      };
+
+  bhr_ram_1r1w #(
+      .WIDTH($bits(stash_t)),
+      .DEPTH(NUM_SLOTS)
+  ) u_stash (
+      .clk  (clk),
+      .re   (stash_re),
+      .raddr(track[AT_STASH_READ].slot),
+      .rdata(stash_rdata),
+      .we   (stash_we),
+      .waddr(load.slot),
+      .wdata(stash_wdata)
+  );
+
+  // Interpolation rows. The time-1 rows come from the loaded record and the time-0 rows from the
+  // stash, or -0 where that side drops out.
+
+  fp32_t                                 lerp_time;
+  fp32_t [  XFORM_COLS-1:0]              end_row;
+  fp32_t [  XFORM_ROWS-1:0][XFORM_COLS-1:0] start_rows;
+  fp32_t [  XFORM_ROWS-1:0][XFORM_COLS-1:0] load_matrix;
+  logic                                  lerp_end_zero;
+
   assign load_matrix = load.xform;
 
   always_ff @(posedge clk) begin
-    if (load_valid) begin
-      matrix               <= load_matrix[XFORM_ROWS-1:1];
-      hold_org             <= load_ray.org;
-      hold_dir             <= load_ray.dir;
-      hold_tmin            <= load_ray.tmin;
-      hold_flags           <= load_ray.flags;
-      hold_meta.slot       <= load.slot;
-      hold_meta.enter      <= (load_ray.mask & load.mask) != '0;
-      hold_meta.inst_id    <= load.inst_id;
-      hold_meta.inst_flags <= load.flags;
-      hold_meta.blas_root  <= load.blas_root;
+    if (track_row[AT_LOAD]) begin
+      lerp_time <= clamped_time;
     end
   end
 
-  logic                        row_valid;
-  logic  [      ROW_W-1:0]     row_index;
-  fp32_t [ XFORM_COLS-1:0]     row_m;
-
-  assign row_valid = issue_state != ISSUE_IDLE;
-  assign row_index = ROW_W'(issue_state) - 1'b1;
-
-  // Register the row that issues next, so the state decode does not fan out into the multipliers.
-  // Row 0 comes from the load register, because it issues in the cycle after the matrix is held.
   always_ff @(posedge clk) begin
-    case (issue_state)
-      ISSUE_ROW0: row_m <= matrix[1];
-      ISSUE_ROW1: row_m <= matrix[2];
-      default:    row_m <= load_matrix[0];
-    endcase
+    for (int r = 0; r < XFORM_ROWS; r++) begin
+      if (track_row[AT_LOAD+r]) begin
+        end_row <= load_matrix[r];
+      end
+    end
   end
 
-  // Instance meta data, captured with the last row
+  always_ff @(posedge clk) begin
+    if (track_row[AT_STASH_DATA]) begin
+      start_rows <= track[AT_STASH_DATA].start_zero ? {ELEMENTS{FP_NEG_ZERO}} : stash_rdata.xform;
+    end else if (track_row[AT_START_ROW] || track_row[AT_START_ROW+1]) begin
+      start_rows <= {start_rows[XFORM_ROWS-1], start_rows[XFORM_ROWS-1:1]};
+    end
+  end
 
-  inst_meta_t issue_meta;
+  // A row record holds the stages from AT_END_ROW for three cycles, so its flag is the one present
+  assign lerp_end_zero = (track_row[AT_END_ROW] && track[AT_END_ROW].end_zero) ||
+      (track_row[AT_END_ROW+1] && track[AT_END_ROW+1].end_zero) ||
+      (track_row[AT_END_ROW+2] && track[AT_END_ROW+2].end_zero);
 
-  assign issue_meta = '{result: hold_meta, tmin: hold_tmin, ray_flags: hold_flags};
+  fp32_t [XFORM_COLS-1:0] lerp_row;
 
-  logic       meta_valid;
-  inst_meta_t meta;
+  bhr_inst_lerp u_lerp (
+      .clk      (clk),
+      .ray_time (lerp_time),
+      .end_row  (end_row),
+      .end_zero (lerp_end_zero),
+      .start_row(start_rows[0]),
+      .row      (lerp_row)
+  );
+
+  // Answer fields. A line 1 takes those of its line 0 from the stash.
+
+  answer_t load_answer;
+  logic    early_valid;
+  answer_t early_answer;
+  answer_t mid_answer;
+
+  assign load_answer = '{
+          enter: load_static && mask_pass,
+          more: load.line == INST_LINE_MOTION0 && mask_pass,
+          inst_id: load.inst_id,
+          inst_flags: load.flags,
+          blas_root: load.blas_root
+      };
 
   bhr_pipe #(
-      .T     (inst_meta_t),
-      .STAGES(TRANSFORM_LAT)
-  ) u_meta_pipe (
+      .T     (answer_t),
+      .STAGES(AT_STASH_DATA - AT_LOAD)
+  ) u_early_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (issue_state == ISSUE_ROW2),
-      .in_data  (issue_meta),
-      .out_valid(meta_valid),
-      .out_data (meta)
+      .in_valid (track_valid[AT_LOAD]),
+      .in_data  (load_answer),
+      .out_valid(early_valid),
+      .out_data (early_answer)
+  );
+
+  always_comb begin
+    mid_answer = early_answer;
+    if (track[AT_STASH_DATA].line == INST_LINE_MOTION1) begin
+      mid_answer = '{
+          enter: 1'b1,
+          more: 1'b0,
+          inst_id: stash_rdata.inst_id,
+          inst_flags: 8'(stash_rdata.flags),
+          blas_root: stash_rdata.blas_root
+      };
+    end
+  end
+
+  logic    late_valid;
+  answer_t late_answer;
+
+  bhr_pipe #(
+      .T     (answer_t),
+      .STAGES(AT_SETUP - AT_STASH_DATA)
+  ) u_late_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (early_valid),
+      .in_data  (mid_answer),
+      .out_valid(late_valid),
+      .out_data (late_answer)
+  );
+
+  // Hold the world ray for the rows, and carry tmin and the ray flags to the setup
+
+  vec3_t     hold_org;
+  vec3_t     hold_dir;
+  ray_rest_t load_rest;
+  logic      rest_valid;
+  ray_rest_t rest;
+
+  assign load_rest = '{tmin: path_rdata.tmin, flags: path_rdata.flags};
+
+  always_ff @(posedge clk) begin
+    if (track_row[AT_RAY_DATA]) begin
+      hold_org <= path_rdata.org;
+      hold_dir <= path_rdata.dir;
+    end
+  end
+
+  bhr_pipe #(
+      .T     (ray_rest_t),
+      .STAGES(AT_SETUP - AT_RAY_DATA)
+  ) u_rest_pipe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (track_row[AT_RAY_DATA]),
+      .in_data  (load_rest),
+      .out_valid(rest_valid),
+      .out_data (rest)
   );
 
   // Row transform, in the order of the specification
@@ -217,108 +420,90 @@ module bhr_inst
   fp32_t dir_y;
   fp32_t org_sum;
   fp32_t dir_sum;
-  logic out_row_valid;
-  logic [ROW_W-1:0] out_row_index;
 
   bhr_inst_row u_row (
       .clk    (clk),
-      .row_m0 (row_m[0]),
-      .row_m1 (row_m[1]),
-      .row_m2 (row_m[2]),
-      .row_m3 (row_m[3]),
+      .row_m0 (lerp_row[0]),
+      .row_m1 (lerp_row[1]),
+      .row_m2 (lerp_row[2]),
+      .row_m3 (lerp_row[3]),
       .org    (hold_org),
       .dir    (hold_dir),
       .org_out(org_sum),
       .dir_out(dir_sum)
   );
 
-  bhr_pipe #(
-      .T     (logic [ROW_W-1:0]),
-      .STAGES(TRANSFORM_LAT)
-  ) u_row_pipe (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (row_valid),
-      .in_data  (row_index),
-      .out_valid(out_row_valid),
-      .out_data (out_row_index)
-  );
-
   // Gather rows 0 and 1, and send the ray to setup with row 2
   always_ff @(posedge clk) begin
-    if (out_row_valid && out_row_index == ROW_W'(0)) begin
+    if (track_row[AT_ROW_OUT]) begin
       org_x <= org_sum;
       dir_x <= dir_sum;
     end
-    if (out_row_valid && out_row_index == ROW_W'(1)) begin
+    if (track_row[AT_ROW_OUT+1]) begin
       org_y <= org_sum;
       dir_y <= dir_sum;
     end
   end
 
-  logic  setup_valid;
-  vec3_t setup_org;
-  vec3_t setup_dir;
+  // Ray setup of the instance-space ray. A line 0 passes it too, so that every record carries its
+  // slot and fields to the result at the same latency.
 
-  assign setup_valid = meta_valid;
-  assign setup_org   = '{z: org_sum, y: org_y, x: org_x};
-  assign setup_dir   = '{z: dir_sum, y: dir_y, x: dir_x};
-
-  // Ray setup of the instance-space ray
-
+  logic          setup_valid;
+  vec3_t         setup_org;
+  vec3_t         setup_dir;
   logic          setup_out_valid;
   ray_setup_wr_t setup_out;
+
+  assign setup_valid = track_valid[AT_SETUP];
+  assign setup_org   = '{z: org_sum, y: org_y, x: org_x};
+  assign setup_dir   = '{z: dir_sum, y: dir_y, x: dir_x};
 
   bhr_ray_setup u_setup (
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid     (setup_valid),
-      .in_slot      (meta.result.slot),
+      .in_slot      (track[AT_SETUP].slot),
       .in_org       (setup_org),
       .in_dir       (setup_dir),
-      .in_tmin      (meta.tmin),
-      .in_ray_flags (meta.ray_flags),
-      .in_inst_id   (meta.result.inst_id),
-      .in_inst_flags(meta.result.inst_flags),
+      .in_tmin      (rest.tmin),
+      .in_ray_flags (rest.flags),
+      .in_inst_id   (late_answer.inst_id),
+      .in_inst_flags(late_answer.inst_flags),
       .out_valid    (setup_out_valid),
       .out_data     (setup_out)
   );
 
-  // Keep the result fields in order beside the setup, which never reorders
-  logic                            result_ready;
-  logic                            result_valid;
-  result_meta_t                    result_meta;
-  logic         [COUNT_META_W-1:0] result_count;
-  logic         [COUNT_META_W-1:0] result_free;
+  tail_t late_tail;
+  logic  tail_valid;
+  tail_t tail;
 
-  bhr_fifo #(
-      .T    (result_meta_t),
-      .DEPTH(META_DEPTH)
-  ) u_result_meta (
+  assign late_tail = '{enter: late_answer.enter, more: late_answer.more, blas_root: late_answer.blas_root};
+
+  bhr_pipe #(
+      .T     (tail_t),
+      .STAGES(RAY_SETUP_LAT)
+  ) u_tail_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (setup_valid),
-      .in_ready (result_ready),
-      .in_data  (meta.result),
-      .out_valid(result_valid),
-      .out_ready(setup_out_valid),
-      .out_data (result_meta),
-      .count    (result_count),
-      .free     (result_free)
+      .in_data  (late_tail),
+      .out_valid(tail_valid),
+      .out_data (tail)
   );
 
   // Write the instance ray RAMs only for an instance the ray enters
-  assign inst_ray_wr.valid = setup_out_valid && result_meta.enter;
+  assign inst_ray_wr.valid = setup_out_valid && tail.enter;
   assign inst_ray_wr.data  = setup_out;
 
   always_comb begin
     result.valid           = setup_out_valid;
     result.data            = '0;
-    result.data.slot       = result_meta.slot;
-    result.data.enter      = result_meta.enter;
-    result.data.inst_id    = result_meta.inst_id;
-    result.data.inst_flags = result_meta.inst_flags;
-    result.data.blas_root  = result_meta.blas_root;
+    result.data.slot       = setup_out.slot;
+    result.data.enter      = tail.enter;
+    result.data.more       = tail.more;
+    result.data.inst_id    = setup_out.tri_ray.inst_id;
+    result.data.inst_flags = setup_out.tri_ray.inst_flags;
+    result.data.blas_root  = tail.blas_root;
   end
 
 endmodule
