@@ -2543,8 +2543,9 @@ The test plan's cover points are the conditions below. Each is a concurrent ``co
 name in a checker module of ``dv/coverage``, bound to its unit with ``bind``. The checkers read the unit's
 ports and interfaces, and internal signals by name only where a condition is not seen at the ports (the
 release reasons and store count of the bin manager, the slot and quota counts of the scheduler's admission,
-the MSHR table, and the facing of the triangle tester). They are compiled only into the coverage builds. A
-checker goes into a build when the source of every module it binds is in the build's file list.
+the MSHR table, the facing of the triangle tester, and the line kinds, times and stash enables of the
+instance transformer). They are compiled only into the coverage builds. A checker goes into a build when
+the source of every module it binds is in the build's file list.
 
 ``make coverage`` reports every point of the table for each build that the table names, with its count of
 hits summed over every instance and run. A point of the table that no run of its build holds, a checker's
@@ -2812,7 +2813,43 @@ by name with its reason.
      - Full
      - ``bhr_inst_cover.sv``
    * - ``inst_mask_miss``
-     - A ray skips an instance by its mask
+     - A ray skips a static or motion instance by its mask
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_line0_more``
+     - A line 0 passes the mask test and asks for its line 1
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_time_negative``
+     - A line 1 is loaded for a ray whose time is negative, -0 included
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_time_end``
+     - A line 1 is loaded for a ray whose time is exactly +0 or 1
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_time_above``
+     - A line 1 is loaded for a ray whose time is above 1
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_time_inside``
+     - A line 1 is loaded for a ray whose time is strictly between 0 and 1
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_line1_after_line0``
+     - A line 1 leaves the queue in the cycle after a line 0
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_line0_after_row``
+     - A line 0 leaves the queue three cycles after a static record or a line 1
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_row_after_row``
+     - A static record or a line 1 leaves the queue three cycles after another
+     - Full
+     - ``bhr_inst_cover.sv``
+   * - ``inst_stash_both``
+     - The stash is written and read in the same cycle
      - Full
      - ``bhr_inst_cover.sv``
    * - ``hit_verdict_accept``
