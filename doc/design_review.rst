@@ -147,3 +147,50 @@ not exist yet says so.
      - ``ncache_ctx_lines`` (a commit of context 0 leaves the lines of contexts 1 to 3, reads open at the commit
        serve the other context's merges) and the top-level ``full_cache_ctx`` (context 1 fetches none of its
        lines again while context 0 commits twice, and its intake never stalls).
+
+Later work
+----------
+
+Later work that changes the architecture is reviewed the same way, by a reviewer who had no part in the
+change and who reads the requirements, the plan and the specification but not the RTL. The findings keep
+the numbers of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - Motion records interpolated in front of the row datapath: a line 1 taken at cycle 0 reaches the rows at
+       cycles 9 to 11, and static records taken at cycles 4 and 7 put the second one's rows at 9 to 11 too,
+       with both results at cycle 40. One result is lost and its ray never returns. The draft also took five
+       cycles per motion instance.
+     - high
+     - Every record passes the interpolation stages, static records and line 0 without using a row, and
+       answers at one fixed latency. Line 0 takes one queue cycle and line 1 three row cycles, interpolating
+       a row a cycle, so a motion instance takes four cycles. The stash is 454 bits an entry.
+     - ``inst`` (mixed and motion streams back to back, every answer and instance ray checked, every
+       queue-limited gap 1 cycle after a line 0 and 3 after a static record or a line 1) and the checker's
+       fixed-latency and row-slot assertions.
+   * - 16
+     - Sort-only: the draft checked and clamped the time in both builds, so user bits 321:290 of all ones made
+       a ray INVALID and -2.0 or -0 reached the ring as 0, against the rule that ring rays keep every accepted
+       bit.
+     - medium
+     - The time exists in the full build only. In the sort-only build bits 321:290 stay user bits, unchecked
+       and unchanged.
+     - The sort-only top-level test with NaN patterns and negative values in bits 321:290, checked bit for
+       bit in the ring (not yet written).
+   * - 17
+     - Interpolation at the limits: m0 = -0, m1 = 1 and t = 0 give +0, m1 = +infinity at t = 0 gives a NaN, and
+       equal matrices of 3.0 at t = 0.1 give 0x403FFFFF.
+     - medium
+     - The time-0 matrix is taken at t = 0 and the time-1 matrix at t = 1, and the formula applies strictly
+       between. Equal matrices are not claimed to give the static result.
+     - ``inst`` (times of 0, -0, 1, their neighbours, negative and above 1, with signed zeros, denormals,
+       infinities and NaNs in either matrix and equal matrices, against the vector generator) and
+       ``model_softfloat`` (the model's interpolation against softfloatpy).
