@@ -183,8 +183,8 @@ the numbers of that review.
      - medium
      - The time exists in the full build only. In the sort-only build bits 321:290 stay user bits, unchecked
        and unchanged.
-     - The sort-only top-level test with NaN patterns and negative values in bits 321:290, checked bit for
-       bit in the ring (not yet written).
+     - ``sort_user_time`` (NaN patterns and negative values in bits 321:290, checked bit for bit in the
+       ring). Every other sort-only top-level test also compares each ring ray with arbitrary bits there.
    * - 17
      - Interpolation at the limits: m0 = -0, m1 = 1 and t = 0 give +0, m1 = +infinity at t = 0 gives a NaN, and
        equal matrices of 3.0 at t = 0.1 give 0x403FFFFF.

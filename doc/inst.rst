@@ -222,6 +222,10 @@ waiting in the queue, and fails if any such gap is not 1 cycle after a line 0 an
 record or a line 1, or if fewer than three quarters of the gaps of a back-to-back section were set by the
 queue.
 
+On the vectors of ``make test TESTS=inst`` (seed 1, 7,816 records), every queue-limited gap is 1 cycle after
+a line 0 and 3 cycles after a static record or a line 1, which gives 4.00 cycles per motion instance and
+3.00 per static record, and every record leaves 43 cycles after its pop.
+
 The bound checker (``bhr_inst_chk``) asserts the credits and the queue count, one record per slot in flight,
 no world ray written under a record in flight, the three-cycle spacing after a static record or a line 1,
 that no two records share a row stage, that only a passing line 0 writes the stash and only a line 1 reads
@@ -229,3 +233,12 @@ it, that a line 1 follows a passing line 0 of the same ray, that the stash is ne
 entry in one cycle, that a line 1 never carries a NaN time, and that every record answers in its own slot
 exactly 43 cycles after it left the queue. The cover points of ``dv/coverage/bhr_inst_cover.sv`` are listed
 in the test plan.
+
+Synthesis
+---------
+
+``make synth-inst`` gives 109,007 cells, of which 19,519 are registers, and 38 macros in 23,616 square
+micrometres at the slow corner. The stash takes 16 of the macros (two rows of eight ``fakeregfile_128x64``,
+because 454 bits need eight columns of 64), the world-ray RAMs ten and the input queue twelve. The worst
+register-to-register slack is 324 ps on the netlist and 414 ps by the layout estimate, with no failing
+endpoint. The worst path lies in the row datapath's adder, not in the interpolation.
