@@ -2543,8 +2543,8 @@ The test plan's cover points are the conditions below. Each is a concurrent ``co
 name in a checker module of ``dv/coverage``, bound to its unit with ``bind``. The checkers read the unit's
 ports and interfaces, and internal signals by name only where a condition is not seen at the ports (the
 release reasons and store count of the bin manager, the slot and quota counts of the scheduler's admission,
-the MSHR table, the facing of the triangle tester, and the line kinds, times and stash enables of the
-instance transformer). They are compiled only into the coverage builds. A checker goes into a build when
+the MSHR table, the facing of the triangle tester, and the line kinds and times of the instance
+transformer). They are compiled only into the coverage builds. A checker goes into a build when
 the source of every module it binds is in the build's file list.
 
 ``make coverage`` reports every point of the table for each build that the table names, with its count of
@@ -2848,8 +2848,8 @@ by name with its reason.
      - A static record or a line 1 leaves the queue three cycles after another
      - Full
      - ``bhr_inst_cover.sv``
-   * - ``inst_stash_both``
-     - The stash is written and read in the same cycle
+   * - ``inst_line0_run``
+     - Line 0 records leave the queue in two consecutive cycles
      - Full
      - ``bhr_inst_cover.sv``
    * - ``hit_verdict_accept``

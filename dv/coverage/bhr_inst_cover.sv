@@ -10,9 +10,7 @@ module bhr_inst_cover
     input inst_line_e pop_line,
     input logic       load_valid,
     input inst_line_e load_line,
-    input fp32_t      load_time,
-    input logic       stash_we,
-    input logic       stash_re
+    input fp32_t      load_time
 );
 
   logic line1_load;
@@ -63,8 +61,9 @@ module bhr_inst_cover
   inst_row_after_row :
   cover property (@(posedge clk) disable iff (!rst_n) row_pop ##3 row_pop);
 
-  inst_stash_both :
-  cover property (@(posedge clk) disable iff (!rst_n) stash_we && stash_re);
+  inst_line0_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pop && pop_line == INST_LINE_MOTION0 ##1 pop && pop_line == INST_LINE_MOTION0);
 
 endmodule
 
@@ -77,7 +76,5 @@ bind bhr_inst bhr_inst_cover u_inst_cover (
     .pop_line    (queue_data.line),
     .load_valid  (track_valid[AT_LOAD]),
     .load_line   (load.line),
-    .load_time   (gate_rdata.ray_time),
-    .stash_we    (stash_we),
-    .stash_re    (stash_re)
+    .load_time   (gate_rdata.ray_time)
 );

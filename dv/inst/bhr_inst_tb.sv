@@ -336,8 +336,9 @@ module bhr_inst_tb;
     sent_base = sent_total;
     returned_base = returned_total;
     reset_count++;
+
+    // Leave the next send to the first cycle after the reset
     rst_n <= 1'b1;
-    @(posedge clk);
   endtask
 
   // Test sequence
@@ -388,6 +389,7 @@ module bhr_inst_tb;
       while (last < cases.size() && cases[last].section == section) last++;
       gap_percent = (section == SECTION_RANDOM) ? 30 : 0;
       reset_at = (section == SECTION_RANDOM) ? first + (last - first) / 2 : -1;
+      while (reset_at >= 0 && reset_at < last && cases[reset_at].kind == INST_LINE_MOTION1) reset_at++;
       $display("inst: section %0d, records %0d to %0d%s", section, first, last - 1,
                (section == SECTION_RANDOM) ? ", random gaps and a reset" : ", back to back");
       for (int i = first; i < last; i++) begin
