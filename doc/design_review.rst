@@ -174,8 +174,9 @@ the numbers of that review.
        answers at one fixed latency. Line 0 takes one queue cycle and line 1 three row cycles, interpolating
        a row a cycle, so a motion instance takes four cycles. The stash is 454 bits an entry.
      - ``inst`` (mixed and motion streams back to back, every answer and instance ray checked, every
-       queue-limited gap 1 cycle after a line 0 and 3 after a static record or a line 1) and the checker's
-       fixed-latency and row-slot assertions.
+       queue-limited gap 1 cycle after a line 0 and 3 after a static record or a line 1), the checker's
+       fixed-latency and row-slot assertions, and the top-level ``full_motion``, ``full_motion_steps`` and
+       ``full_motion_reset``.
    * - 16
      - Sort-only: the draft checked and clamped the time in both builds, so user bits 321:290 of all ones made
        a ray INVALID and -2.0 or -0 reached the ring as 0, against the rule that ring rays keep every accepted
@@ -192,5 +193,6 @@ the numbers of that review.
      - The time-0 matrix is taken at t = 0 and the time-1 matrix at t = 1, and the formula applies strictly
        between. Equal matrices are not claimed to give the static result.
      - ``inst`` (times of 0, -0, 1, their neighbours, negative and above 1, with signed zeros, denormals,
-       infinities and NaNs in either matrix and equal matrices, against the vector generator) and
-       ``model_softfloat`` (the model's interpolation against softfloatpy).
+       infinities and NaNs in either matrix and equal matrices, against the vector generator),
+       ``model_softfloat`` (the model's interpolation against softfloatpy) and ``full_motion`` (scene rays
+       with times outside [0, 1]).
