@@ -328,8 +328,9 @@ package bhr_model_pkg;
 
   // Ray checks, sort key and bin
 
-  function automatic logic ray_is_valid(ray_t ray);
-    fp32_t fields[8];
+  // The sort-only build keeps bits 321:290 as user bits, so only the full build checks the time
+  function automatic logic ray_is_valid(ray_t ray, build_e build = BUILD_FULL);
+    fp32_t fields[9];
     fields = '{
         ray.org.x,
         ray.org.y,
@@ -338,7 +339,8 @@ package bhr_model_pkg;
         ray.dir.x,
         ray.dir.y,
         ray.dir.z,
-        ray.tmax
+        ray.tmax,
+        (build == BUILD_FULL) ? ray.ray_time : FP_POS_ZERO
     };
     foreach (fields[i]) if (sf_is_nan(fields[i])) return 1'b0;
     if (sf_lt(ray.tmax, ray.tmin)) return 1'b0;
@@ -552,7 +554,7 @@ package bhr_model_pkg;
 
   function automatic logic child_is_testable(child_kind_e kind);
     return (kind == CHILD_BOX) || (kind == CHILD_TRI) || (kind == CHILD_INST) ||
-        (kind == CHILD_PROC);
+        (kind == CHILD_PROC) || (kind == CHILD_MINST);
   endfunction
 
   function automatic logic [7:0] plane_of(child_planes_t planes, int axis, logic upper);
@@ -818,6 +820,32 @@ package bhr_model_pkg;
     return (ray.mask & rec.mask) != 8'h00;
   endfunction
 
+  // Time where it is used: -0 and every negative value act as 0, every value above 1 as 1
+  function automatic fp32_t motion_time(fp32_t ray_time);
+    if (ray_time[31]) return FP_POS_ZERO;
+    if (ray_time[30:0] >= FP_ONE[30:0]) return FP_ONE;
+    return ray_time;
+  endfunction
+
+  // One matrix element at a clamped time; both ends are selected, not computed
+  function automatic fp32_t motion_element(fp32_t m0, fp32_t m1, fp32_t t);
+    if (t == FP_POS_ZERO) return m0;
+    if (t == FP_ONE) return m1;
+    return sf_add(sf_mul(sf_sub(FP_ONE, t), m0), sf_mul(t, m1));
+  endfunction
+
+  // Record of line 0 with its matrix interpolated toward the one of line 1
+  function automatic inst_rec_t motion_record(inst_rec_t line0, inst_rec_t line1, fp32_t ray_time);
+    inst_rec_t rec;
+    fp32_t t;
+    rec = line0;
+    t = motion_time(ray_time);
+    for (int e = 0; e < XFORM_ROWS * XFORM_COLS; e++) begin
+      rec.xform[e] = motion_element(line0.xform[e], line1.xform[e], t);
+    end
+    return rec;
+  endfunction
+
   // Closest-hit order: t, then prim_id, then inst_id
   function automatic logic hit_before(fp32_t t_a, logic [31:0] prim_a, logic [31:0] inst_a,
                                       fp32_t t_b, logic [31:0] prim_b, logic [31:0] inst_b);
@@ -1056,8 +1084,10 @@ package bhr_model_pkg;
     int unsigned nodes;
     int unsigned triangles;
     int unsigned instances;
+    int unsigned motion_records;
     int unsigned unsupported;
     logic lines[line_ptr_t];
+    logic unread[line_ptr_t];
     int unsigned stack_bound;
 
     function hit_t expected(logic epoch);
@@ -1257,6 +1287,8 @@ package bhr_model_pkg;
       tri_rec_t tri_rec;
       tri_res_t tri_res;
       inst_rec_t inst;
+      inst_rec_t second;
+      line_ptr_t line_ptr;
       vec3_t inst_org;
       vec3_t inst_dir;
       model_space_t world_space;
@@ -1278,6 +1310,7 @@ package bhr_model_pkg;
                 world_space.tri_ray);
       frames.push_back(world_space);
       frame_inst.push_back(INST_NONE);
+      world.ray_time = ray.ray_time;
       world.mask  = ray.mask;
       world.flags = ray.flags;
       world.tmin  = ray.tmin;
@@ -1288,7 +1321,8 @@ package bhr_model_pkg;
 
       // Record every line the ray may read. The stack bound counts every hit child of every box
       // above a node, one more than the pushes of each, and one entry per instance entered, so the
-      // design's stack never holds more than stack_bound entries.
+      // design's stack never holds more than stack_bound entries. Line 1 of a motion record whose
+      // mask fails goes into unread, since the ray must never read it.
       while (work.size() > 0) begin
         visit = work.pop_back();
         node  = box_node_t'(mem.read_ptr(visit.ptr));
@@ -1333,6 +1367,33 @@ package bhr_model_pkg;
                                path_entry: next.path_entry, depth: next.depth + 1});
               end
             end
+            CHILD_MINST: begin
+              if (visit.frame != 0) begin
+                res.unsupported++;
+                continue;
+              end
+              for (int r = 0; r <= int'(child.count_m1); r++) begin
+                line_ptr = child.ptr + line_ptr_t'(2 * r);
+                inst = inst_rec_t'(mem.read_ptr(line_ptr));
+                res.lines[line_ptr] = 1'b1;
+                res.instances++;
+                res.motion_records++;
+                if ((ray.mask & inst.mask) == 8'h00) begin
+                  res.unread[line_ptr+1] = 1'b1;
+                  continue;
+                end
+                second = inst_rec_t'(mem.read_ptr(line_ptr + 1));
+                res.lines[line_ptr+1] = 1'b1;
+                void'(inst_transform(motion_record(inst, second, ray.ray_time), world, inst_org,
+                                     inst_dir));
+                ray_setup(inst_org, inst_dir, ray.tmin, ray.flags, inst.inst_id, inst.flags,
+                          inst_space.box_ray, inst_space.tri_ray);
+                frames.push_back(inst_space);
+                frame_inst.push_back(inst.inst_id);
+                work.push_back('{ptr: inst.blas_root, frame: frames.size() - 1,
+                               path_entry: next.path_entry, depth: next.depth + 1});
+              end
+            end
             CHILD_PROC: begin
               if (ray.flags[RAY_FLAG_SKIP_PROCEDURAL]) continue;
               prim_id = child.ptr[31:0];
@@ -1342,6 +1403,9 @@ package bhr_model_pkg;
           endcase
         end
       end
+
+      // a line that the ray reads by another way is no longer unread
+      foreach (res.lines[ptr]) if (res.unread.exists(ptr)) res.unread.delete(ptr);
 
       // a ray that can end at a hit other than the closest has a set of allowed results
       foreach (res.accepted[i]) begin
@@ -1384,7 +1448,7 @@ package bhr_model_pkg;
     // Record an accepted ray under its bank; returns its bin, or -1 for an invalid ray
     function int arrive(ray_t ray, logic epoch, ctx_cfg_t cfg);
       int unsigned bin;
-      if (!ray_is_valid(ray)) return -1;
+      if (!ray_is_valid(ray, build)) return -1;
       bin = ray_bin(ray, cfg, build);
       lists[list_key(ray.ctx, epoch, bin)].push_back(ray);
       arrived++;

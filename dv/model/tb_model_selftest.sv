@@ -131,6 +131,7 @@ module tb_model_selftest;
     box_hits_t hits;
     logic model_hit[CHILDREN];
     inst_rec_t inst;
+    inst_rec_t second;
     world_ray_t world;
     vec3_t inst_org;
     vec3_t inst_dir;
@@ -171,6 +172,17 @@ module tb_model_selftest;
             for (int r = 0; r <= int'(hits.child[h].count_m1); r++) begin
               inst = inst_rec_t'(mem.read_ptr(hits.child[h].ptr + line_ptr_t'(r)));
               if (!inst_transform(inst, world, inst_org, inst_dir)) continue;
+              work.push_back('{ptr: inst.blas_root, org: inst_org, dir: inst_dir});
+            end
+          end
+          CHILD_MINST: begin
+            for (int r = 0; r <= int'(hits.child[h].count_m1); r++) begin
+              inst = inst_rec_t'(mem.read_ptr(hits.child[h].ptr + line_ptr_t'(2 * r)));
+              second = inst_rec_t'(mem.read_ptr(hits.child[h].ptr + line_ptr_t'(2 * r + 1)));
+              if (!inst_transform(motion_record(inst, second, ray.ray_time), world, inst_org,
+                                  inst_dir)) begin
+                continue;
+              end
               work.push_back('{ptr: inst.blas_root, org: inst_org, dir: inst_dir});
             end
           end
@@ -687,6 +699,264 @@ module tb_model_selftest;
     end
   endtask
 
+
+  // Ray time and motion instances
+
+  localparam line_ptr_t MOTION_ROOT = 34'h100;
+  localparam line_ptr_t STATIC_ROOT = 34'h110;
+  localparam line_ptr_t MOTION_RECORDS = 34'h200;
+  localparam line_ptr_t STATIC_RECORD = 34'h210;
+  localparam line_ptr_t BLAS_ROOT = 34'h300;
+  localparam line_ptr_t TRIANGLE = 34'h400;
+  localparam line_ptr_t NESTED = 34'h500;
+  localparam logic [31:0] PRIM_ID = 32'd42;
+
+  // One node whose four children all span [-16, 2024] on every axis
+  function automatic line_t wide_node(child_kind_e kinds[CHILDREN], line_ptr_t ptrs[CHILDREN],
+                                      logic [2:0] counts[CHILDREN]);
+    line_t line;
+    line = '0;
+    for (int axis = 0; axis < 3; axis++) begin
+      line[32*axis+:32] = 32'hc180_0000;
+      line[8*(12+axis)+:8] = 8'd3;
+    end
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int p = 0; p < 3; p++) line[8*(16+6*c+2*p+1)+:8] = 8'd255;
+      line[8*(40+5*c)+:40] = {counts[c], kinds[c], ptrs[c]};
+    end
+    return line;
+  endfunction
+
+  // Instance line: identity matrix moved by shift_x, then the record fields
+  function automatic line_t instance_line(fp32_t shift_x, logic [31:0] inst_id, logic [7:0] mask);
+    line_t line;
+    line = '0;
+    line[32*0+:32] = FP_ONE;
+    line[32*5+:32] = FP_ONE;
+    line[32*10+:32] = FP_ONE;
+    line[32*3+:32] = shift_x;
+    line[8*48+:34] = BLAS_ROOT;
+    line[8*56+:32] = inst_id;
+    line[8*60+:8] = mask;
+    return line;
+  endfunction
+
+  function automatic bhr_mem_image motion_scene();
+    bhr_mem_image mem;
+    line_t line;
+    mem = new();
+
+    // TLAS roots: two motion records, or one static record
+    mem.write_line({MOTION_ROOT, 6'b0}, wide_node('{CHILD_MINST, CHILD_EMPTY, CHILD_EMPTY, CHILD_EMPTY},
+                                                  '{MOTION_RECORDS, 0, 0, 0}, '{3'd1, 0, 0, 0}));
+    mem.write_line({STATIC_ROOT, 6'b0}, wide_node('{CHILD_INST, CHILD_EMPTY, CHILD_EMPTY, CHILD_EMPTY},
+                                                  '{STATIC_RECORD, 0, 0, 0}, '{3'd0, 0, 0, 0}));
+
+    // record 0 moves by -4 in x over the frame, record 1 stands still behind mask bit 1
+    mem.write_line({MOTION_RECORDS, 6'b0}, instance_line(FP_POS_ZERO, 32'd7, 8'h01));
+    line = instance_line(sf_from_real(-4.0), 32'hdead_beef, 8'h00);
+    line[511:384] = {$urandom, $urandom, $urandom, $urandom};
+    mem.write_line({MOTION_RECORDS + 34'd1, 6'b0}, line);
+    mem.write_line({MOTION_RECORDS + 34'd2, 6'b0}, instance_line(FP_POS_ZERO, 32'd8, 8'h02));
+    mem.write_line({MOTION_RECORDS + 34'd3, 6'b0}, instance_line(FP_POS_ZERO, 32'd0, 8'h00));
+    mem.write_line({STATIC_RECORD, 6'b0}, instance_line(FP_POS_ZERO, 32'd9, 8'h01));
+
+    // BLAS: one triangle across x = 0 at z = 5, and a nested motion child that must stay empty
+    mem.write_line({BLAS_ROOT, 6'b0}, wide_node('{CHILD_TRI, CHILD_MINST, CHILD_EMPTY, CHILD_EMPTY},
+                                                '{TRIANGLE, NESTED, 0, 0}, '{3'd0, 3'd0, 0, 0}));
+    line = '0;
+    line[0+:96] = {sf_from_real(5.0), sf_from_real(-1.0), sf_from_real(-1.0)};
+    line[96+:96] = {sf_from_real(5.0), sf_from_real(-1.0), FP_ONE};
+    line[192+:96] = {sf_from_real(5.0), FP_ONE, FP_POS_ZERO};
+    line[8*36+:32] = PRIM_ID;
+    line[8*40] = 1'b1;
+    mem.write_line({TRIANGLE, 6'b0}, line);
+    mem.write_line({NESTED, 6'b0}, instance_line(FP_POS_ZERO, 32'd10, 8'hff));
+    mem.write_line({NESTED + 34'd1, 6'b0}, instance_line(FP_POS_ZERO, 32'd10, 8'hff));
+    return mem;
+  endfunction
+
+  function automatic ray_t motion_ray(real org_x, fp32_t ray_time, logic [7:0] mask);
+    ray_t ray;
+    ray = '0;
+    ray.org = vec_make(sf_from_real(org_x), FP_POS_ZERO, FP_POS_ZERO);
+    ray.dir = vec_make(FP_POS_ZERO, FP_POS_ZERO, FP_ONE);
+    ray.tmax = FP_POS_INF;
+    ray.mask = mask;
+    ray.ray_time = ray_time;
+    ray.tag = 16'h0777;
+    return ray;
+  endfunction
+
+  typedef struct {
+    string name;
+    real org_x;
+    fp32_t ray_time;
+    logic hit;
+  } motion_case_t;
+
+  task automatic check_time_rules();
+    ray_t ray;
+    bhr_packet_checker full_packets;
+    bhr_packet_checker sort_packets;
+    fp32_t valid_times[6] = '{FP_POS_INF, FP_NEG_INF, FP_NEG_ZERO, 32'h4000_0000, 32'h0000_0001,
+                              32'h7f7f_ffff};
+    fp32_t nan_times[3] = '{FP_QNAN, 32'h7f80_0001, 32'hffff_ffff};
+    fp32_t time_in[10] = '{FP_NEG_ZERO, FP_NEG_INF, 32'h8000_0001, 32'hbf80_0000, 32'h4000_0000,
+                           FP_POS_INF, 32'h3f80_0001, 32'h3f7f_ffff, 32'h0000_0001, FP_POS_ZERO};
+    fp32_t time_out[10] = '{FP_POS_ZERO, FP_POS_ZERO, FP_POS_ZERO, FP_POS_ZERO, FP_ONE, FP_ONE,
+                            FP_ONE, 32'h3f7f_ffff, 32'h0000_0001, FP_POS_ZERO};
+    fp32_t element;
+
+    // NaN times are invalid in the full build only
+    full_packets = new(BUILD_FULL);
+    sort_packets = new(BUILD_SORT);
+    foreach (nan_times[i]) begin
+      ray = motion_ray(0.0, nan_times[i], 8'h01);
+      if (ray_is_valid(ray)) fail($sformatf("time %h: ray valid in the full build", nan_times[i]));
+      if (!ray_is_valid(ray, BUILD_SORT))
+        fail($sformatf("time %h: user bits make the ray invalid in the sort-only build", nan_times[i]));
+      if (full_packets.arrive(ray, 1'b0, cfg_reset()) != -1)
+        fail($sformatf("time %h: full build gives a bin", nan_times[i]));
+      if (sort_packets.arrive(ray, 1'b0, cfg_reset()) < 0)
+        fail($sformatf("time %h: sort-only build gives no bin", nan_times[i]));
+    end
+    foreach (valid_times[i]) begin
+      ray = motion_ray(0.0, valid_times[i], 8'h01);
+      if (!ray_is_valid(ray)) fail($sformatf("time %h: ray invalid", valid_times[i]));
+    end
+
+    // clamping
+    foreach (time_in[i]) begin
+      if (motion_time(time_in[i]) != time_out[i])
+        fail($sformatf("time %h clamps to %h, expected %h", time_in[i], motion_time(time_in[i]),
+                       time_out[i]));
+    end
+
+    // the ends select, the inside computes
+    element = motion_element(FP_NEG_ZERO, FP_ONE, motion_time(FP_POS_ZERO));
+    if (element != FP_NEG_ZERO) fail($sformatf("-0 at t = 0 gives %h", element));
+    element = motion_element(FP_NEG_ZERO, FP_ONE, motion_time(FP_NEG_ZERO));
+    if (element != FP_NEG_ZERO) fail($sformatf("-0 at t = -0 gives %h", element));
+    element = motion_element(FP_ONE, FP_NEG_ZERO, motion_time(FP_POS_INF));
+    if (element != FP_NEG_ZERO) fail($sformatf("-0 at t = +inf gives %h", element));
+    element = motion_element(FP_NEG_ZERO, FP_POS_ZERO, motion_time(32'h0000_0001));
+    if (element != FP_POS_ZERO) fail($sformatf("-0 and +0 just above t = 0 give %h", element));
+    element = motion_element(FP_TWO, FP_POS_INF, motion_time(FP_POS_ZERO));
+    if (element != FP_TWO) fail($sformatf("2 and +inf at t = 0 give %h", element));
+    element = motion_element(32'hffc0_0001, FP_TWO, motion_time(FP_ONE));
+    if (element != FP_TWO) fail($sformatf("NaN and 2 at t = 1 give %h", element));
+    element = motion_element(FP_POS_INF, FP_NEG_INF, motion_time(32'h3f00_0000));
+    if (!sf_is_nan(element)) fail($sformatf("+inf and -inf at t = 0.5 give %h", element));
+    element = motion_element(32'h4040_0000, 32'h4040_0000, sf_from_real(0.1));
+    if (element != 32'h403f_ffff) fail($sformatf("3.0 and 3.0 at t = 0.1 give %h", element));
+    $display("tb_model_selftest: time checks, clamping and interpolation ends checked");
+  endtask
+
+  task automatic check_motion();
+    bhr_mem_image mem;
+    bhr_model_tracer tracer;
+    bhr_model_result res;
+    bhr_model_result first;
+    motion_case_t cases[12];
+    line_ptr_t want_lines[$];
+    line_ptr_t want_unread[$];
+    fp32_t static_times[4] = '{FP_POS_ZERO, 32'h3f00_0000, FP_POS_INF, FP_NEG_INF};
+    real t_hit;
+    ray_t ray;
+
+    mem = motion_scene();
+    tracer = new(mem);
+
+    // hits that follow the time: record 0 brings x = 0 under the ray at t = (org_x) / 4
+    cases = '{
+        '{"x 0 at t 0", 0.0, FP_POS_ZERO, 1'b1},
+        '{"x 0 at t -0", 0.0, FP_NEG_ZERO, 1'b1},
+        '{"x 0 at t -3", 0.0, 32'hc040_0000, 1'b1},
+        '{"x 0 at t 1", 0.0, FP_ONE, 1'b0},
+        '{"x 2 at t 0", 2.0, FP_POS_ZERO, 1'b0},
+        '{"x 2 at t 0.5", 2.0, 32'h3f00_0000, 1'b1},
+        '{"x 2 at t 1", 2.0, FP_ONE, 1'b0},
+        '{"x 4 at t 1", 4.0, FP_ONE, 1'b1},
+        '{"x 4 at t +inf", 4.0, FP_POS_INF, 1'b1},
+        '{"x 4 at t 2", 4.0, 32'h4000_0000, 1'b1},
+        '{"x 4 just below t 1", 4.0, 32'h3f7f_ffff, 1'b1},
+        '{"x 4 at t 0", 4.0, FP_POS_ZERO, 1'b0}
+    };
+    foreach (cases[i]) begin
+      res = tracer.trace(motion_ray(cases[i].org_x, cases[i].ray_time, 8'h01), MOTION_ROOT);
+      t_hit = sf_to_real(res.closest.t);
+      if (cases[i].hit && ((res.status != ST_HIT) || (res.closest.prim_id != PRIM_ID) ||
+                           (res.closest.inst_id != 32'd7) || (t_hit < 4.9999) || (t_hit > 5.0001))) begin
+        fail($sformatf("%s: %s prim %0d inst %0d t %g, expected a hit on prim 42 of instance 7 at 5",
+                       cases[i].name, res.status.name(), res.closest.prim_id, res.closest.inst_id, t_hit));
+      end
+      if (!cases[i].hit && (res.status != ST_MISS))
+        fail($sformatf("%s: %s, expected a miss", cases[i].name, res.status.name()));
+      if ((res.motion_records != 2) || (res.unsupported != 1))
+        fail($sformatf("%s: %0d motion records, %0d nested children", cases[i].name,
+                       res.motion_records, res.unsupported));
+    end
+
+    // lines read and never read, for each mask
+    for (int mask_case = 0; mask_case < 3; mask_case++) begin
+      ray = motion_ray(0.0, FP_POS_ZERO, (mask_case == 0) ? 8'h01 : ((mask_case == 1) ? 8'h03 : 8'h04));
+      res = tracer.trace(ray, MOTION_ROOT);
+      case (mask_case)
+        0: begin
+          want_lines = '{MOTION_ROOT, MOTION_RECORDS, MOTION_RECORDS + 1, MOTION_RECORDS + 2, BLAS_ROOT,
+                         TRIANGLE};
+          want_unread = '{MOTION_RECORDS + 3};
+        end
+        1: begin
+          want_lines = '{MOTION_ROOT, MOTION_RECORDS, MOTION_RECORDS + 1, MOTION_RECORDS + 2,
+                         MOTION_RECORDS + 3, BLAS_ROOT, TRIANGLE};
+          want_unread.delete();
+        end
+        default: begin
+          want_lines = '{MOTION_ROOT, MOTION_RECORDS, MOTION_RECORDS + 2};
+          want_unread = '{MOTION_RECORDS + 1, MOTION_RECORDS + 3};
+        end
+      endcase
+      if (res.lines.size() != want_lines.size())
+        fail($sformatf("mask %h: %0d lines recorded, expected %0d", ray.mask, res.lines.size(),
+                       want_lines.size()));
+      foreach (want_lines[i]) begin
+        if (!res.lines.exists(want_lines[i]))
+          fail($sformatf("mask %h: line %h not recorded", ray.mask, want_lines[i]));
+      end
+      if (res.unread.size() != want_unread.size())
+        fail($sformatf("mask %h: %0d unread lines, expected %0d", ray.mask, res.unread.size(),
+                       want_unread.size()));
+      foreach (want_unread[i]) begin
+        if (!res.unread.exists(want_unread[i]))
+          fail($sformatf("mask %h: line %h not marked unread", ray.mask, want_unread[i]));
+      end
+
+      // both records hit at the same t, and the lower instance index wins
+      if ((mask_case == 1) && ((res.accepted.size() != 2) || (res.closest.inst_id != 32'd7)))
+        fail($sformatf("mask 03: %0d hits, closest instance %0d", res.accepted.size(),
+                       res.closest.inst_id));
+      if ((mask_case == 2) && (res.status != ST_MISS)) fail("mask 04: hit without an instance");
+    end
+
+    // a NaN time ends the ray as invalid before any read
+    res = tracer.trace(motion_ray(0.0, FP_QNAN, 8'h01), MOTION_ROOT);
+    if ((res.status != ST_INVALID) || (res.lines.size() != 0))
+      fail($sformatf("NaN time: %s with %0d lines", res.status.name(), res.lines.size()));
+
+    // a static instance ignores the time
+    first = tracer.trace(motion_ray(0.0, FP_POS_ZERO, 8'h01), STATIC_ROOT);
+    foreach (static_times[i]) begin
+      res = tracer.trace(motion_ray(0.0, static_times[i], 8'h01), STATIC_ROOT);
+      if ((res.expected(1'b0) != first.expected(1'b0)) || (res.lines.size() != first.lines.size()) ||
+          (res.status != ST_HIT) || (res.motion_records != 0))
+        fail($sformatf("static instance at time %h: %s", static_times[i], res.status.name()));
+    end
+    $display("tb_model_selftest: motion scene, %0d timed rays, three masks and a static instance checked",
+             $size(cases));
+  endtask
+
   initial begin
     string scenes;
     string cases;
@@ -702,6 +972,8 @@ module tb_model_selftest;
     check_markov();
     check_packets();
     check_top_range();
+    check_time_rules();
+    check_motion();
     run_scene({scenes, "/edges"}, max_rays, 100000, 1'b0);
     check_allows({scenes, "/edges"});
     run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
