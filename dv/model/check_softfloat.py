@@ -236,7 +236,7 @@ def box_test(line, setup, dir, tmin, tc):
     hits = []
     for c in range(4):
         kind = (node["child"][c] >> 34) & 7
-        if kind not in (1, 2, 3, 4):
+        if kind not in (1, 2, 3, 4, 5):
             continue
         near = []
         far = []
@@ -631,7 +631,7 @@ def exact_slab_hit(line, org, dir, tmin, tc):
     node = parse_node(line)
     hits = set()
     for c in range(4):
-        if (node["child"][c] >> 34) & 7 not in (1, 2, 3, 4):
+        if (node["child"][c] >> 34) & 7 not in (1, 2, 3, 4, 5):
             continue
         entry = exact(tmin) if not is_inf(tmin) else None
         exit = exact(tc) if not is_inf(tc) else None
@@ -674,7 +674,7 @@ def write_box_top(out, rng, count):
                 lo = rng.randint(0, 255)
                 data[16 + 6 * c + 2 * a] = lo
                 data[17 + 6 * c + 2 * a] = rng.randint(lo, 255)
-            kind = rng.choice([1, 2, 3, 4])
+            kind = rng.choice([1, 2, 3, 4, 5])
             data[40 + 5 * c:45 + 5 * c] = (rng.getrandbits(34) | (kind << 34)).to_bytes(5, "little")
         line = int.from_bytes(bytes(data), "little")
 
@@ -752,6 +752,73 @@ def write_inst(out, rng, count):
         out.write(f"inst {line:0128x} {hex32(org)} {hex32(dir)} {mask:02x} {enter} {hex32(new_org)} {hex32(new_dir)}\n")
 
 
+MOTION_TIMES = [0x00000000, 0x80000000, 0x3F800000, 0x00000001, 0x00800000, 0x3F7FFFFF, 0x3F800001,
+                0x3F000000, 0x3DCCCCCD, 0xBF800000, 0x40000000, 0x7F800000, 0xFF800000, 0x80000001]
+
+
+def motion_element(m0, m1, raw_time):
+    """Element at the ray's time: clamped to [0, 1], the ends selected, sub, mul, mul, add inside."""
+    if raw_time >> 31:
+        t = 0
+    elif raw_time >= FP_ONE:
+        t = FP_ONE
+    else:
+        t = raw_time
+    if t == 0:
+        return m0
+    if t == FP_ONE:
+        return m1
+    return add(mul(sub(FP_ONE, t), m0), mul(t, m1))
+
+
+def motion_time(rng):
+    choice = rng.random()
+    if choice < 0.3:
+        return rng.choice(MOTION_TIMES)
+    if choice < 0.8:
+        return real32(rng.random())
+    if choice < 0.9:
+        return rng.randint(1, FP_ONE - 1)
+    bits = operand(rng)
+    return bits & 0xFF800000 if is_nan(bits) else bits
+
+
+def motion_line(line0, line1, raw_time):
+    """Line 0 with its matrix interpolated toward the one of line 1."""
+    data0 = bytearray(line0.to_bytes(64, "little"))
+    data1 = line1.to_bytes(64, "little")
+    for e in range(12):
+        m0 = int.from_bytes(data0[4 * e:4 * e + 4], "little")
+        m1 = int.from_bytes(data1[4 * e:4 * e + 4], "little")
+        data0[4 * e:4 * e + 4] = motion_element(m0, m1, raw_time).to_bytes(4, "little")
+    return int.from_bytes(bytes(data0), "little")
+
+
+def write_motion(out, rng, count):
+    print(f"check_softfloat: motion interpolation, special operands at {len(MOTION_TIMES)} times, "
+          f"{count} random elements and {count // 4} motion records")
+    for t in MOTION_TIMES:
+        for a in SPECIALS:
+            for b in SPECIALS:
+                out.write(f"lerp {a:08x} {b:08x} {t:08x} {motion_element(a, b, t):08x}\n")
+    for _ in range(count):
+        a, b = mul_pair(rng) if rng.random() < 0.3 else (operand(rng), operand(rng))
+        if rng.random() < 0.1:
+            b = a
+        t = motion_time(rng)
+        out.write(f"lerp {a:08x} {b:08x} {t:08x} {motion_element(a, b, t):08x}\n")
+    for _ in range(count // 4):
+        line0 = inst_line(rng)
+        line1 = inst_line(rng) if rng.random() < 0.7 else line0 ^ rng.getrandbits(128) << 384
+        org = [operand(rng) if rng.random() < 0.1 else random_float(rng, -4, 6) for _ in range(3)]
+        dir = direction(rng)
+        mask = rng.getrandbits(8)
+        t = motion_time(rng)
+        enter, new_org, new_dir = inst_transform(motion_line(line0, line1, t), org, dir, mask)
+        out.write(f"minst {line0:0128x} {line1:0128x} {hex32(org)} {hex32(dir)} {mask:02x} {t:08x} {enter} "
+                  f"{hex32(new_org)} {hex32(new_dir)}\n")
+
+
 def write_key(out, rng, count):
     print(f"check_softfloat: sort key and bin, {count} rays")
     for _ in range(count):
@@ -808,6 +875,7 @@ def main():
         culled = write_box_top(out, rng, args.count // 4)
         write_tri(out, rng, args.count // 2)
         write_inst(out, rng, args.count // 4)
+        write_motion(out, rng, args.count)
         write_key(out, rng, args.count // 2)
     with open(path) as vectors:
         lines = sum(1 for _ in vectors)

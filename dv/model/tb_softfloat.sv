@@ -254,6 +254,67 @@ module tb_softfloat;
     endcase
   endfunction
 
+  // Motion interpolation lines
+  function automatic void check_motion(string op, string text);
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] ray_time;
+    logic [31:0] want[6];
+    logic [31:0] got;
+    logic [31:0] o[3];
+    logic [31:0] d[3];
+    logic [511:0] line0;
+    logic [511:0] line1;
+    logic [7:0] mask;
+    int want_enter;
+    world_ray_t world;
+    vec3_t new_org;
+    vec3_t new_dir;
+    logic enter;
+    case (op)
+      "lerp": begin
+        expect_fields($sscanf(text, "%s %h %h %h %h", op, a, b, ray_time, want[0]), 5, text);
+        got = motion_element(a, b, motion_time(ray_time));
+        record("lerp", got == want[0], text, $sformatf("%h", got));
+      end
+      "minst": begin
+        expect_fields($sscanf(
+                      text,
+                      "%s %h %h %h %h %h %h %h %h %h %h %d %h %h %h %h %h %h",
+                      op,
+                      line0,
+                      line1,
+                      o[0],
+                      o[1],
+                      o[2],
+                      d[0],
+                      d[1],
+                      d[2],
+                      mask,
+                      ray_time,
+                      want_enter,
+                      want[0],
+                      want[1],
+                      want[2],
+                      want[3],
+                      want[4],
+                      want[5]
+                      ), 18, text);
+        world = '0;
+        world.org = vec_from(o[0], o[1], o[2]);
+        world.dir = vec_from(d[0], d[1], d[2]);
+        world.mask = mask;
+        world.ray_time = ray_time;
+        enter = inst_transform(motion_record(inst_rec_t'(line0), inst_rec_t'(line1), ray_time), world,
+                               new_org, new_dir);
+        record("minst", (enter == want_enter[0]) && (new_org == vec_from(want[0], want[1], want[2]
+               )) && (new_dir == vec_from(want[3], want[4], want[5])), text, $sformatf(
+               "%b %h %h", enter, new_org, new_dir));
+      end
+      default: $fatal(1, "unknown vector: %s", text);
+    endcase
+  endfunction
+
   // Sort key and bin lines
   function automatic void check_key(string text);
     string op;
@@ -369,6 +430,7 @@ module tb_softfloat;
       case (op)
         "add", "mul", "cmp", "widen", "fix", "rcp": check_arith(op, text);
         "setup", "box", "tri", "inst": check_geometry(op, text);
+        "lerp", "minst": check_motion(op, text);
         "key": check_key(text);
         default: $fatal(1, "unknown vector: %s", text);
       endcase
