@@ -43,7 +43,9 @@ Every NaN result is 0x7FC00000. An exact zero sum is +0, or -0 when rounding tow
 Binning and packets
 ~~~~~~~~~~~~~~~~~~~
 
-``ray_is_valid(ray)`` applies the intake checks. ``sort_key(ray, cfg)`` and ``ray_bin(ray, cfg, build)`` give
+``ray_is_valid(ray, build)`` applies the intake checks of the given build, the full build if you leave it
+out. The full build also rejects a NaN ``time``, and the sort-only build never looks at bits 321:290, which
+are user bits there. ``sort_key(ray, cfg)`` and ``ray_bin(ray, cfg, build)`` give
 the 21-bit key and the bin, where ``cfg`` is the ``ctx_cfg_t`` bank of the ray's (context, epoch). The face
 coordinates follow the integer comparison of the specification on significands and exponents.
 ``cfg_from_regs`` builds that bank from the shadow register words as software writes them, and
@@ -94,7 +96,35 @@ The last case arises because a box is culled once its entry distance exceeds the
 A procedural hit can lie below the entry of its own box, and so, by a few ulps, can a triangle hit. Whether
 such a hit is found then depends on the order of traversal.
 
-An INSTANCE child inside a BLAS is counted in ``unsupported`` and not followed.
+An INSTANCE or MOTION_INSTANCE child inside a BLAS is counted in ``unsupported`` and not followed.
+
+The result also records the lines that the ray may read, in ``lines``, for every box the tracer visits and
+every leaf it reaches, so a fill error on any other line cannot end the ray. ``stack_bound`` bounds the
+entries that the ray's stack can hold, and a ray whose bound is at most eight never spills.
+
+Motion instances
+~~~~~~~~~~~~~~~~
+
+A MOTION_INSTANCE child of the TLAS is traced record by record, two lines apart. Line 0 is always recorded in
+``lines``. When the mask fails, the record ends there and its line 1 goes into ``unread``, the lines that the
+ray must never read (a line that the ray also reads in another role is left out of ``unread``). When the mask
+passes, line 1 is recorded and read, and the record of line 0 with the interpolated matrix goes through the
+instance transform as a static record would. ``instances`` counts every record, ``motion_records`` the motion
+records among them. The time functions are also available on their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``motion_time(time)``
+     - The clamped time: +0 for -0 and every negative value, 1.0 for every value above 1, otherwise ``time``
+   * - ``motion_element(m0, m1, t)``
+     - ``m0`` at ``t`` = +0, ``m1`` at ``t`` = 1.0, otherwise ``add(mul(sub(1, t), m0), mul(t, m1))``; ``t``
+       must already be clamped
+   * - ``motion_record(line0, line1, time)``
+     - ``line0`` as an ``inst_rec_t`` with every matrix element interpolated toward ``line1`` at the clamped
+       ``time``
 
 Queue occupancy
 ~~~~~~~~~~~~~~~
@@ -175,17 +205,25 @@ Model tests
 
 ``make test TESTS="model_softfloat model_selftest"`` runs both tests of the model.
 
+``make test TESTS=inst`` runs the instance transformer's bench on the vectors of
+``dv/inst/gen_inst_vectors.py``, whose expected instance rays come from the same specification through
+softfloatpy (see the Instance transformer document).
+
 ``model_softfloat`` checks the arithmetic against softfloatpy. ``dv/model/check_softfloat.py`` writes random
 and special vectors, with the expected results from softfloatpy, for the four rounding modes of the sum and
 product, the compares, ``widen`` and ``to_fixed``. It also carries its own implementations of the reciprocal,
-ray setup, box test, triangle test, instance transform and sort key, built on softfloatpy, and writes their
-results. Its sort key takes the face coordinates from the exact rational ratio of the two magnitudes, an
+ray setup, box test, triangle test, instance transform, motion interpolation and sort key, built on
+softfloatpy, and writes their results. The interpolation vectors take every pair of the special operands
+(signed zeros, infinities, NaNs, denormals and the ends of the range) at 14 times, among them both ends, their
+neighbours, -0, negative and infinite times, and then random pairs at random times. The motion record vectors
+interpolate a whole record, with equal or unrelated matrices and reserved bytes of line 1 filled at random,
+and transform a ray with it. The box vectors include MOTION_INSTANCE children. Its sort key takes the face coordinates from the exact rational ratio of the two magnitudes, an
 infinity read as 2^128, so it checks the model's integer comparison by a second method. Half of its key
 vectors have directions on the quarter steps or one ulp beside them, subnormal, infinite or equal
 components. ``tb_softfloat`` runs the model on every vector and compares bit for bit, the key and the bin
 separately. It also checks the reciprocal of every significand against the correctly rounded value.
 
-A quarter of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
+Half of the box vectors are nodes and rays at the top of the FP32 range, with plane offsets up to
 255 x 2^127, origins up to the largest finite value, and directions from denormals to 2^127. The script also
 runs an exact slab test of each of these nodes in rational arithmetic, and it fails when its box test culls a
 child that the exact test hits.
@@ -203,15 +241,26 @@ it, and a denormal reciprocal whose distance lies more than four ulps from the p
 The test also checks the packet checker with legal and illegal packets, ``allows`` and ``allows_candidate``
 with exact and changed results, and ``markov_queue`` against a simulation of the same queue.
 
+The time and motion cases are written out by hand from the specification. A NaN ``time`` must make a ray
+invalid in the full build, give it no bin there and leave it valid with a bin in the sort-only build, and the
+infinite, -0 and largest times must be valid. The clamping of ten times is checked, and so are the limit
+cases of the interpolation: -0 stays -0 at t = -0, +0 and +infinity, -0 and +0 give +0 at the smallest
+positive time, an infinity or a NaN in the other matrix has no effect at either end, opposite infinities give
+a NaN inside, and 3.0 in both matrices gives 0x403FFFFF at t = 0.1. A small motion scene of two records then
+moves a triangle under rays at twelve times, and the hit, primitive, instance and distance must follow the
+time. Three instance masks check the lines recorded and the lines that must stay unread, that the next record
+starts two lines further, that a MOTION_INSTANCE child in a BLAS is not followed, that a NaN time reads
+nothing, and that a static instance gives the same result at any time.
+
 .. list-table::
    :header-rows: 1
 
    * - Result (``make test``, targets ``model_softfloat`` and ``model_selftest``)
      - Value
    * - Vectors matching softfloatpy and the Python implementations
-     - 148,994 of 148,994
+     - 170,958 of 170,958
    * - Children at the top of the FP32 range hit by the exact slab test and culled
-     - 0 of 844
+     - 0 of 813
    * - Children at the top of the FP32 range hit in float64 and by the model
      - 4 of 4
    * - Reciprocals of all 2^23 significands in [1, 2)
