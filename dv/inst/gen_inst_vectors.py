@@ -18,6 +18,7 @@ NEG_ZERO = 0x80000000
 NUM_SLOTS = 256
 LINE_PTR_MASK = (1 << 34) - 1
 NO_PARTNER = 0xFFFFFFFF
+DEFINED_INST_FLAGS = 0x0F
 
 STATIC, LINE0, LINE1 = 0, 1, 2
 RANDOM_SECTION, STREAM_SECTION, RATE_SECTION = 0, 1, 2
@@ -377,7 +378,10 @@ def send_line0(vectors, section, record):
 def send_line1(vectors, section, record):
     used = interpolate(record.m0, record.m1, record.ray["time"])
     setup = instance_ray(used, record.ray)
-    second = vectors.emit(record.slot, record.ray, LINE1, record.m1, record.junk, 1, setup, 0, record.tail,
+
+    # the stash keeps the four defined instance flags, so a line 1 answers with bits 7:4 clear
+    result = dict(record.tail, flags=record.tail["flags"] & DEFINED_INST_FLAGS)
+    second = vectors.emit(record.slot, record.ray, LINE1, record.m1, record.junk, 1, setup, 0, result,
                           section, used)
     vectors.link(record.first, second)
     vectors.free_slot(record.slot)
