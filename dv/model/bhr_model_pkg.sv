@@ -956,13 +956,17 @@ package bhr_model_pkg;
       accept_percent = 100;
     endfunction
 
+    // Scenes written before rays had a time keep user bits in 321:290, and load gives those rays a
+    // time of +0 so that they stay valid. A scene whose rays carry times says so with "ray_times 1".
     function void load(string dir);
       int fd;
       string text;
       string key;
+      logic timed;
       logic [63:0] first;
       logic [63:0] second;
       logic [63:0] third;
+      timed = 1'b0;
       fd = $fopen({dir, "/scene.txt"}, "r");
       if (fd == 0) $fatal(1, "scene file %s/scene.txt cannot be opened", dir);
       while ($fgets(
@@ -989,12 +993,17 @@ package bhr_model_pkg;
             policy_seed = first[31:0];
             accept_percent = int'(second[31:0]);
           end
+          "ray_times": begin
+            if ($sscanf(text, "%s %h", key, first) != 2) $fatal(1, "bad line: %s", text);
+            timed = first[0];
+          end
           default: ;
         endcase
       end
       $fclose(fd);
       lines = mem.load_hex({dir, "/mem.hex"});
       void'(load_rays({dir, "/rays.hex"}, rays));
+      if (!timed) foreach (rays[i]) rays[i].ray_time = FP_POS_ZERO;
     endfunction
   endclass
 
