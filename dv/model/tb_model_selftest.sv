@@ -979,6 +979,7 @@ module tb_model_selftest;
     run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/mixed"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/team"}, max_rays, f64_rays, 1'b0);
+    run_scene({scenes, "/motion"}, max_rays, f64_rays, 1'b1);
     run_scene({cases, "/scene_edges"}, max_rays, 100000, 1'b0);
     run_scene({cases, "/scene_mixed"}, max_rays, 100000, 1'b1);
 
