@@ -112,6 +112,10 @@ passes, line 1 is recorded and read, and the record of line 0 with the interpola
 instance transform as a static record would. ``instances`` counts every record, ``motion_records`` the motion
 records among them. The time functions are also available on their own.
 
+``bhr_scene.load`` gives every ray a time of +0 unless the scene's ``scene.txt`` holds the line
+``ray_times 1``. Scenes written before rays had a time keep user bits in bits 321:290, and about one ray in
+256 would otherwise be invalid in the full build.
+
 .. list-table::
    :header-rows: 1
 
@@ -228,8 +232,8 @@ Half of the box vectors are nodes and rays at the top of the FP32 range, with pl
 runs an exact slab test of each of these nodes in rational arithmetic, and it fails when its box test culls a
 child that the exact test hits.
 
-``model_selftest`` traces every ray of the generated scenes and of the two kept scenes, and compares with the
-brute force. A ray must have the same primitive and instance, or miss in both, in at least 99% of the rays that
+``model_selftest`` traces every ray of the generated scenes, the motion scene included, and of the two kept
+scenes, and compares with the brute force, which interpolates the motion matrices in float64. A ray must have the same primitive and instance, or miss in both, in at least 99% of the rays that
 are not aimed at an edge, and every ``t`` must be within a relative 1e-4 of the float64 value. Every ray
 aimed at an edge or vertex must hit. For every node that a ray reaches, no child that a float64 slab test hits
 may be culled. This float64 slab test takes each plane as the node origin plus the plane value times the scale,
