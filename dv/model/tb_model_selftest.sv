@@ -195,7 +195,8 @@ module tb_model_selftest;
 
   // Scenes against the float64 brute force
 
-  task automatic run_scene(string dir, int max_rays, int f64_rays, logic use_policy);
+  task automatic run_scene(string dir, int max_rays, int f64_rays, logic use_policy,
+                          int unsigned min_motion_rays = 0);
     bhr_scene scene;
     bhr_verdict_policy policy;
     bhr_model_tracer tracer;
@@ -220,6 +221,8 @@ module tb_model_selftest;
     int unsigned front_count;
     int unsigned unsafe;
     int unsigned unsupported;
+    int unsigned motion_rays;
+    longint unsigned motion_records;
     longint unsigned nodes;
     longint unsigned triangles;
     int unsigned culled;
@@ -243,13 +246,15 @@ module tb_model_selftest;
 
     {both_hit, both_miss, model_only, ref_only, same_prim, compared, t_outside} = '0;
     {edge_rays, edge_hits, front_total, front_agree, front_count, unsafe, unsupported, culled, tested} = '0;
-    {nodes, triangles, offered} = '0;
+    {nodes, triangles, offered, motion_rays, motion_records} = '0;
     t_worst = 0.0;
     for (int i = 0; i < int'(count); i++) begin
       res = tracer.trace(scene.rays[i], scene.tlas_root[ADDR_W-1:LINE_OFFSET_W]);
       nodes += longint'(res.nodes);
       triangles += longint'(res.triangles);
       unsupported += res.unsupported;
+      motion_records += longint'(res.motion_records);
+      if (res.motion_records != 0) motion_rays++;
       if (!res.order_safe) unsafe++;
 
       // hit or miss against the brute force
@@ -343,6 +348,7 @@ module tb_model_selftest;
     $display("  rays whose closest hit depends on traversal order: %0d", unsafe);
     $display("  nodes %0d, triangles %0d, candidates %0d, unsupported children %0d", nodes,
              triangles, offered, unsupported);
+    $display("  motion records %0d, met by %0d rays", motion_records, motion_rays);
 
     // verdicts
     if (fraction < SAME_PRIM_MIN) begin
@@ -361,6 +367,9 @@ module tb_model_selftest;
            ));
     end
     if (unsupported != 0) fail($sformatf("%s: %0d unsupported children", dir, unsupported));
+    if (motion_rays < min_motion_rays)
+      fail($sformatf("%s: %0d rays meet a motion record, expected at least %0d", dir, motion_rays,
+                     min_motion_rays));
   endtask
 
   // Children at the top of the FP32 range that float64 hits
@@ -979,7 +988,7 @@ module tb_model_selftest;
     run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/mixed"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/team"}, max_rays, f64_rays, 1'b0);
-    run_scene({scenes, "/motion"}, max_rays, f64_rays, 1'b1);
+    run_scene({scenes, "/motion"}, max_rays, f64_rays, 1'b1, 100);
     run_scene({cases, "/scene_edges"}, max_rays, 100000, 1'b0);
     run_scene({cases, "/scene_mixed"}, max_rays, 100000, 1'b1);
 
