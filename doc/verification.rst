@@ -270,15 +270,17 @@ nothing, and that a static instance gives the same result at any time.
    * - Reciprocals of all 2^23 significands in [1, 2)
      - 8,372,050 correctly rounded, the rest within 1 ulp
    * - Rays with the brute-force primitive and instance, or a miss in both
-     - 3,368 of 3,368 (all scenes, rays not aimed at edges)
+     - 4,130 of 4,130 (all scenes, rays not aimed at edges)
+   * - Rays of the motion scene that meet a motion record
+     - 318 of 762, meeting 525 records
    * - Largest relative error of ``t``
      - 5.1e-6
    * - Rays aimed at edges and vertices that hit
      - 2,930 of 2,930
    * - Children hit in float64 and culled by the model
-     - 0 of 281,064
+     - 0 of 312,643
    * - Hits whose ``front_face`` follows the geometric facing
-     - 2,782 of 2,782 (2,445 front-facing, 337 back-facing)
+     - 3,527 of 3,527 (3,173 front-facing, 354 back-facing)
    * - Rays whose result depends on the order of traversal (``order_safe`` low)
      - 0
 
@@ -295,6 +297,13 @@ the four children at the top of the range, and its interval for the fourth did n
 distance. Against it, 902 of the 5,000 box vectors failed. No vector was found in which four ulps on an axis
 with a denormal reciprocal cull a child that float64 hits, so the sixteen-ulp widening is checked only
 through the interval of the fourth child and the bit-for-bit box vectors.
+
+Copies of the model with deliberate faults in the motion code were each caught by the hand-written time and
+motion cases: one that computes the element at t = 0, one that passes -0 through the clamp, one that always
+reads line 1, one that steps one line per record, one that checks the time in the sort-only build, and one
+that interpolates at t = 0 whatever the ray's time. Against the motion scene alone, the last copy put six
+distances outside the tolerance, but a copy that selects ``m0`` at t = 1 passed, because few of the scene's
+rays have a time of exactly 1.
 
 Mutants
 -------
