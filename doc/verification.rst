@@ -301,7 +301,7 @@ through the interval of the fourth child and the bit-for-bit box vectors.
 Copies of the model with deliberate faults in the motion code were each caught by the hand-written time and
 motion cases: one that computes the element at t = 0, one that passes -0 through the clamp, one that always
 reads line 1, one that steps one line per record, one that checks the time in the sort-only build, and one
-that interpolates at t = 0 whatever the ray's time. Against the motion scene alone, the last copy put six
+that takes the time-0 matrix whatever the ray's time. Against the motion scene alone, the last copy put six
 distances outside the tolerance, but a copy that selects ``m0`` at t = 1 passed, because few of the scene's
 rays have a time of exactly 1.
 
