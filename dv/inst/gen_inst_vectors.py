@@ -312,7 +312,11 @@ class VectorFile:
         self.counts = {STATIC: 0, LINE0: 0, LINE1: 0}
         self.entered = 0
 
-    def take_slot(self):
+    def take_slot(self, wanted=None):
+        if wanted is not None:
+            assert self.slot_free_at[wanted] <= len(self.lines)
+            self.slot_free_at[wanted] = 1 << 62
+            return wanted
         for _ in range(NUM_SLOTS):
             slot = self.next_slot
             self.next_slot = (self.next_slot + 37) % NUM_SLOTS
@@ -364,9 +368,9 @@ class MotionRecord:
         self.first = None
 
 
-def send_line0(vectors, section, record):
+def send_line0(vectors, section, record, slot=None):
     """Line 0; returns True when a line 1 must follow."""
-    record.slot = vectors.take_slot()
+    record.slot = vectors.take_slot(slot)
     passing = (record.ray["mask"] & record.tail["mask"]) != 0
     record.first = vectors.emit(record.slot, record.ray, LINE0, record.m0, record.tail, 0, None,
                                 1 if passing else 0, record.tail, section, None)
@@ -488,14 +492,27 @@ def random_section(vectors, rng, count, special_rate):
     for elements in static_matrices:
         static_record(vectors, RANDOM_SECTION, fixed_ray(0x3DCCCCCD), elements, fixed_tail(10))
 
-    # abandoned line 0s, each followed later by a new ray in a reused slot
+    # a line 0 left without its line 1 is followed, once its slot has rested, by a new ray's motion
+    # record in the same slot, whose line 1 must not see the old line 0
     open_records = []
-    while len(vectors.lines) < count or open_records:
+    revisits = []
+    while len(vectors.lines) < count or open_records or revisits:
         due = [entry for entry in open_records if entry[0] <= len(vectors.lines)]
-        if due or len(vectors.lines) >= count:
+        if due or (len(vectors.lines) >= count and open_records):
             entry = due[0] if due else open_records[0]
             open_records.remove(entry)
             send_line1(vectors, RANDOM_SECTION, entry[1])
+            continue
+        ready = [slot for slot in revisits if vectors.slot_free_at[slot] <= len(vectors.lines)]
+        if ready or (len(vectors.lines) >= count and revisits):
+            if not ready:
+                static_record(vectors, RANDOM_SECTION, random_ray(rng, special_rate), matrix(rng, special_rate),
+                              record_tail(rng))
+                continue
+            revisits.remove(ready[0])
+            record = random_motion(rng, special_rate, passing=True)
+            send_line0(vectors, RANDOM_SECTION, record, ready[0])
+            open_records.append((len(vectors.lines) + rng.randint(0, 20), record))
             continue
         draw = rng.random()
         if draw < 0.4:
@@ -507,6 +524,7 @@ def random_section(vectors, rng, count, special_rate):
             continue
         if rng.random() < 0.04:
             abandon(vectors, record)
+            revisits.append(record.slot)
             continue
         open_records.append((len(vectors.lines) + rng.randint(0, 20), record))
 
