@@ -112,10 +112,6 @@ passes, line 1 is recorded and read, and the record of line 0 with the interpola
 instance transform as a static record would. ``instances`` counts every record, ``motion_records`` the motion
 records among them. The time functions are also available on their own.
 
-``bhr_scene.load`` gives every ray a time of +0 unless the scene's ``scene.txt`` holds the line
-``ray_times 1``. Scenes written before rays had a time keep user bits in bits 321:290, and about one ray in
-256 would otherwise be invalid in the full build.
-
 .. list-table::
    :header-rows: 1
 
@@ -129,6 +125,10 @@ records among them. The time functions are also available on their own.
    * - ``motion_record(line0, line1, time)``
      - ``line0`` as an ``inst_rec_t`` with every matrix element interpolated toward ``line1`` at the clamped
        ``time``
+
+``bhr_scene.load`` gives every ray a time of +0 unless the scene's ``scene.txt`` holds the line
+``ray_times 1``. Scenes written before rays had a time keep user bits in bits 321:290, and about one ray in
+256 would otherwise be invalid in the full build.
 
 Queue occupancy
 ~~~~~~~~~~~~~~~
