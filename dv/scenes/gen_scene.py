@@ -11,7 +11,7 @@ import numpy as np
 
 BASE_ADDRESS = 0x40_0000_0000
 LINE = 64
-KIND_EMPTY, KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC = range(5)
+KIND_EMPTY, KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC, KIND_MOTION_INST = range(6)
 INST_NONE = 0xFFFFFFFF
 RAY_CULL_BACK, RAY_CULL_FRONT, RAY_FORCE_OPAQUE, RAY_FORCE_NON_OPAQUE, RAY_SKIP_PROCEDURAL = 2, 4, 8, 16, 32
 INST_CULL_DISABLE, INST_FLIP_FACING, INST_FORCE_OPAQUE, INST_FORCE_NON_OPAQUE = 1, 2, 4, 8
@@ -377,6 +377,62 @@ class Instance:
         return data
 
 
+def clamp_time(time):
+    """Time as the specification uses it: NaN stays NaN, -0 counts as 0."""
+    if math.isnan(time):
+        return time
+    return min(max(float(time), 0.0), 1.0)
+
+
+class MotionInstance(Instance):
+    def __init__(self, blas, poses, inst_id, mask=0xFF, flags=0, samples=256):
+        """Two object-to-world poses (linear, translation) for times 0 and 1."""
+        super().__init__(blas, *poses[0], inst_id, mask, flags)
+        self.xform_end = Instance(blas, *poses[1], inst_id).xform
+
+        # world box over the whole interval: corners at evenly spaced times, widened by the largest
+        # step between neighbours, because a corner moves along a curve between two samples
+        lo, hi = blas.bounds
+        corners = np.array([[x, y, z, 1.0] for x in (lo[0], hi[0]) for y in (lo[1], hi[1]) for z in (lo[2], hi[2])])
+        path = []
+        for time in np.linspace(0.0, 1.0, samples + 1):
+            full = np.eye(4)
+            full[:3] = self.xform_at(time)
+            path.append((corners @ np.linalg.inv(full).T)[:, :3])
+        path = np.array(path)
+        step = np.abs(np.diff(path, axis=0)).max()
+        w_lo, w_hi = path.min(axis=(0, 1)), path.max(axis=(0, 1))
+        pad = step + 1e-5 * (np.abs(w_hi - w_lo).max() + np.abs(path).max())
+        self.lo = np.array([f32_down(v - pad) for v in w_lo])
+        self.hi = np.array([f32_up(v + pad) for v in w_hi])
+
+    def xform_at(self, time):
+        """World-to-object matrix at a ray's time, interpolated in float64."""
+        time = clamp_time(time)
+        if time <= 0.0:
+            return self.xform
+        if time >= 1.0:
+            return self.xform_end
+        return (1.0 - time) * self.xform + time * self.xform_end
+
+    def second_line(self):
+        data = bytearray(LINE)
+        for r in range(3):
+            data[16 * r:16 * r + 16] = struct.pack("<4f", *self.xform_end[r])
+        return data
+
+
+def split_mixed(tree, moving):
+    """Split every leaf that holds static and motion instances into one leaf of each."""
+    if tree[0] == "node":
+        return ("node", split_mixed(tree[1], moving), split_mixed(tree[2], moving))
+    items = tree[1]
+    motion = np.array([moving[i] for i in items], dtype=bool)
+    if motion.all() or not motion.any():
+        return tree
+    return ("node", ("leaf", items[~motion]), ("leaf", items[motion]))
+
+
 class Scene:
     """TLAS with a subtree of instances and, optionally, subtrees of world-space triangles and procedural boxes."""
 
@@ -390,6 +446,9 @@ class Scene:
         subtrees = []
         if instances:
             tree = build_binary(np.arange(len(instances)), lo, hi, LEAF_MAX)
+            moving = [isinstance(i, MotionInstance) for i in instances]
+            if any(moving):
+                tree = split_mixed(tree, moving)
             root = emit_bvh(image, tree, lo, hi, lambda items: self.write_instances(items))
             subtrees.append((lo.min(axis=0), hi.max(axis=0), child_field(root >> 6, KIND_BOX, 1)))
         if world_blas is not None:
@@ -407,6 +466,12 @@ class Scene:
         self.bounds = (np.min([s[0] for s in subtrees], axis=0), np.max([s[1] for s in subtrees], axis=0))
 
     def write_instances(self, items):
+        if isinstance(self.instances[items[0]], MotionInstance):
+            address = self.image.alloc(2 * len(items))
+            for k, i in enumerate(items):
+                self.image.write(address + 2 * LINE * k, self.instances[i].record())
+                self.image.write(address + 2 * LINE * k + LINE, self.instances[i].second_line())
+            return child_field(address >> 6, KIND_MOTION_INST, len(items))
         address = self.image.alloc(len(items))
         for k, i in enumerate(items):
             self.image.write(address + LINE * k, self.instances[i].record())
@@ -492,6 +557,7 @@ class BruteForce:
         tmax = np.array([r["tmax"] for r in rows], dtype=np.float64)
         mask = np.array([r["mask"] for r in rows], dtype=np.int64)
         flags = np.array([r["flags"] for r in rows], dtype=np.int64)
+        times = np.array([np.nan if r["time"] is None else clamp_time(r["time"]) for r in rows])
         tags = (np.arange(first, first + count) & 0xFFFF).astype(np.uint64)
         best_t = np.full(count, np.inf)
         best_prim = np.zeros(count, dtype=np.int64)
@@ -512,6 +578,12 @@ class BruteForce:
         if self.scene.world is not None:
             spaces.append((self.scene.world, INST_NONE, 0, np.eye(3), np.zeros(3), np.ones(count, bool)))
         for inst in self.scene.instances:
+            if isinstance(inst, MotionInstance):
+                # every ray meets a moving instance, so that the brute force does not lean on the TLAS box
+                xform = np.array([inst.xform_at(time) for time in times])
+                reach = ((mask & inst.mask) != 0) & ~np.isnan(times)
+                spaces.append((inst.blas, inst.inst_id, inst.flags, xform[:, :, :3], xform[:, :, 3], reach))
+                continue
             reach = ((mask & inst.mask) != 0) & slab_hit(org, dir, inst.lo, inst.hi, tmin, tmax)
             spaces.append((inst.blas, inst.inst_id, inst.flags, inst.xform[:, :3], inst.xform[:, 3], reach))
         for blas, inst_id, inst_flags, linear, offset, reach in spaces:
@@ -520,8 +592,12 @@ class BruteForce:
                 index = np.nonzero(reach[start:start + chunk])[0] + start
                 if len(index) == 0:
                     continue
-                o = org[index] @ linear.T + offset
-                d = dir[index] @ linear.T
+                if linear.ndim == 3:
+                    o = np.einsum("rij,rj->ri", linear[index], org[index]) + offset[index]
+                    d = np.einsum("rij,rj->ri", linear[index], dir[index])
+                else:
+                    o = org[index] @ linear.T + offset
+                    d = dir[index] @ linear.T
                 t, front = intersect(o, d, tri, tmin[index], tmax[index])
                 ray_flags = flags[index][:, None]
 
@@ -570,11 +646,13 @@ class Rays:
     def __init__(self):
         self.rows = []
 
-    def add(self, org, dir, tmin, tmax, kind, mask=0xFF, flags=0, ctx=0, user=0):
+    def add(self, org, dir, tmin, tmax, kind, mask=0xFF, flags=0, ctx=0, user=0, time=None):
+        """Without a time, bits 321:290 take user bits as in the scenes made before rays had times."""
         org = [f32(v) for v in org]
         dir = [f32(v) for v in dir]
         self.rows.append({"org": org, "dir": dir, "tmin": f32(tmin), "tmax": f32(tmax), "mask": mask,
-                          "flags": flags, "ctx": ctx, "user": user, "kind": kind})
+                          "flags": flags, "ctx": ctx, "user": user, "kind": kind,
+                          "time": None if time is None else f32(time)})
 
     def word(self, i):
         r = self.rows[i]
@@ -585,7 +663,11 @@ class Rays:
         value |= r["mask"] << 272
         value |= r["flags"] << 280
         value |= r["ctx"] << 288
-        value |= ((r["user"] or i * 0x9E3779B97F4A7C15) & ((1 << 94) - 1)) << 290
+        if r["time"] is None:
+            value |= ((r["user"] or i * 0x9E3779B97F4A7C15) & ((1 << 94) - 1)) << 290
+        else:
+            value |= f32_bits(r["time"]) << 290
+            value |= ((r["user"] or i * 0x9E3779B97F4A7C15) & ((1 << 62) - 1)) << 322
         return value
 
     def save(self, path, header):
@@ -624,13 +706,15 @@ def cosine_direction(rng, normal):
     return local[0] * tangent + local[1] * bitangent + local[2] * normal
 
 
-def world_normal(scene, hit):
+def world_normal(scene, hit, time=None):
     _, prim, inst_id, _ = hit
     if inst_id == INST_NONE:
         blas, m = scene.world, np.eye(3)
     else:
         inst = next(i for i in scene.instances if i.inst_id == inst_id)
         blas, m = inst.blas, inst.xform[:, :3]
+        if isinstance(inst, MotionInstance):
+            m = inst.xform_at(time)[:, :3]
     f = int(np.nonzero(blas.prim_ids == prim)[0][0])
     v0, v1, v2 = blas.verts[blas.faces[f]]
     normal = m.T @ np.cross(v1 - v0, v2 - v0)
@@ -638,8 +722,11 @@ def world_normal(scene, hit):
 
 
 # Scenes
-def team_scene(args, rng):
-    """A room in world space with instanced spheres and cubes, one-bounce diffuse rays."""
+def team_scene(args, rng, motion=False):
+    """A room in world space with instanced spheres and cubes, one-bounce diffuse rays.
+
+    With motion set, every second instance moves between two poses, and every ray has a time.
+    """
     image = Image(BASE_ADDRESS)
     sphere = icosphere(args.sphere_subdiv)
     small = icosphere(max(args.sphere_subdiv - 1, 0))
@@ -661,8 +748,14 @@ def team_scene(args, rng):
         position = [-30 + spacing * (gx + 0.5) + rng.uniform(-2, 2), scale * rng.uniform(1.0, 1.6),
                     -30 + spacing * (gz + 0.5) + rng.uniform(-2, 2)]
         instances.append(Instance(blases[k % 3], linear, position, 100 + k))
+        if motion and k % 2 == 1:
+            instances[-1] = moving_instance(rng, blases[k % 3], linear, position, 100 + k, k // 2)
+    if motion:
+        instances += moving_cluster(rng, blases[1], 100 + args.instances)
     scene = Scene(image, instances, world)
     brute = BruteForce(scene, (0, 100))
+    time_of = (lambda: ray_time(rng)) if motion else (lambda: None)
+    mask_of = (lambda: int(rng.choice(MOTION_RAY_MASKS))) if motion else (lambda: 0xFF)
 
     # primary rays from a pinhole camera, in 8 x 4 pixel tiles
     rays = Rays()
@@ -688,8 +781,11 @@ def team_scene(args, rng):
         sx = ((x + 0.5) / width * 2 - 1) * 0.6 * aspect
         sy = (1 - (y + 0.5) / height * 2) * 0.6
         direction = forward + sx * right + sy * up
-        rays.add(eye, direction / np.linalg.norm(direction), 0.0, 1e4, "primary")
+        rays.add(eye, direction / np.linalg.norm(direction), 0.0, 1e4, "primary", mask=mask_of(), time=time_of())
     print(f"gen_scene: {len(rays.rows)} primary rays")
+    if motion:
+        aim_at_moving(rays, rng, scene, args.rays // 4)
+        print(f"gen_scene: {args.rays // 4} rays aimed at moving instances")
     primary_hits = solve_hits(rays, brute)
 
     # diffuse bounces from every primary hit, warp by warp: a warp's 32 pixels trace one sample each,
@@ -703,14 +799,80 @@ def team_scene(args, rng):
                 r = rays.rows[i]
                 org = np.array(r["org"], dtype=np.float64)
                 dir = np.array(r["dir"], dtype=np.float64)
-                normal = world_normal(scene, hit)
+                normal = world_normal(scene, hit, r["time"])
                 if normal @ dir > 0:
                     normal = -normal
                 point = org + hit[0] * dir + 1e-3 * normal
-                rays.add(point, cosine_direction(rng, normal), 0.0, 1e4, "secondary")
+                rays.add(point, cosine_direction(rng, normal), 0.0, 1e4, "secondary", mask=r["mask"],
+                         time=r["time"])
     print(f"gen_scene: {len(rays.rows) - len(primary_hits)} secondary rays")
     hits = primary_hits + solve_hits(rays, brute, len(primary_hits))
     return image, scene, rays, hits
+
+
+# Masks of the moving instances in turn, of the rays of the motion scene and of a cluster of moving
+# spheres. A ray of mask 0x7E fails mask 0x01, and no ray passes mask 0x80, so the second lines of
+# those records must never be read.
+MOTION_INST_MASKS = [0xFF, 0x01, 0x80, 0xFF]
+MOTION_RAY_MASKS = [0x7F, 0x7E]
+CLUSTER_MASKS = [0xFF, 0x80, 0x01]
+
+
+def f32_from_bits(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+# Ray times: the ends, their neighbours inside, negative zero and a denormal, then values outside [0, 1]
+TIME_EDGES = [0x00000000, 0x80000000, 0x3F800000, 0x00000001, 0x00800000, 0x3F7FFFFF, 0x3F000000]
+TIME_OUTSIDE = [0xBE800000, 0x80000001, 0xFF800000, 0x3F800001, 0x40000000, 0x7F800000, 0x7149F2CA]
+
+
+def ray_time(rng):
+    """60% uniform in [0, 1), 25% at or next to the ends, 15% outside [0, 1]."""
+    draw = rng.random()
+    if draw < 0.60:
+        return f32(rng.random())
+    if draw < 0.85:
+        return f32_from_bits(int(rng.choice(TIME_EDGES)))
+    return f32_from_bits(int(rng.choice(TIME_OUTSIDE)))
+
+
+def moving_instance(rng, blas, linear, position, inst_id, order):
+    """Second pose: moved by up to 3 units, turned by up to 0.8 rad and scaled by up to 20%, or only moved."""
+    shift = rng.uniform(-3.0, 3.0, size=3)
+    shift[1] = abs(shift[1]) * 0.5
+    if order % 2 == 0:
+        end_linear = rotation(rng.normal(size=3), rng.uniform(0.2, 0.8)) @ linear * rng.uniform(0.8, 1.2)
+    else:
+        end_linear = linear
+    poses = [(linear, position), (end_linear, np.asarray(position) + shift)]
+    return MotionInstance(blas, poses, inst_id, MOTION_INST_MASKS[order % len(MOTION_INST_MASKS)])
+
+
+def moving_cluster(rng, blas, first_id):
+    """Three overlapping spheres that move together, so that one leaf holds their three records."""
+    center = np.array([rng.uniform(-5.0, 5.0), 6.0, -8.0])
+    shift = rng.uniform(-3.0, 3.0, size=3)
+    cluster = []
+    for k, mask in enumerate(CLUSTER_MASKS):
+        offset = 0.4 * np.array([math.cos(2 * math.pi * k / 3), 0.0, math.sin(2 * math.pi * k / 3)])
+        linear = rotation(rng.normal(size=3), rng.uniform(0, 2 * math.pi)) * 0.8
+        poses = [(linear, center + offset), (linear, center + offset + shift)]
+        cluster.append(MotionInstance(blas, poses, first_id + k, mask))
+    return cluster
+
+
+def aim_at_moving(rays, rng, scene, count):
+    """Rays from the camera side at the centre of a moving instance where it is at the ray's time."""
+    moving = [i for i in scene.instances if isinstance(i, MotionInstance)]
+    for k in range(count):
+        inst = moving[k % len(moving)]
+        time = ray_time(rng)
+        full = np.eye(4)
+        full[:3] = inst.xform_at(time)
+        center = np.linalg.inv(full)[:3, 3] + rng.normal(size=3) * 0.5
+        org = center + np.array([rng.uniform(-15, 15), rng.uniform(5, 20), rng.uniform(-30, -20)])
+        rays.add(org, center - org, 0.0, 1e4, "random", mask=int(rng.choice(MOTION_RAY_MASKS)), time=time)
 
 
 def aimed_rays(rays, rng, verts, faces, to_world, per_target, grid=None):
@@ -829,7 +991,12 @@ def frame_size(text):
     return width, height
 
 
-SCENES = {"team": team_scene, "edges": edge_scene, "nonopaque": nonopaque_scene, "mixed": mixed_scene}
+def motion_scene(args, rng):
+    return team_scene(args, rng, motion=True)
+
+
+SCENES = {"team": team_scene, "edges": edge_scene, "nonopaque": nonopaque_scene, "mixed": mixed_scene,
+          "motion": motion_scene}
 
 
 def main():
@@ -845,7 +1012,8 @@ def main():
     parser.add_argument("--frame", type=frame_size, help="frame WIDTHxHEIGHT of the team scene, in place of --image")
     parser.add_argument("--region", type=int, help="trace only the centred square of this many pixels a side")
     parser.add_argument("--bounces", type=int, default=1, help="diffuse rays per primary hit of the team scene")
-    parser.add_argument("--rays", type=int, default=500, help="rays of the non-opaque scene")
+    parser.add_argument("--rays", type=int, default=500,
+                        help="rays of the non-opaque and mixed scenes, four times the rays aimed at moving instances")
     parser.add_argument("--edge-rays", type=int, default=4, help="rays through each edge of the world-space cube")
     parser.add_argument("--policy-seed", type=int, default=5)
     parser.add_argument("--accept-percent", type=int, default=50)
@@ -868,6 +1036,8 @@ def main():
         out.write(f"lines {len(image.lines):x}\n")
         out.write(f"rays {len(rays.rows):x}\n")
         out.write(f"policy {args.policy_seed:x} {args.accept_percent:x}\n")
+        if any(r["time"] is not None for r in rays.rows):
+            out.write("ray_times 1\n")
     image.save(os.path.join(args.out, "mem.hex"), command)
     rays.save(os.path.join(args.out, "rays.hex"), command)
     save_hits(os.path.join(args.out, "hits.txt"), rays, hits, command)
