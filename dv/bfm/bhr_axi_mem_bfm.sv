@@ -57,6 +57,7 @@ module bhr_axi_mem_bfm
     longint due;
     int error_beat;
     axi_resp_e error_resp;
+    logic held;
   } read_burst_t;
 
   typedef struct {
@@ -101,6 +102,12 @@ module bhr_axi_mem_bfm
   logic stray_in_reset = 1'b0;
   addr_t watch_low[2] = '{'1, '1};
   addr_t watch_high[2] = '{'0, '0};
+
+  // Reads that start in the hold window get no beat while hold_reads is set
+  addr_t hold_low = '1;
+  addr_t hold_high = '0;
+  logic hold_reads = 1'b0;
+  int unsigned held_count = 0;
 
   // State
   longint cycle;
@@ -291,7 +298,7 @@ module bhr_axi_mem_bfm
     foreach (reads[i]) begin
       if (seen[reads[i].id]) continue;
       seen[reads[i].id] = 1'b1;
-      if (reads[i].due <= cycle) candidates.push_back(i);
+      if ((reads[i].due <= cycle) && !(reads[i].held && hold_reads)) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1, 0)];
@@ -382,6 +389,8 @@ module bhr_axi_mem_bfm
         burst.due = cycle + longint'(draw(latency_min, latency_max));
         burst.error_resp = pick_error(arid, araddr, burst.beats, 1'b0);
         burst.error_beat = (burst.error_resp == AXI_OKAY) ? -1 : draw(0, burst.beats - 1);
+        burst.held = (araddr >= hold_low) && (araddr <= hold_high);
+        if (burst.held) held_count++;
         reads.push_back(burst);
         outstanding_per_id[0][arid]++;
         ar_count++;

@@ -36,6 +36,38 @@ module bhr_ray_bfm
   localparam int INVALID_TMIN = 1;
   localparam int INVALID_ZERO_DIR = 2;
 
+  // Ray times: the ends, their neighbours inside, negative zero and the smallest denormal and
+  // normal; values outside [0, 1]; NaNs. In the sort-only build bits 321:290 are user bits, and a few
+  // patterns that would be a NaN or a negative time are drawn on purpose.
+  localparam int TIME_EDGES = 7;
+  localparam int TIME_OUTSIDE = 7;
+  localparam int TIME_NANS = 5;
+  localparam fp32_t TIME_EDGE[TIME_EDGES] = '{
+      32'h0000_0000,
+      32'h8000_0000,
+      32'h3f80_0000,
+      32'h0000_0001,
+      32'h0080_0000,
+      32'h3f7f_ffff,
+      32'h3f00_0000
+  };
+  localparam fp32_t TIME_OUTSIDE_VALUE[TIME_OUTSIDE] = '{
+      32'hbe80_0000,
+      32'h8000_0001,
+      32'hff80_0000,
+      32'h3f80_0001,
+      32'h4000_0000,
+      32'h7f80_0000,
+      32'hc2c8_0000
+  };
+  localparam fp32_t TIME_NAN[TIME_NANS] = '{
+      32'h7fc0_0000,
+      32'hffc0_0000,
+      32'h7f80_0001,
+      32'hffff_ffff,
+      32'h7fa5_5aa5
+  };
+
   // Settings of the generator
   real scene_low[3] = '{0.0, 0.0, 0.0};
   real scene_extent[3] = '{16.0, 16.0, 16.0};
@@ -49,6 +81,10 @@ module bhr_ray_bfm
   int unsigned idle_percent = 0;
   logic [7:0] ray_flags = 8'h00;
   logic [7:0] ray_mask = 8'hff;
+  logic time_is_user = 1'b0;
+  int unsigned time_edge_percent = 25;
+  int unsigned time_outside_percent = 0;
+  int unsigned time_nan_percent = 0;
 
   // State
   longint cycle;
@@ -166,6 +202,37 @@ module bhr_ray_bfm
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Ray times
+  // ---------------------------------------------------------------------------
+
+  // Time from two random words: NaN, outside [0, 1], an edge value, else uniform in [0, 1]
+  function automatic fp32_t time_from(logic [31:0] choice, logic [31:0] value);
+    int unsigned percent;
+    percent = choice % 100;
+    if (percent < time_nan_percent) return TIME_NAN[value%TIME_NANS];
+    percent -= time_nan_percent;
+    if (percent < time_outside_percent) return TIME_OUTSIDE_VALUE[value%TIME_OUTSIDE];
+    percent -= time_outside_percent;
+    if (percent < time_edge_percent) return TIME_EDGE[value%TIME_EDGES];
+    return sf_from_real(real'(value) / 4294967296.0);
+  endfunction
+
+  function automatic fp32_t draw_time();
+    return time_from($urandom(), $urandom());
+  endfunction
+
+  // Bits 321:290 in the sort-only build: any pattern, one in eight a NaN or a negative on purpose
+  function automatic fp32_t draw_user_time();
+    if ($urandom_range(7, 0) != 0) return $urandom();
+    if ($urandom_range(1, 0) == 0) return TIME_NAN[$urandom_range(TIME_NANS-1, 0)];
+    return {1'b1, 31'($urandom())};
+  endfunction
+
+  function automatic fp32_t next_time();
+    return time_is_user ? draw_user_time() : draw_time();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Rays
   // ---------------------------------------------------------------------------
 
@@ -215,7 +282,8 @@ module bhr_ray_bfm
     ray.mask = ray_mask;
     ray.flags = ray_flags;
     ray.ctx = CTX_W'(ctx);
-    ray.user = {$urandom(), $urandom(), $urandom()};
+    ray.user = RAY_USER_W'({$urandom(), $urandom()});
+    ray.ray_time = next_time();
     return ray;
   endfunction
 
@@ -226,7 +294,7 @@ module bhr_ray_bfm
     ray = base;
     case (kind)
       INVALID_NAN: begin
-        field = $urandom_range(7, 0);
+        field = $urandom_range(time_is_user ? 7 : 8, 0);
         case (field)
           0: ray.org.x = 32'h7fc0_0000 | $urandom_range(32'h3f_ffff, 0);
           1: ray.org.y = 32'hffc0_0001;
@@ -235,7 +303,8 @@ module bhr_ray_bfm
           4: ray.dir.x = 32'hff80_1234;
           5: ray.dir.y = 32'h7fff_ffff;
           6: ray.dir.z = 32'h7fc0_0000;
-          default: ray.tmax = 32'hffff_ffff;
+          7: ray.tmax = 32'hffff_ffff;
+          default: ray.ray_time = TIME_NAN[$urandom_range(TIME_NANS-1, 0)];
         endcase
       end
       INVALID_TMIN: begin
