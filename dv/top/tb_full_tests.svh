@@ -23,8 +23,10 @@
 
   // Float64 brute force of the scene generator, one line per ray
   typedef struct {
-    logic hit;
-    int   kind;
+    logic        hit;
+    int          kind;
+    logic [31:0] prim_id;
+    logic [31:0] inst_id;
   } brute_hit_t;
 
   brute_hit_t brute[$];
@@ -51,8 +53,10 @@
       if ($sscanf(text, "%d %d %d %d %f %d %d", index, hit, prim, inst, t, front, kind) != 7) begin
         $fatal(1, "bad line in %s: %s", path, text);
       end
-      entry.hit  = (hit != 0);
-      entry.kind = kind;
+      entry.hit     = (hit != 0);
+      entry.kind    = kind;
+      entry.prim_id = prim[31:0];
+      entry.inst_id = inst[31:0];
       brute.push_back(entry);
     end
     $fclose(fd);
@@ -69,7 +73,31 @@
     u_sink.policy = policy;
     load_brute({scene_dir, "/hits.txt"});
     note($sformatf("scene %s: %0d lines, %0d rays", scene_dir, scene.lines, scene.rays.size()));
+
+    // Scenes made without ray times carry user bits in the time field, and about one ray in 256
+    // would be a NaN there, so those rays go out with time +0
+    if (!scene_has_times(scene_dir)) begin
+      foreach (scene.rays[i]) scene.rays[i].ray_time = FP_POS_ZERO;
+      note("scene rays have no times: every ray takes time +0");
+    end
   endtask
+
+  // The scene generator writes "ray_times 1" into scene.txt of a scene whose rays carry times
+  function automatic logic scene_has_times(string dir);
+    int fd;
+    string text;
+    string key;
+    logic found;
+    found = 1'b0;
+    fd = $fopen({dir, "/scene.txt"}, "r");
+    if (fd == 0) $fatal(1, "scene file %s/scene.txt cannot be opened", dir);
+    while ($fgets(text, fd) > 0) begin
+      if ((text.len() < 2) || (text[0] == "#")) continue;
+      if (($sscanf(text, "%s", key) == 1) && (key == "ray_times")) found = 1'b1;
+    end
+    $fclose(fd);
+    return found;
+  endfunction
 
   // Every context traverses the scene, each with sixteen bins of its own; +grid=N sets the grid bits
   task automatic full_setup(logic bypass = 1'b0, int bin_log2 = 4, int age_limit = 32'h400);
@@ -1936,6 +1964,9 @@
       "full_deep_load": full_deep_load();
       "full_perf_sort": full_perf_sort();
       "full_perf_box": full_perf_box();
+      "full_motion": full_motion();
+      "full_motion_steps": full_motion_steps();
+      "full_motion_reset": full_motion_reset();
       default: $fatal(1, "no full-build test %s", name);
     endcase
   endtask

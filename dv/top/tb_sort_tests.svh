@@ -852,6 +852,44 @@
     sort_finish("sort_store_full");
   endtask
 
+  // Bits 321:290 are user bits in this build: NaN patterns, negatives and infinities there make no
+  // ray invalid and reach the ring bit for bit, which the ring checks compare
+  task automatic sort_user_time();
+    ray_t ray;
+    fp32_t patterns[12];
+    int count;
+    patterns = '{
+        32'h7fc0_0000,
+        32'hffc0_0000,
+        32'h7f80_0001,
+        32'hffff_ffff,
+        32'h7fff_ffff,
+        32'hff80_0000,
+        32'h7f80_0000,
+        32'h8000_0000,
+        32'h8000_0001,
+        32'hbf80_0000,
+        32'hc2c8_0000,
+        32'h3f80_0001
+    };
+    reset_block();
+    wait_init();
+    sort_setup();
+    start_consumers();
+    count = 0;
+    for (int i = 0; i < 480; i++) begin
+      ray = u_ray.key_ray(u_ray.random_key(), i % NUM_CTX);
+      if (i % 2 == 0) ray.ray_time = patterns[(i/2)%12];
+      u_ray.queue_ray(ray, 0, (i % 16) == 15);
+      if (sf_is_nan(ray.ray_time) || ray.ray_time[31]) count++;
+    end
+    note($sformatf("%0d of 480 rays with a NaN pattern or the sign bit in bits 321:290", count));
+    wait_sent();
+    sort_finish("sort_user_time");
+    if (status_count[ST_INVALID] != 0) fail($sformatf("%0d rays returned INVALID", status_count[ST_INVALID]));
+    if (published != accepted) fail($sformatf("%0d rays published of %0d accepted", published, accepted));
+  endtask
+
   task automatic run_sort_test(string name);
     case (name)
       "sort_basic": begin
@@ -873,6 +911,7 @@
       "sort_invalid": sort_invalid();
       "sort_age": sort_age();
       "sort_store_full": sort_store_full();
+      "sort_user_time": sort_user_time();
       default: $fatal(1, "no sort-only test %s", name);
     endcase
   endtask

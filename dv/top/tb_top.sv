@@ -629,8 +629,21 @@ module tb_top;
   longint hits_checked;
   longint cands_checked;
 
+  // Lines that the accepted rays may read, checked against the line reads while line_check is set
+  logic line_check = 1'b0;
+  logic lines_allowed[line_ptr_t];
+  logic [7:0] lines_ray_masks;
+
   function automatic int list_key(int ctx, int seq, int bin);
     return ((ctx * 65536) + (seq % 65536)) * 256 + bin;
+  endfunction
+
+  // In the sort-only build bits 321:290 are user bits, which the input checks never see
+  function automatic logic intake_valid(ray_t ray);
+    ray_t checked;
+    checked = ray;
+    if (SORT) checked.ray_time = FP_POS_ZERO;
+    return ray_is_valid(checked);
   endfunction
 
   // Intake: every accepted ray is tracked by tag until its one outcome
@@ -643,7 +656,7 @@ module tb_top;
     entry.serial = serial_next++;
     entry.accept_cycle = cycle;
     entry.seq = seq_at(ray.ctx, cycle);
-    entry.valid_ray = ray_is_valid(ray);
+    entry.valid_ray = intake_valid(ray);
     entry.bin = entry.valid_ray ? int'(ray_bin(ray, cfg_hist[ray.ctx][entry.seq], BUILD)) : -1;
     entry.list = entry.valid_ray ? list_key(ray.ctx, entry.seq, entry.bin) : -1;
     entry.written = 1'b0;
@@ -656,6 +669,7 @@ module tb_top;
       end
     end
     live[ray.tag] = entry;
+    if (line_check && entry.valid_ray) note_lines(model_of(ray.tag));
     if (leave_watch.exists(ray.tag)) leave_accept[ray.tag] = cycle;
     if (!first_of_seq.exists(int'(ray.ctx) * 65536 + entry.seq)) begin
       first_of_seq[int'(ray.ctx)*65536+entry.seq] = cycle;
@@ -1518,6 +1532,7 @@ module tb_top;
   `include "tb_full_perf.svh"
   `include "tb_flush_tests.svh"
   `include "tb_release_tests.svh"
+  `include "tb_motion_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -1531,6 +1546,7 @@ module tb_top;
     $display("tb: test %s on the %s build", test_name, SORT ? "sort-only" : "full");
     software_reset();
     foreach (consume_on[c]) consume_on[c] = 1'b1;
+    u_ray.time_is_user = SORT;
     foreach (sw_rptr[c]) sw_rptr[c] = '0;
     scene = new();
     policy = new();

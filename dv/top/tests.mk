@@ -13,7 +13,8 @@ TOP_RANDOM_INIT_SORT := bhr_top bhr_ctx bhr_key bhr_bin bhr_mem bhr_hit bhr_fifo
   bhr_rr_arb bhr_age_matrix bhr_pipe
 TOP_RANDOM_INIT_FULL := $(TOP_RANDOM_INIT_SORT) bhr_sched bhr_ncache bhr_box bhr_tri bhr_inst
 
-# Scenes: a small team scene for the functional tests, the full one for the targets
+# Scenes: a small team scene for the functional tests, the full one for the targets, and the small
+# one with moving instances for the motion tests
 SCENE_SMALL := --sphere-subdiv 2 --cube-cells 4 --room-cells 8 --instances 9 --image 16
 gen_scene = $(PYTHON) dv/scenes/gen_scene.py --scene $(1) --out $(TB_OUT)/$(2) $(3)
 
@@ -52,6 +53,7 @@ $(eval $(call sort_test,sort_reset,1 2 3))
 $(eval $(call sort_test,sort_invalid,1))
 $(eval $(call sort_test,sort_age,1 2))
 $(eval $(call sort_test,sort_store_full,1))
+$(eval $(call sort_test,sort_user_time,1 2))
 
 # Random initial state: the basic test with the block started from random two-state values
 TESTS += sort_random_init
@@ -85,6 +87,9 @@ $(eval $(call full_test,full_flush_intake,1 2,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_open_lists,1 2,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_reset_access,1,team,$(SCENE_SMALL)))
 $(eval $(call full_test,full_deep_load,1 2 3,team,$(SCENE_SMALL)))
+$(eval $(call full_test,full_motion,1 2,motion,$(SCENE_SMALL)))
+$(eval $(call full_test,full_motion_steps,1 2,motion,$(SCENE_SMALL)))
+$(eval $(call full_test,full_motion_reset,1 2,motion,$(SCENE_SMALL)))
 $(eval $(call full_test,full_perf_sort,1,team,$(SCENE_SMALL) --bounces 2))
 $(eval $(call full_test,full_perf_box,1,team,))
 full_perf_sort_TIMEOUT := 1800
