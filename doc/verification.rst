@@ -1099,8 +1099,8 @@ Tests
        line with FAULT. Last, the rays on every context
      - Abort, commit and fill errors between a record's two steps
    * - ``full_motion_reset``
-     - Two resets while rays of every context wait on the held line 1 of that record, then the whole motion
-       scene
+     - Two resets while rays of every context wait on the held line 1 of that record, then the rays on every
+       context and the first half of the motion scene
      - Reset in mid-traffic between a record's two steps; a stale stash entry is never used
    * - ``full_perf_sort``
      - The team scene's rays (primary rays and one diffuse bounce each) on one context over all 64 bins

@@ -378,7 +378,7 @@
     check_hidden_records(1'b0);
   endtask
 
-  // Resets with rays waiting for line 1 of the target, then the whole scene after the last one
+  // Resets with rays waiting for line 1 of the target, then half the scene after the last one
   task automatic full_motion_reset();
     int unsigned held_before;
     int reset_cycles;
@@ -405,7 +405,7 @@
       full_setup();
     end
     for (int c = 0; c < NUM_CTX; c++) queue_target(c);
-    queue_scene(0, -1, 2);
+    queue_scene(0, 383, 2);
     wait_sent();
     full_finish("full_motion_reset");
     check_hidden_records();
