@@ -804,6 +804,7 @@ model gives it when it loads the scene, so that no ray turns invalid by accident
 - motion tests: every line read (IDs 0 to 31) is a line that some ray accepted before it may read in the
   model, which reads line 1 of a motion record only for a ray that passes the mask on line 0. Line 1 of a
   record whose mask no ray passes must never be read, and line 0 of at least one such record must be read.
+  A read of line 1 must come after a read of line 0 of the same record that returned without error.
 
 A reset cancels every open tag. A result for a tag that is not open fails the test, and the message says
 whether the tag was cancelled by a reset or has had its result already. Tags are handed out in turn over all
@@ -1138,7 +1139,9 @@ Some checks are weaker than the rules they stand for:
   TLAS-only rays returned 2,041 to 2,130 cycles after their commit. Each makes 12 line reads (10 nodes and 2
   triangle records), which all missed after the commit dropped the context's lines, so the figure fits a
   chain of reads of 60 to 200 cycles and lies far below the scheduler's share alone.
-- A motion record's two steps show at the ports only as two line reads. The abort and reset cases of
+- A motion record's two steps show at the ports only as two line reads, and a line 0 held in the node cache
+  needs no read, so the order of the two steps is checked only against the first answer to line 0 in the
+  test. The abort and reset cases of
   ``full_motion_steps`` and ``full_motion_reset`` know only that some ray waits on the held line 1, not
   which, and ``full_motion_steps`` takes a ray that is still open 300 cycles after the abort, with the hit
   port always ready, as one whose result is not yet on its way to the port. The number of reads of line 1

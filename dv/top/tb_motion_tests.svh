@@ -12,6 +12,10 @@
   } motion_record_t;
 
   motion_record_t motion_records[$];
+  logic second_lines[line_ptr_t];
+  line_ptr_t fill_line[NUM_MSHR];
+  logic fill_failed[NUM_MSHR];
+  logic line_answered[line_ptr_t];
   int line_reads[line_ptr_t];
   longint line_reads_checked;
   longint motion_hits_expected;
@@ -29,6 +33,7 @@
     motion_record_t entry;
     motion_records.delete();
     motion_ids.delete();
+    second_lines.delete();
     work.push_back(root);
     while (work.size() != 0) begin
       ptr = work.pop_front();
@@ -45,6 +50,7 @@
           entry.inst_id = rec.inst_id;
           motion_records.push_back(entry);
           motion_ids[rec.inst_id] = 1'b1;
+          second_lines[entry.line0+line_ptr_t'(1)] = 1'b1;
         end
       end
     end
@@ -62,16 +68,29 @@
     if ((model.status == ST_HIT) && motion_ids.exists(model.closest.inst_id)) motion_hits_expected++;
   endfunction
 
-  // Every line read must be one that an accepted ray may read
+  // Every line read must be one that an accepted ray may read. Line 1 of a motion record is read only
+  // after an answer to line 0, so line 0 must have been read without error at least once before.
   always @(posedge clk) begin
     line_ptr_t line;
+    int id;
+    if (rst_n && line_check && m_axi_rvalid && m_axi_rready && (int'(m_axi_rid) < NUM_MSHR)) begin
+      id = int'(m_axi_rid);
+      if (m_axi_rresp != AXI_OKAY) fill_failed[id] = 1'b1;
+      if (m_axi_rlast && !fill_failed[id]) line_answered[fill_line[id]] = 1'b1;
+    end
     if (rst_n && line_check && m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < NUM_MSHR)) begin
       line = line_ptr_t'(m_axi_araddr >> LINE_OFFSET_W);
+      fill_line[m_axi_arid] = line;
+      fill_failed[m_axi_arid] = 1'b0;
       line_reads_checked++;
       if (line_reads.exists(line)) line_reads[line]++;
       else line_reads[line] = 1;
       if (!lines_allowed.exists(line)) begin
         fail($sformatf("line %h read, and no accepted ray may read it", m_axi_araddr));
+      end
+      if (second_lines.exists(line) && !line_answered.exists(line - line_ptr_t'(1))) begin
+        fail($sformatf("line 1 of a motion record read at %h before any answer to its line 0",
+                       m_axi_araddr));
       end
     end
   end
@@ -83,6 +102,7 @@
     note($sformatf("%0d motion records in the TLAS", motion_records.size()));
     lines_allowed.delete();
     line_reads.delete();
+    line_answered.delete();
     lines_ray_masks = '0;
     line_check = 1'b1;
   endtask
