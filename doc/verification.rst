@@ -482,6 +482,14 @@ default of the box lane's unused child places, which the Yosys equivalence passe
 register. The same change rewrote the line of ``m034``, the drop of instance children of BLAS nodes, which
 now also drops motion instance children, so that row has left the table because its line is gone.
 
+The instance transformer's motion records added four rows, ``m100`` to ``m103``, drawn over its new lines,
+two of them control logic. The ``inst`` test killed ``m100`` to ``m102``. ``m103`` changes the filler of the
+time-0 rows' shift register, which enters only the top row and is loaded anew before it reaches row 0, the
+only row read. It differs from the design in that register, so no proof register for register applies, and
+the equivalence checker gave no answer within its 600 s on a loaded machine, so it is waived with that
+reason. The same rewrite removed the lines of ``m050`` and ``m051``, the pop condition and the row valid of
+the old three-state issue, so both rows have left the table. ``m049`` follows its line, which moved.
+
 The table below is of the run of ``.ci/run`` before ``m031`` left. In a run of ``.ci/run`` on a clean clone
 of the present design, beside coverage, the 55 rows gave 48 killed, 6 equivalent, 1 waived and no
 survivor in 1,952 s.

@@ -113,6 +113,7 @@ module bhr_bin_tb
   function automatic keyed_ray_t make_ray(int c, int b);
     keyed_ray_t ray;
     ray.ray.user  = {$urandom, $urandom, $urandom};
+    ray.ray.ray_time = finite(8'd254);
     ray.ray.ctx   = CTX_W'(c);
     ray.ray.flags = 8'($urandom);
     ray.ray.mask  = 8'($urandom);
