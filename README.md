@@ -178,7 +178,8 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   would shorten coverage was not measured.
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
-  can hold a job for most of an hour (`m046` at a load of 60). The proofs on record avoid this while the
+  can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
+  and 10 to 332 s for each of the other nine rows). The proofs on record avoid this while the
   sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
   `make mutants-record` is run and its record committed.
 - The scheduler's routed netlist was not proved equal to its RTL. The checker's first step, which follows
