@@ -166,9 +166,9 @@ the instance's padded box.
    * - ``motion``
      - The team scene in which every second instance moves between two poses, beside the static ones in the
        same TLAS, and a cluster of three overlapping moving spheres whose records share one leaf. Every
-       moving instance moves by up to 3 units, and two of them also turn by up to 0.8 rad and scale by up
-       to 20%. The rays are those of the team scene plus ``--rays`` / 4 rays aimed at the moving
-       instances where they are at each ray's time, and every ray carries a time.
+       moving instance moves by up to 3 units on each axis, and two of them also turn by up to 0.8 rad and
+       scale by up to 20%. The rays are those of the team scene plus ``--rays`` / 4 rays aimed at the
+       moving instances where they are at each ray's time, and every ray carries a time.
 
 A moving instance is a kind-5 record pair. Line 0 holds the inverse of the time-0 pose and line 1 that of the
 time-1 pose, each rounded to FP32. Its box in the TLAS bounds the corners of its BLAS box, mapped by the
