@@ -93,6 +93,11 @@ opt_clean
 stat
 write_aiger -I -B -zinit miter.aig
 """
+# A miter of pipelines whose compared outputs depend only on the inputs of the last PROOF_WINDOW cycles,
+# whatever the state, names that window in the harness. dprove gave no answer on the box tester's bracket
+# and sort stages within its time, where SAT sweeping of the unrolled window (&cec) proved them.
+WINDOW = re.compile(r"^\s*localparam\s+int\s+PROOF_WINDOW\s*=\s*(\d+)\s*;", re.M)
+WINDOW_TIMEOUT = 1800
 FROM_RESET = "equivalent: from reset"
 BY_REGISTERS = "equivalent: register for register"
 MACRO_SWITCH = "BHR_USE_MACROS"
@@ -303,9 +308,26 @@ def prove_from_reset(row, folder, sources, number, blackboxes):
     if len(header) < 7 or int(header[6]) == 0 or (len(header) > 7 and int(header[7]) != 0):
         print(f"prove {row['id']}: the miter has no assertion or has a constraint, so it proves nothing")
         return False, "miter.log"
+    window = WINDOW.search(harness.read_text())
+    if window:
+        return prove_window(folder, int(window.group(1)), int(header[6])), "window.log"
     result = run_logged(["yosys-abc", "-c", "read_aiger miter.aig; print_stats; dprove -v"], folder,
                         "dprove.log", timeout=1200)
     return result is not None and "Networks are equivalent" in result.stdout, "dprove.log"
+
+
+def prove_window(folder, frames, asserts):
+    """BMC of the first frames from reset, then the asserts of the last frame of as many frames unrolled
+    from any state, proved as a combinational miter. Together they cover every cycle."""
+    script = (f"read_aiger miter.aig; print_stats; bmc3 -F {frames}; frames -F {frames}; comb; "
+              f"cone -O {(frames - 1) * asserts} -R {asserts}; orpos; print_stats; &get; &cec -m -v")
+    result = run_logged(["yosys-abc", "-c", script], folder, "window.log", timeout=WINDOW_TIMEOUT)
+    if result is None:
+        return False
+    bounded = re.search(rf"^(No output asserted in {frames} frames|Explored all reachable states)",
+                        result.stdout, re.M)
+    verdicts = re.findall(r"^Networks are (.*?)\.", result.stdout, re.M)
+    return bounded is not None and bool(verdicts) and verdicts[-1].startswith("equivalent")
 
 
 def prove(row, out, checker=None):
