@@ -308,6 +308,14 @@ powers up at zero, so that the registers without reset start equal in the two de
 cover power-up values that differ between the design and the mutant. A row that resets ``list_open`` to 1
 in place of ``list_due``, which is not equivalent, was checked to fail.
 
+A miter harness may name a ``PROOF_WINDOW``, the number of cycles within which every compared output depends
+only on the inputs, whatever state the two copies start from. This holds for pipelines whose outputs are
+compared only with their valid bits set. The runner then uses ABC without ``dprove``. BMC checks the first
+``PROOF_WINDOW`` cycles from reset, and the miter unrolled for ``PROOF_WINDOW`` cycles from a free state is
+proved at its last cycle as a combinational miter by SAT sweeping (``&cec -m``). Together the two cover every
+cycle. A window shorter than the pipeline cannot be proved, because the registers that the two copies start
+with then reach the compared outputs.
+
 At most two survivors that neither a test nor a proof settles may be ``waived:``, with the argument written
 out in the status. A waived row is not proved.
 
@@ -479,7 +487,7 @@ survivor in 1,952 s.
      - 0
 
 The whole table took 802 seconds on eight jobs of a loaded machine, 636 of them for the mutants after the
-baseline runs of the 38 named tests. No survivor is left and one row is waived.
+baseline runs of the 38 named tests. No survivor was left, and ``m040`` was waived in that run.
 
 The equivalent rows are proved on every run. ``m012`` changes ``s1_exp < 1 - SHIFT_MAX`` to ``<=`` in
 ``bhr_fp_mul``, where both arms of the select give a right shift of ``SHIFT_MAX`` at the boundary. ``m045``
@@ -494,9 +502,29 @@ above in ``bhr_inst``, so the Yosys equivalence passes prove ``m049``. ``m058`` 
 list, so the mutant is equivalent from reset on and is proved on the miter ``bhr_bin_lists_miter`` with 4
 store entries, 2 bins and one release slot.
 
-The waived row is ``m040`` in ``bhr_box_bracket``, equivalent at the ports but not register for register. It lets a
-widened distance run past the infinities into NaN patterns, which the following minimum and maximum folds rank
-beyond the infinities, so entry and exit keep their values. Its status gives the argument.
+``m040`` raises the saturation limit of the widening in ``bhr_box_bracket`` above the infinity, so that a far
+distance within the step of +infinity widens to a NaN pattern above it, and a near one to a pattern below
+-infinity, where the design gives the infinity (0x7F7FFFFF widens to 0x7F800003 in place of 0x7F800000).
+The bracket's outputs differ, so the row is not equivalent register for register, nor at the bracket's own
+ports. The folds of ``bhr_box_sort`` rank these patterns
+beyond the infinities, and the exit fold always takes the closest distance and the entry fold ``tmin``, so a
+pattern never decides a fold while those two are not NaN. In the design neither is a NaN. The key generator
+returns a ray with a NaN ``tmin`` or ``tmax`` as INVALID. The hit unit sets the closest distance to ``tmax``
+when the scheduler admits the ray and replaces it only by an accepted hit, which needs ``tmin <= t <= tc``.
+That compare ranks a NaN ``t`` beyond the infinities as well and so refuses it, and the check of a procedural
+``t`` also tests for NaN explicitly. This was read in the RTL and is not part of the proof, nor is the order of
+the admission write and the slot's first box test.
+
+The row is proved on the miter ``bhr_box_bracket_miter``, which holds the bracket and sort stages of both
+designs as ``bhr_box`` connects them and compares the result port with its data where valid. The rest of
+``bhr_box`` (the input queue, the ray RAMs and the slab stages) is the same in both designs and feeds only the
+bracket, and the miter leaves the bracket's inputs free, so the proof holds at the ports of ``bhr_box``. The
+miter maps a NaN ``tmin`` or closest distance to +0 before both designs, so its inputs take every other value
+and it needs no assumption. ``dprove`` gave no answer within its 1,200 seconds, so the harness names a
+window of 10 cycles, two more than the eight registers from the bracket's inputs to the result port. In one
+run of ``dv/mutants/prove.py --ids m040`` on a loaded machine, BMC passed the first 10 cycles and SAT sweeping
+reduced the unrolled miter (512,446 AND nodes) to nothing in 541 s. With the NaN mapping taken out of a copy of
+the miter, the same window proof found the designs different after 443 s.
 
 Three kills needed new checks. ``m035`` gives the upper y plane of a box node the rounding of a lower plane,
 which matters only when the scaled plane overflows. The ``box_limits`` vectors now contain an upper plane that

@@ -93,7 +93,7 @@ register header for software is `include/bhr_regs.h`.
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 10 proved equivalent, 1 waived, no survivor | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 11 proved equivalent (`m040` proved alone after the last whole run), none waived, no survivor | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but the proof of its routed netlist ran out of memory and ended with no answer | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 77 minutes (4,638 s, commit `4c76f79`, see Known issues); four cores 2,730 s (commit `ee22c2c`); the landing run of commit `3930872` on the machine's eight cores 1,331 s | `.ci/run` |
 
