@@ -520,10 +520,11 @@ designs as ``bhr_box`` connects them and compares the result port with its data 
 ``bhr_box`` (the input queue, the ray RAMs and the slab stages) is the same in both designs and feeds only the
 bracket, and the miter leaves the bracket's inputs free, so the proof holds at the ports of ``bhr_box``. The
 miter maps a NaN ``tmin`` or closest distance to +0 before both designs, so its inputs take every other value
-and it needs no assumption. ``dprove`` gave no answer within its 1,200 seconds, so the harness names a
-window of 10 cycles, two more than the eight registers from the bracket's inputs to the result port. In one
-run of ``dv/mutants/prove.py --ids m040`` on a loaded machine, BMC passed the first 10 cycles and SAT sweeping
-reduced the unrolled miter (512,446 AND nodes) to nothing in 541 s. With the NaN mapping taken out of a copy of
+and it needs no assumption. ``dprove`` gave no answer within its 1,200 seconds on a form of the miter that
+compared the result data in every cycle, so the harness compares it only where valid and names a window of 10
+cycles, two more than the eight registers from the bracket's inputs to the result port. In one run of
+``dv/mutants/prove.py --ids m040`` on a loaded machine, BMC passed the first 10 cycles and SAT sweeping reduced
+the unrolled miter (512,446 AND nodes) to nothing in 491 s, 549 s for the whole window proof. With the NaN mapping taken out of a copy of
 the miter, the same window proof found the designs different after 443 s.
 
 Three kills needed new checks. ``m035`` gives the upper y plane of a box node the rounding of a lower plane,
