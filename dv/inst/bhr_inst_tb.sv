@@ -166,6 +166,12 @@ module bhr_inst_tb;
     return CREDITS - ((sent_total - sent_base) - (returned_total - returned_base));
   endfunction
 
+  // Keep the record valid from one send into the next, so that a cycle holds one assignment to it
+  task automatic idle();
+    inst_in.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic send_case(input int index);
     case_t entry;
     int    waited;
@@ -180,20 +186,20 @@ module bhr_inst_tb;
         return;
       end
       while (!seen[entry.partner]) begin
-        @(posedge clk);
+        idle();
         waited++;
       end
     end else begin
       while (busy[entry.slot]) begin
-        @(posedge clk);
+        idle();
         waited++;
       end
       world_ray_wr.valid <= 1'b1;
       world_ray_wr.data  <= '{slot: entry.slot, ray: entry.ray};
-      @(posedge clk);
+      idle();
       world_ray_wr.valid <= 1'b0;
     end
-    while (credits_held() <= 0) @(posedge clk);
+    while (credits_held() <= 0) idle();
     if (waited != 0) stalled++;
 
     inst_in.valid <= 1'b1;
@@ -204,8 +210,7 @@ module bhr_inst_tb;
     busy[entry.slot]  = 1'b1;
     expected.push_back(index);
     @(posedge clk);
-    inst_in.valid <= 1'b0;
-    while ($urandom_range(99) < gap_percent) @(posedge clk);
+    while ($urandom_range(99) < gap_percent) idle();
   endtask
 
   // Monitor: results leave in order, with the instance ray written in the same cycle
@@ -323,7 +328,8 @@ module bhr_inst_tb;
   int dropped;
 
   task automatic reset_in_traffic();
-    repeat ($urandom_range(20)) @(posedge clk);
+    repeat ($urandom_range(20)) idle();
+    inst_in.valid <= 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     dropped += expected.size();
@@ -398,12 +404,12 @@ module bhr_inst_tb;
       end
 
       // Let the section drain, so that its gaps stay its own
-      while (expected.size() != 0 && cycle < WATCHDOG_CYCLES) @(posedge clk);
+      while (expected.size() != 0 && cycle < WATCHDOG_CYCLES) idle();
       first = last;
     end
     if (first != cases.size()) report($sformatf("records after %0d belong to no section", first));
 
-    repeat (50) @(posedge clk);
+    repeat (50) idle();
     if (expected.size() != 0) report($sformatf("%0d results missing", expected.size()));
     if (credits_held() != CREDITS) report($sformatf("%0d credits at the end", credits_held()));
 
