@@ -675,8 +675,10 @@ def team_scene(args, rng):
     width, height = args.frame if args.frame else (args.image, args.image)
     region = args.region or 0
     left, top = ((width - region) // 2, (height - region) // 2) if region else (0, 0)
+    if region and args.region_at:
+        left, top = args.region_at
     end_x, end_y = (left + region, top + region) if region else (width, height)
-    if left < 0 or top < 0 or left % 8 or top % 4:
+    if left < 0 or top < 0 or end_x > width or end_y > height or left % 8 or top % 4:
         sys.exit(f"gen_scene: a region of {region} pixels does not fit the {width} x {height} frame on 8 x 4 tiles")
     print(f"gen_scene: {width} x {height} frame, pixels {left} to {end_x - 1} by {top} to {end_y - 1} traced")
 
@@ -843,7 +845,9 @@ def main():
     parser.add_argument("--instances", type=int, default=25)
     parser.add_argument("--image", type=int, default=32, help="primary rays per image side")
     parser.add_argument("--frame", type=frame_size, help="frame WIDTHxHEIGHT of the team scene, in place of --image")
-    parser.add_argument("--region", type=int, help="trace only the centred square of this many pixels a side")
+    parser.add_argument("--region", type=int, help="trace only a square of this many pixels a side, centred unless --region-at")
+    parser.add_argument("--region-at", type=frame_size,
+                        help="LEFTxTOP, the first pixel of the region in place of the centred one")
     parser.add_argument("--bounces", type=int, default=1, help="diffuse rays per primary hit of the team scene")
     parser.add_argument("--rays", type=int, default=500, help="rays of the non-opaque scene")
     parser.add_argument("--edge-rays", type=int, default=4, help="rays through each edge of the world-space cube")
