@@ -2,13 +2,16 @@
 PERF_TESTS :=
 PERF_OUT := $(BUILD)/perf
 
-# Sorting workloads: the centre 64 x 64 pixels of a 1,920 x 1,080 frame (frame, the measurement) or the
-# whole room in a 64 x 64 frame (thumbnail), four diffuse bounce rays a primary hit in both
+# Sorting workloads: the centre 64 x 64 pixels of a 1,920 x 1,080 frame (frame, the measurement), the
+# tuning regions of the same frame centred in its left and right halves on the same rows (tune_left,
+# tune_right), or the whole room in a 64 x 64 frame (thumbnail), four diffuse bounce rays a primary hit
 PERF_WORKLOAD ?= frame
 PERF_SCENE_frame := --frame 1920x1080 --region 64 --bounces 4
+PERF_SCENE_tune_left := --frame 1920x1080 --region 64 --region-at 448x508 --bounces 4
+PERF_SCENE_tune_right := --frame 1920x1080 --region 64 --region-at 1408x508 --bounces 4
 PERF_SCENE_thumbnail := --image 64 --bounces 4
 ifeq ($(PERF_SCENE_$(PERF_WORKLOAD)),)
-$(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame or thumbnail)
+$(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame, tune_left, tune_right or thumbnail)
 endif
 
 ifneq ($(wildcard rtl/bhr_full.f),)
