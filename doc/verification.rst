@@ -1224,9 +1224,20 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
    * - 1,920 x 1,080 frame, centre 64 x 64 pixels (the measurement)
      - ``make perf``
      - ``--frame 1920x1080 --region 64 --bounces 4``
+   * - Tuning region, left (pixels 448 to 511 across, 508 to 571 down)
+     - ``make perf PERF_WORKLOAD=tune_left``
+     - ``--frame 1920x1080 --region 64 --region-at 448x508 --bounces 4``
+   * - Tuning region, right (pixels 1,408 to 1,471 across, 508 to 571 down)
+     - ``make perf PERF_WORKLOAD=tune_right``
+     - ``--frame 1920x1080 --region 64 --region-at 1408x508 --bounces 4``
    * - Whole-frame thumbnail, 64 x 64 pixels
      - ``make perf PERF_WORKLOAD=thumbnail``
      - ``--image 64 --bounces 4``
+
+The driver's setting is chosen on two tuning regions of the same frame, the 64 x 64 pixel squares centred
+in its left and right halves on the rows of the centre region. They were named before any run on them and
+do not overlap the centre region. The scene and the rays of the centre region are the same with or without
+them, because the generator draws the scene first and the rays of the traced region only.
 
 The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
 owns, and the setting below was fixed before the first run of the frame workload. The shader's tile order
