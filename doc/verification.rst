@@ -1359,10 +1359,21 @@ packet, or a count of root lookups other than the rays and packets accepted, fai
 figure takes the interleaving of packets at admission as the design's own. It cannot see two packets whose
 root lookups are mixed, which would show as fewer root lookups after one of their own packet.
 
-For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N`` and ``+perf_threshold=N``
-replace the hash mask, the grid bits and the release threshold of the setting, for example
+For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N``, ``+perf_threshold=N``,
+``+perf_age=N`` and ``+perf_bounds=scene`` or ``hits`` replace the hash mask, the grid bits, the release
+threshold, the age limit and the scene bounds of the setting, for example
 ``make perf BUILD=build/diag perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
-+perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``.
++perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``. With ``hits`` the grid spans the bounds of the
+pass's bounce-ray origins, which a driver can take from the hit points of its primary pass, and an axis
+without extent gets a reciprocal of zero.
+
+``+perf_sweep=FILE`` runs many settings in one simulation, in place of the sorted, bypassed and presorted
+runs. Each line of the file holds a mode (``bypass``, ``presort``, ``sorted``, or ``fill``, ``first`` or
+``grouped`` for the replays), the threshold, the hash mask in hex, the grid bits, the bounds (``scene`` or
+``hits``) and the age limit, for example ``presort 16 01f000 2 scene 65535``. Every run prints one line
+that starts with ``sweep``, with its reads, its cut against the last bypassed run of the same threshold
+and its reads by level. The runs follow each other in one simulation, so each one starts from the random
+state that the runs before it left (see Grouped release order).
 
 The measurement runs for about 1,200,000 cycles with the presorted run, which took 8 minutes of wall-clock
 time beside two other runs of the same length, so it is its own make target, ``make perf`` (test ``perf_sort``), outside

@@ -3,6 +3,8 @@
   localparam int PERF_AGE_LIMIT = 65535;
   localparam logic [20:0] PERF_HASH_MASK = 21'h1f_f000;
   localparam int PERF_GRID_BITS = 2;
+  localparam int PERF_THRESHOLD = 16;
+  localparam bit PERF_HIT_BOUNDS = 1'b0;
   localparam int PERF_RELEASE_PORTS = 3;
   localparam int PERF_REASONS = 7;
   localparam int PERF_SORT_DRAIN = 4_000_000;
@@ -581,32 +583,102 @@
     end
   endtask
 
-  // Context 0 as a driver programs it for the scene, with all 64 bins; the other contexts idle
-  // Diagnostic runs may replace the driver's hash mask, grid bits and threshold by plusargs
-  task automatic perf_sort_setup(logic bypass);
+  // The driver's setting of context 0. The grid covers the scene's bounds, or with hit_bounds the bounds
+  // of the pass's bounce-ray origins, which the shader core has as the hit points of its primary pass.
+  typedef struct {
     logic [31:0] hash_mask;
     int grid_bits;
     int threshold;
-    hash_mask = {11'b0, PERF_HASH_MASK};
-    grid_bits = PERF_GRID_BITS;
-    threshold = 16;
-    void'($value$plusargs("perf_hash_mask=%h", hash_mask));
-    void'($value$plusargs("perf_grid=%d", grid_bits));
-    void'($value$plusargs("perf_threshold=%d", threshold));
-    if ((threshold != 8) && (threshold != 16)) fail($sformatf("threshold %0d is not 8 or 16", threshold));
-    note($sformatf("hash mask 0x%06h, %0d grid bits, threshold %0d%s", hash_mask, grid_bits, threshold,
-                   bypass ? ", bypass" : ""));
-    full_setup(bypass, 6, PERF_AGE_LIMIT);
-    set_shadow(0, CREG_GRID, {21'b0, 3'(grid_bits), 1'b0, 3'(grid_bits), 1'b0, 3'(grid_bits)});
-    set_shadow(0, CREG_HASH_MASK, hash_mask);
-    set_shadow(0, CREG_RELEASE, {30'b0, bypass, threshold == 16});
-    begin
-      longint done;
-      commit_now(0, done);
+    int age_limit;
+    bit hit_bounds;
+  } perf_setting_t;
+
+  vec3_t perf_hit_min;
+  vec3_t perf_hit_rcp;
+
+  function automatic string setting_text(perf_setting_t setting);
+    return $sformatf("hash mask 0x%06h, %0d grid bits over the %s, threshold %0d, age limit %0d",
+                     setting.hash_mask, setting.grid_bits, setting.hit_bounds ? "hit points" : "scene",
+                     setting.threshold, setting.age_limit);
+  endfunction
+
+  // Diagnostic runs may replace any field of the driver's setting by plusargs
+  function automatic perf_setting_t perf_setting();
+    perf_setting_t setting;
+    string bounds;
+    setting.hash_mask = {11'b0, PERF_HASH_MASK};
+    setting.grid_bits = PERF_GRID_BITS;
+    setting.threshold = PERF_THRESHOLD;
+    setting.age_limit = PERF_AGE_LIMIT;
+    setting.hit_bounds = PERF_HIT_BOUNDS;
+    void'($value$plusargs("perf_hash_mask=%h", setting.hash_mask));
+    void'($value$plusargs("perf_grid=%d", setting.grid_bits));
+    void'($value$plusargs("perf_threshold=%d", setting.threshold));
+    void'($value$plusargs("perf_age=%d", setting.age_limit));
+    if ($value$plusargs("perf_bounds=%s", bounds)) begin
+      if ((bounds != "scene") && (bounds != "hits")) begin
+        fail($sformatf("perf_bounds=%s is not scene or hits", bounds));
+      end
+      setting.hit_bounds = (bounds == "hits");
     end
+    return setting;
+  endfunction
+
+  // Bounds of the bounce-ray origins, with the reciprocal extents rounded to FP32
+  function automatic void perf_map_hit_bounds();
+    real low[3];
+    real high[3];
+    real rcp[3];
+    real value;
+    logic first;
+    first = 1'b1;
+    for (int i = 0; i < scene.rays.size(); i++) begin
+      if ((i < brute.size()) && (brute[i].kind != KIND_SECONDARY)) continue;
+      for (int axis = 0; axis < 3; axis++) begin
+        value = real'($bitstoshortreal(vec_get(scene.rays[i].org, axis)));
+        if (first || (value < low[axis])) low[axis] = value;
+        if (first || (value > high[axis])) high[axis] = value;
+      end
+      first = 1'b0;
+    end
+    if (first) fail("no bounce ray to bound");
+    note($sformatf("hit points span %0.3f to %0.3f, %0.3f to %0.3f and %0.3f to %0.3f", low[0], high[0],
+                   low[1], high[1], low[2], high[2]));
+
+    // Give an axis without extent a reciprocal of zero, so that all its origins fall in cell 0
+    for (int axis = 0; axis < 3; axis++) begin
+      rcp[axis] = (high[axis] > low[axis]) ? 1.0 / (high[axis] - low[axis]) : 0.0;
+    end
+    perf_hit_min = vec_make($shortrealtobits(shortreal'(low[0])), $shortrealtobits(shortreal'(low[1])),
+                            $shortrealtobits(shortreal'(low[2])));
+    perf_hit_rcp = vec_make($shortrealtobits(shortreal'(rcp[0])), $shortrealtobits(shortreal'(rcp[1])),
+                            $shortrealtobits(shortreal'(rcp[2])));
+  endfunction
+
+  // Context 0 as a driver programs it for the pass, with all 64 bins; the other contexts idle
+  task automatic perf_sort_setup(logic bypass, perf_setting_t setting);
+    longint done;
+    if ((setting.threshold != 8) && (setting.threshold != 16))
+      fail($sformatf("threshold %0d is not 8 or 16", setting.threshold));
+    note({setting_text(setting), bypass ? ", bypass" : ""});
+    full_setup(bypass, 6, setting.age_limit);
+    if (setting.hit_bounds) begin
+      set_shadow(0, CREG_SCENE_MIN_X, perf_hit_min.x);
+      set_shadow(0, CREG_SCENE_MIN_Y, perf_hit_min.y);
+      set_shadow(0, CREG_SCENE_MIN_Z, perf_hit_min.z);
+      set_shadow(0, CREG_RCP_EXT_X, perf_hit_rcp.x);
+      set_shadow(0, CREG_RCP_EXT_Y, perf_hit_rcp.y);
+      set_shadow(0, CREG_RCP_EXT_Z, perf_hit_rcp.z);
+    end
+    set_shadow(0, CREG_GRID, {21'b0, 3'(setting.grid_bits), 1'b0, 3'(setting.grid_bits), 1'b0,
+                              3'(setting.grid_bits)});
+    set_shadow(0, CREG_HASH_MASK, setting.hash_mask);
+    set_shadow(0, CREG_RELEASE, {30'b0, bypass, setting.threshold == 16});
+    commit_now(0, done);
   endtask
 
-  task automatic perf_sort_run(logic bypass, logic presort, output perf_sort_t figures, input int replay = 0);
+  task automatic perf_sort_run(logic bypass, logic presort, perf_setting_t setting,
+                              output perf_sort_t figures, input int replay = 0);
     logic [31:0] start[12];
     logic [31:0] stop[12];
     longint when;
@@ -627,7 +699,7 @@
     note($sformatf("%s: reset and set-up", mode));
     reset_block();
     wait_init();
-    perf_sort_setup(bypass);
+    perf_sort_setup(bypass, setting);
     sorted_cfg = shadow_cfg(0);
     sorted_cfg.bypass = 1'b0;
     probe_sorted_cfg = sorted_cfg;
@@ -840,6 +912,48 @@
     return (against == 0) ? 0.0 : 100.0 * (1.0 - real'(reads) / real'(against));
   endfunction
 
+  // Runs of many settings in one simulation, for choosing the driver's setting. Each line of the file
+  // holds a mode (bypass, presort, sorted, or fill, first or grouped for the replays), the threshold, the
+  // hash mask in hex, the grid bits, the bounds (scene or hits) and the age limit. A run's cut is taken
+  // against the latest bypassed run of the same threshold.
+  task automatic perf_sort_sweep(string path);
+    int file;
+    string line;
+    string mode;
+    string bounds;
+    perf_setting_t setting;
+    perf_sort_t figures;
+    longint bypassed[int];
+    int fields;
+    int replay;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      fail($sformatf("cannot open the sweep file %s", path));
+      return;
+    end
+    while ($fgets(line, file) != 0) begin
+      if ((line.len() < 2) || (line[0] == "#")) continue;
+      fields = $sscanf(line, "%s %d %h %d %s %d", mode, setting.threshold, setting.hash_mask,
+                       setting.grid_bits, bounds, setting.age_limit);
+      replay = (mode == "fill") ? 1 : (mode == "first") ? 2 : (mode == "grouped") ? 3 : 0;
+      if ((fields != 6) || ((bounds != "scene") && (bounds != "hits")) ||
+          ((replay == 0) && (mode != "bypass") && (mode != "presort") && (mode != "sorted"))) begin
+        fail($sformatf("sweep line not understood: %s", line));
+        continue;
+      end
+      setting.hit_bounds = (bounds == "hits");
+      perf_sort_run(mode != "sorted", mode == "presort", setting, figures, replay);
+      if (mode == "bypass") bypassed[setting.threshold] = figures.reads;
+      note($sformatf("sweep %s, %s: %0d reads, cut %0.1f%%, levels %0d %0d %0d %0d, %0d cycles", mode,
+                     setting_text(setting), figures.reads,
+                     bypassed.exists(setting.threshold) ?
+                         cut_of(figures.reads, bypassed[setting.threshold]) : 0.0,
+                     figures.level_reads[0], figures.level_reads[1], figures.level_reads[2],
+                     figures.level_reads[3], figures.cycles));
+    end
+    $fclose(file);
+  endtask
+
   task automatic full_perf_sort();
     perf_sort_t sorted;
     perf_sort_t bypassed;
@@ -848,18 +962,27 @@
     logic presort;
     string replay;
     real cut;
+    perf_setting_t setting;
+    string sweep;
     presort = $test$plusargs("perf_presort");
     load_scene("scene");
     perf_map_levels(scene.mem, line_ptr_t'(scene.tlas_root >> 6));
     note($sformatf("the scene's tree holds %0d lines", probe_level_of.size()));
-    perf_sort_run(1'b0, 1'b0, sorted);
-    perf_sort_run(1'b1, 1'b0, bypassed);
-    if (presort) perf_sort_run(1'b1, 1'b1, presorted);
+    perf_map_hit_bounds();
+    if ($value$plusargs("perf_sweep=%s", sweep)) begin
+      perf_sort_sweep(sweep);
+      check_idle_regs();
+      return;
+    end
+    setting = perf_setting();
+    perf_sort_run(1'b0, 1'b0, setting, sorted);
+    perf_sort_run(1'b1, 1'b0, setting, bypassed);
+    if (presort) perf_sort_run(1'b1, 1'b1, setting, presorted);
     if ($value$plusargs("perf_replay=%s", replay)) begin
       if ((replay != "fill") && (replay != "first") && (replay != "grouped")) begin
         fail($sformatf("perf_replay=%s is not fill, first or grouped", replay));
       end
-      perf_sort_run(1'b1, 1'b0, replayed, (replay == "fill") ? 1 : (replay == "first") ? 2 : 3);
+      perf_sort_run(1'b1, 1'b0, setting, replayed, (replay == "fill") ? 1 : (replay == "first") ? 2 : 3);
       note($sformatf("the model's lists replayed %s and sent bypassed read %0d lines, a cut of %0.1f%%",
                      (replay == "fill") ? "by fill order" : (replay == "first") ? "by first ray" :
                      "grouped by bin in windows", replayed.reads, cut_of(replayed.reads, bypassed.reads)));
