@@ -1640,10 +1640,18 @@ order, so the target of a 30% cut is still missed.
      - 7,024
 
 The sorted run now spreads its results over as few bins as the presorted run (15.2 in every 256) and the
-grouped replay (14.8). The bypassed and presorted runs follow the sorted run in the same simulation. In the
-bypassed run every ray goes to one list, so the order of its packets is the same as before, yet it read 38
-fewer lines. The cause was not examined. The replays of ``+perf_replay`` and the other hash masks were not
-run again.
+grouped replay (14.8). The replays of ``+perf_replay`` and the other hash masks were not run again.
+
+The bypassed and presorted runs follow the sorted run in the same simulation. In the bypassed run every ray
+goes to one list, so the order of its packets is the same as before, yet it read 38 fewer lines. The
+difference comes from the testbench's random draws, not from the design. Among those draws, the memory
+model picks at random which of the due reads of different IDs it answers first, and the bypassed run starts
+from the random state that the sorted run before it left, which the grouped release order changed. With the
+present testbench on the left tuning region, a bypassed run at the start of a simulation read 42,985 lines
+both with the bin manager from before the grouped release order and with the present one, every level
+equal, and a second bypassed run straight after it in the same simulation read 43,024. Runs that start from
+different random states therefore differ by a few tens of reads, about 0.1 points of cut, on the same
+design.
 
 Other settings on the frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1949,8 +1957,43 @@ open, in a run made before the bin manager counted only the rays of open lists a
 same test gave 85.1% busy before the bin manager grouped the released packets of a bin, with lookup ready
 low on 25.8% and 23.2% of the cycles, hit rates of 74.2% and 73.0% and 9.14 and 9.32 busy MSHRs in banks 0
 and 1. With the grouped release order it gives 79.7% busy (15,934 nodes in 20,004 cycles), lookup ready low
-on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.58 busy MSHRs. Why the
-grouped order lowers the figure was not examined.
+on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.58 busy MSHRs.
+
+The fall is not the grouped release order's alone. The busy figure moves by several points with the seed,
+because the contexts of the warps and the order of the memory's answers are random draws, and a change of
+the design shifts every draw after it. With the present testbench, the bin manager from just before the
+grouped release order and the present one give these figures (``make test TESTS=full_perf_box
+full_perf_box_SEEDS=N``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed (``full_perf_box``)
+     - Busy, before the grouped order
+     - Busy, grouped order
+     - Lines filled in the window, before and grouped
+     - MSHRs busy in banks 0 and 1, before and grouped
+   * - 1
+     - 81.0%
+     - 79.7%
+     - 3,540, 3,708
+     - 11.03 and 11.10, 11.48 and 11.58
+   * - 2
+     - 84.9%
+     - 85.9%
+     - 3,297, 3,719
+     - 10.28 and 9.98, 11.51 and 11.58
+   * - 3
+     - 83.8%
+     - not finished
+     - 3,161
+     - 9.73 and 9.63
+
+On seed 1 the grouped order costs 1.3 points, and on seed 2 it gains 1.0. The other 4.1 points of the fall
+from 85.1% lie in the changes of the RTL and the testbench between that run and the grouped release order,
+or in the random draws that those changes shifted. That earlier design was not run again. In both seeds
+the grouped order fills more lines in the window (the installs of the statistics module) and keeps more
+MSHRs busy. The cause of the extra fills was not examined, and no defect was found.
 
 .. list-table::
    :header-rows: 1
