@@ -1240,12 +1240,9 @@ do not overlap the centre region. The scene and the rays of the centre region ar
 them, because the generator draws the scene first and the rays of the traced region only.
 
 The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
-owns, and the setting below was fixed before the first run of the frame workload. The shader's tile order
-already brings origin locality. In the frame, the origins of a window lie within one cell of the finest grid
-(5 units at 4 bits), so origin bits in the key would only split rays of one direction where a cell boundary
-crosses the patch. The key's bits are therefore spent on direction alone (octant, face, u and v), so that
-the rays of one window that also leave in one direction share a bin. Both workloads use this setting, so
-the two rows differ in the pixel footprint alone.
+owns. The setting below was chosen on the two tuning regions alone (see Choosing the setting) and committed
+before the one measurement run on the centre region. The centre region was not used to choose it. The
+thumbnail uses the same setting.
 
 .. list-table::
    :header-rows: 1
@@ -1255,29 +1252,33 @@ the two rows differ in the pixel footprint alone.
      - Reason
    * - Scene bounds
      - The scene's bounds, from ``scene.txt``
-     - The grid covers the whole room
+     - The hash mask keeps no origin bit, so the bounds do not reach the key
    * - Grid bits
      - 2 on every axis
-     - The hash mask keeps no origin bit, so the grid does not reach the key. It is left at the coarsest
-       value that the register allows.
+     - Likewise. The grid is left at the coarsest value that the register allows.
    * - Hash mask
-     - 0x1FF000 (octant, face, u and v)
-     - Direction within the store's window of rays, where the arrival order already groups origins. The 384
-       direction keys fold into the 64 bins. The fold puts u bit 1 and v onto the octant, so a bin holds
-       cells of one face and one u bit 0 from up to eight octants.
+     - 0x01F000 (octant and face)
+     - The best presorted and sorted cut on both tuning regions. Its five bits fold onto no other bit, so a
+       bin holds one octant and one dominant axis, and the key fills 32 of the 64 bins.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
    * - Release threshold
      - 16
-     - Full packets. A window of 1,024 rays over 64 bins gives 16 rays a bin on average.
+     - Full packets. Threshold 8 gave a cut lower by 0.3 and 0.4 points on the two tuning regions.
    * - Age limit
      - 65,535 cycles, the largest
-     - Bins are released by their threshold or by the high watermark, not by age, and the end of the pass
-       is flushed
+     - Bins are released by their threshold or by the high watermark, and the end of the pass is flushed.
+       Limits of 8,192 and 2,048 cycles raised the cut by at most 0.1 points on one region and lowered it
+       on the other.
    * - Store high watermark
      - 896 rays, the reset value
      -
+
+The measurements before used the same setting with the hash mask 0x1FF000 (octant, face, u and v), which
+spends the key on direction alone at a finer step. Its fold puts u bit 1 and v onto the octant, so a bin
+holds cells of one face and one u bit 0 from up to eight octants. That setting was fixed before the first
+run of the frame workload, and its rows stay below beside the measurement.
 
 The sorted and the bypassed run send the same rays in the same intake order. The sorted run programs the
 table above, and the bypassed run the same with the bypass bit set, so that every ray of the context goes to
@@ -1380,6 +1381,197 @@ time beside two other runs of the same length, so it is its own make target, ``m
 ``make test``. ``full_perf_sort`` in ``make test`` runs the same sequence on the small team scene with two
 bounce rays a hit, checks every result, the counters and the release accounting, and prints the same
 figures, but does not check the target.
+
+Choosing the setting
+~~~~~~~~~~~~~~~~~~~~
+
+The driver's setting was chosen on the two tuning regions, ``make perf PERF_WORKLOAD=tune_left`` and
+``tune_right`` with ``+perf_sweep``. Every figure of this section is a diagnostic of a tuning region, not
+the measurement, and the centre region was not run while the setting was chosen.
+
+The presorted diagnostic came first, because it gives the cut that a key allows in the store's window
+before the release rules act, and it needs no sorted run. It was run over the scene's bounds and the
+bounds of the pass's hit points, grid bits 2 to 4 and hash masks whose bits fold onto no other bit, that
+is, at most one key bit for each of the six bin bits. Grid bit *n* below is bit *n* of the 4-bit cell
+``Q`` of an axis (interface specification, Sort key), so bit 3 halves the bounds. The hit points of the
+left region all lie on the floor (y from 0.001 to 0.001), and those of the right region reach objects up to
+y = 7.0. The cut is against the bypassed run of the same simulation, which read 42,985 lines on the left
+region and 36,284 on the right. The rows of 0x00F000 and 0x0BD000 ran in a simulation without a bypassed
+run and are cut against those figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hash mask, threshold 16 (presorted, diagnostic)
+     - Bounds, grid bits
+     - Left region, reads and cut
+     - Right region, reads and cut
+   * - 0x1FF000 (octant, face, u and v, folded), the earlier setting
+     - Scene, 2
+     - 33,832, 21.3%
+     - 32,756, 9.7%
+   * - 0x01F000 (octant and face)
+     - Scene, 2
+     - 28,286, 34.2%
+     - 28,865, 20.4%
+   * - 0x01D000 (octant x and z, face)
+     - Scene, 2
+     - 28,292, 34.2%
+     - 28,761, 20.7%
+   * - 0x00F000 (octant, face bit 0)
+     - Scene, 2
+     - 28,284, 34.2%
+     - 28,856, 20.5%
+   * - 0x03F000 (octant, face, u bit 0)
+     - Scene, 2
+     - 30,860, 28.2%
+     - 30,507, 15.9%
+   * - 0x0BD000 (octant x and z, face, u bit 0, v bit 0)
+     - Scene, 2
+     - 33,335, 22.4%
+     - 32,249, 11.1%
+   * - 0x007000 (octant)
+     - Scene, 2
+     - 28,971, 32.6%
+     - 29,136, 19.7%
+   * - 0x005000 (octant x and z)
+     - Scene, 2
+     - not run
+     - 29,460, 18.8%
+   * - 0x007E00 (octant, grid bit 3 of each axis)
+     - Scene, 2
+     - 29,001, 32.5%
+     - 30,398, 16.2%
+   * - 0x00003F (grid bits 1 and 0 of each axis)
+     - Scene, 4
+     - 42,870, 0.3%
+     - 35,956, 0.9%
+   * - 0x007E00 (octant, grid bit 3 of each axis)
+     - Hit points, 2
+     - 32,958, 23.3%
+     - 29,718, 18.1%
+   * - 0x000FC0 (grid bits 3 and 2 of each axis)
+     - Hit points, 2
+     - 42,984, 0.0%
+     - 36,040, 0.7%
+   * - 0x01F800 (octant, face, grid bit 3 of x)
+     - Hit points, 2
+     - 32,830, 23.6%
+     - 29,165, 19.6%
+   * - 0x01B900 (octant x and y, face, grid bits 3 and 2 of x)
+     - Hit points, 2
+     - 37,067, 13.8%
+     - 31,224, 13.9%
+   * - 0x01F020 (octant, face, grid bit 1 of x)
+     - Hit points, 3
+     - 35,471, 17.5%
+     - 32,963, 9.2%
+   * - 0x0381C0 (face, u bit 0, grid bit 2 of each axis)
+     - Hit points, 2
+     - 37,449, 12.9%
+     - 32,332, 10.9%
+   * - 0x007038 (octant, grid bit 1 of each axis)
+     - Hit points, 3
+     - 37,544, 12.7%
+     - 33,919, 6.5%
+   * - 0x007038
+     - Hit points, 4
+     - 37,552, 12.6%
+     - 33,877, 6.6%
+   * - 0x038007 (face, u bit 0, grid bit 0 of each axis)
+     - Hit points, 4
+     - 39,125, 9.0%
+     - 35,322, 2.7%
+   * - 0x00003F (grid bits 1 and 0 of each axis)
+     - Hit points, 4
+     - 43,706, -1.7%
+     - 36,276, 0.0%
+
+No mask with an origin bit did as well as the direction masks, over either bounds and at every grid size,
+and an origin bit added to a direction mask lowered its cut (0x01F800 against 0x01F000, 0x007E00 against
+0x007000). The rays of a window arrive tile by tile and a bin keeps them in arrival order, so a packet of
+one direction already takes its rays from neighbouring pixels. An origin bit over the hit points splits the
+window along the tile row, which the arrival order already does (0x000FC0 reads what the bypassed run
+reads), and a finer one splits the rays of one tile among bins. Over the scene's bounds at 2 grid bits a
+region spans one or two cells of each axis, so the origin bits of 0x007E00 add little to the octant. Of the
+direction keys, the masks that keep the octant and the face, or its low bit, come first. A finer direction
+step (u bit 0, or u and v folded onto the octant) loses more than a coarser one (octant alone, or octant x
+and z). Octant y adds nothing on the left region, whose rays all leave the floor upward.
+
+The best masks then went through the design, with one origin mask and one finer direction mask beside
+them, each against the bypassed run of its own threshold (42,985 and 42,901 reads on the left region and
+36,284 and 36,223 on the right for thresholds 16 and 8). The bypassed runs shared a simulation with the
+runs of the masks 0x1FF000, 0x01F000, 0x01D000 and 0x007000, and the rows of 0x00F000, 0x0BD000 and
+0x01F800 ran in simulations without one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hash mask (sorted by the design, diagnostic)
+     - Threshold, age limit
+     - Left region, reads and cut
+     - Right region, reads and cut
+   * - 0x1FF000, the earlier setting
+     - 16, 65,535
+     - 33,140, 22.9%
+     - 32,567, 10.2%
+   * - 0x01F000
+     - 16, 65,535
+     - 27,824, 35.3%
+     - 28,322, 21.9%
+   * - 0x01F000
+     - 16, 8,192
+     - 27,780, 35.4%
+     - 28,682, 21.0%
+   * - 0x01F000
+     - 16, 2,048
+     - 27,833, 35.2%
+     - 28,460, 21.6%
+   * - 0x01F000
+     - 8, 65,535
+     - 27,891, 35.0%
+     - 28,452, 21.5%
+   * - 0x01D000
+     - 16, 65,535
+     - 27,815, 35.3%
+     - 28,439, 21.6%
+   * - 0x01D000
+     - 8, 65,535
+     - 27,906, 35.0%
+     - 28,291, 21.9%
+   * - 0x007000
+     - 16, 65,535
+     - 28,117, 34.6%
+     - 28,852, 20.5%
+   * - 0x007000
+     - 8, 65,535
+     - 28,578, 33.4%
+     - 29,154, 19.5%
+   * - 0x00F000
+     - 16, 65,535
+     - 28,225, 34.3%
+     - 28,809, 20.6%
+   * - 0x0BD000
+     - 16, 65,535
+     - 33,202, 22.8%
+     - 31,644, 12.8%
+   * - 0x01F800 over the hit points, 2 grid bits
+     - 16, 65,535
+     - 31,947, 25.7%
+     - 28,804, 20.6%
+
+With the grouped release order the design reads no more than the presorted order on either region (35.3%
+against 34.2% and 21.9% against 20.4% for 0x01F000). The mask 0x01F000 with threshold 16 and the largest
+age limit gave the best cut on both regions, or one within 0.1 points of it, so it is the setting. It
+reaches the target on the left region and misses it on the right one, whose hit points lie on objects as
+well as on the floor.
+
+The best presorted cut seen on the tuning regions, the cut that the key allows in the store's window, is
+34.2% on the left region (0x01F000, 0x01D000 and 0x00F000) and 20.7% on the right one (0x01D000). Within
+1,024 arrivals no mask tried allows 30% on the right region.
+
+The runs of one region follow each other in one simulation and start from different random states, which
+moves a run's reads by a few tens (see Grouped release order), about 0.1 points of cut.
 
 Sorting results
 ~~~~~~~~~~~~~~~

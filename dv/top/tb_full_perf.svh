@@ -1,7 +1,7 @@
 // Full-build performance tests
 
   localparam int PERF_AGE_LIMIT = 65535;
-  localparam logic [20:0] PERF_HASH_MASK = 21'h1f_f000;
+  localparam logic [20:0] PERF_HASH_MASK = 21'h01_f000;
   localparam int PERF_GRID_BITS = 2;
   localparam int PERF_THRESHOLD = 16;
   localparam bit PERF_HIT_BOUNDS = 1'b0;
