@@ -1573,11 +1573,15 @@ The best presorted cut seen on the tuning regions, the cut that the key allows i
 The runs of one region follow each other in one simulation and start from different random states, which
 moves a run's reads by a few tens (see Grouped release order), about 0.1 points of cut.
 
+Note that this document already held diagnostics of the centre region with the masks 0x01F000 and
+0x03F000, run after the earlier measurement on the design before the grouped release order (see Other
+settings on the frame). The choice rests on the figures of this section alone.
+
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the setting
-given above, on the design before its drain grouped released packets by bin (see Grouped release order
+These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the earlier
+setting (hash mask 0x1FF000), on the design before its drain grouped released packets by bin (see Grouped release order
 for the current figures). Sorting reads 7.8% more node lines than the arrival order (50,314 against
 46,688), so the target of a 30% cut is missed. The same rays grouped by the model's bin in windows of 1,024
 read 1.8% more (47,513), so the key of this setting allows no cut either. The three runs read the same 5,631
@@ -1718,7 +1722,7 @@ and 94.2% (``make perf PERF_WORKLOAD=thumbnail``). What differs is how many line
 share. A sorted packet's lookups follow one of the same line 59,366 times, against 65,245 for a packet of
 16 neighbouring pixels in arrival order.
 
-The key of this setting gathers rays of many directions in one bin. The XOR fold puts u bit 1 and v onto the
+The key of the earlier setting gathers rays of many directions in one bin. The XOR fold puts u bit 1 and v onto the
 octant, so a bin of a window holds rays from 5.2 octants on average (weighted by rays), against one for the
 masks 0x1F000 and 0x3F000, which fold no field onto another. These counts come from a short Python script,
 not part of the project, that computes the key from the generated rays as the interface specification
@@ -1729,14 +1733,14 @@ Where the design loses
 
 The design loses 6.0 points of the presorted cut on the frame (50,314 against 47,513 reads). The replays
 of ``+perf_replay`` split the loss. Each replay is a diagnostic of ``make perf`` with plusargs, run with its
-own sorted and bypassed run, which read exactly what the measurement read for the setting. The mask 0x1F000,
+own sorted and bypassed run, which read exactly what the measurement read for the earlier setting. The mask 0x1F000,
 whose presorted cut is larger, was replayed the same way.
 
 .. list-table::
    :header-rows: 1
 
    * - Order of the rays, frame (``make perf`` with plusargs)
-     - Setting, reads and cut
+     - Earlier setting, reads and cut
      - Mask 0x1F000, reads and cut
    * - Sorted by the design
      - 50,314, -7.8%
@@ -1758,7 +1762,7 @@ whose presorted cut is larger, was replayed the same way.
      - 12.5, 12.5, 6.2, 7.3
 
 The design's own lists, sent in bypass in the order of their threshold releases, read within 10 lines of
-the sorted run for the setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
+the sorted run for the earlier setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
 lines, and the sorted run also released 12 lists by age, which the replay leaves out. So the stages after
 the release (the admission and its interleaving of packets, the issue order and the replacement) treat the
 sorted run's packets as they treat the same packets in bypass, and the loss against the presorted order
@@ -1766,7 +1770,7 @@ does not lie in them. The replacement was also not where repeated reads came fro
 come within 1,000 cycles of the previous read of the line in every run.
 
 The loss lies in the order of the releases. The same lists, sent bin by bin within each window, come close
-to the presorted cut (-1.4% against -1.8% for the setting, 12.8% against 15.0% for the mask 0x1F000), so
+to the presorted cut (-1.4% against -1.8% for the earlier setting, 12.8% against 15.0% for the mask 0x1F000), so
 what a list holds costs little. A bin's lists are released one at a time, each when it fills, so the packets of one
 key in a window leave spread over the window with other keys between them, and its lines are replaced
 before the key's next packet comes. In the grouped order the packets of a key leave back to back and share
@@ -1790,14 +1794,14 @@ of the specification, whose release rule the design follows.
      - The reads of the design's own lists sent bin by bin within each window, 40,641 (12.8%)
      - 49,127 reads (-5.4%), as the same lists read in fill order (48,968). 12.5 bins of the key in every
        256 results, against 6.2.
-   * - Release order of a bin's lists, the setting
+   * - Release order of a bin's lists, the earlier setting
      - Frame workload, hash mask 0x1FF000, threshold 16, sorted (``make perf`` with
        ``+perf_replay=grouped``)
      - 47,320 reads (-1.4%)
      - 50,314 reads (-7.8%), as the same lists read in fill order (50,324). 20.0 bins in every 256 results,
        against 14.8.
    * - Partial lists at the end of the pass
-     - Frame workload, setting, flush after the last ray
+     - Frame workload, earlier setting, flush after the last ray
      - Flush releases of the few lists still open, as in the bypassed run (6 of 2.67 rays)
      - 58 flush releases of 6.34 rays on average, 1,059 packets against 1,029. The effect on the reads was
        not measured on its own.
@@ -1848,7 +1852,7 @@ design.
 Other settings on the frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are diagnostics, run after the measurement, not the measurement. Each replaces the setting's
+These figures are diagnostics, run after the measurement, not the measurement. Each replaces the earlier setting's
 hash mask by plusarg and is compared with its own bypassed run.
 
 .. list-table::
@@ -1859,7 +1863,7 @@ hash mask by plusarg and is compared with its own bypassed run.
      - Bypassed reads
      - Cut
      - Presorted reads, cut
-   * - 0x1FF000, the setting
+   * - 0x1FF000, the earlier setting
      - 50,314
      - 46,688
      - -7.8%
@@ -1878,13 +1882,13 @@ hash mask by plusarg and is compared with its own bypassed run.
 No mask tried reaches the target, sorted or presorted. The two masks that fold no field onto another allow
 a cut when presorted (15.0% for octant and face, 9.0% with u bit 0 as well), and the design reads 5.4% and
 5.8% more than the arrival order. With these masks the lists of the rarest keys reach the age limit of
-65,535 cycles (12 and 51 age releases), which the setting's mask never did.
+65,535 cycles (12 and 51 age releases), which the earlier setting's mask never did.
 
 Whole-frame thumbnail results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the whole-frame thumbnail, on the design
-with the face coordinates in its key, with the setting given above. They were the measurement before the
+with the face coordinates in its key, with the earlier setting. They were the measurement before the
 workload moved to the frame, and ``make perf PERF_WORKLOAD=thumbnail`` runs the same workload again. Sorting reads 10.6% more
 node lines than the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
 same 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory reads are a small part of the total.
@@ -1999,7 +2003,7 @@ Other settings and earlier designs on the thumbnail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures are diagnostics on the whole-frame thumbnail, run after its measurement. The first three rows are the
-present design with the setting's hash mask or threshold replaced by plusarg, each against its own bypassed
+present design with the earlier setting's hash mask or threshold replaced by plusarg, each against its own bypassed
 run, whose reads differ by a few tens because the testbench's random draws fall differently. Two of them
 were run again with ``+perf_presort``, which repeats the sorted and bypassed runs exactly.
 
@@ -2011,7 +2015,7 @@ were run again with ``+perf_presort``, which repeats the sorted and bypassed run
      - Bypassed reads
      - Cut
      - Presorted reads, cut
-   * - Hash mask 0x1FF000 (the setting), threshold 8
+   * - Hash mask 0x1FF000 (the earlier setting), threshold 8
      - 52,657
      - 48,922
      - -7.6%
@@ -2049,8 +2053,8 @@ were run again with ``+perf_presort``, which repeats the sorted and bypassed run
 
 The fewer direction bits a key holds, the less the design loses, because its bins fill sooner and a packet's
 rays come from fewer warps. Threshold 8 halves the rays that a bin gathers and recovers 3.0 points of the
-setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it leaves out the
-face coordinates. No setting tried makes the design read fewer lines than the arrival order.
+earlier setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it
+leaves out the face coordinates. No setting tried makes the design read fewer lines than the arrival order.
 
 The coarser keys do allow a cut, and the design loses it. Presorted by the mask 0x1F000 the rays read 7.5%
 fewer lines than in arrival order, and the design reads 5.6% more, a loss of 13.1 points. With the mask
