@@ -1580,9 +1580,146 @@ settings on the frame). The choice rests on the figures of this section alone.
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the earlier
-setting (hash mask 0x1FF000), on the design before its drain grouped released packets by bin (see Grouped release order
-for the current figures). Sorting reads 7.8% more node lines than the arrival order (50,314 against
+The measurement is one run of ``make perf`` (test ``perf_sort``, seed 1) on the centre region, made once
+after the setting chosen on the tuning regions had been committed. Sorting reads 14.9% fewer node lines than
+the arrival order (39,749 against 46,701), so the target of a 30% cut is missed. The same rays presorted by
+the model's bin in windows of 1,024 read 15.1% fewer (39,670). That is the cut that the key allows in the
+store's window, and the design comes within 0.2 points of it. The three runs read the same 5,631 distinct
+lines, 12.1% of the bypassed reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting, frame (``make perf``, ``perf_sort``)
+     - Sorted reads
+     - Bypassed reads
+     - Presorted reads
+     - Cut, presorted cut (target at least 30%)
+   * - Hash mask 0x01F000, chosen on the tuning regions, the measurement
+     - 39,749
+     - 46,701
+     - 39,670
+     - 14.9%, 15.1%
+   * - Hash mask 0x1FF000, the earlier setting, grouped release order
+     - 48,641
+     - 46,650
+     - 47,559
+     - -4.3%, -1.9%
+   * - Hash mask 0x1FF000, the earlier setting, release order before
+     - 50,314
+     - 46,688
+     - 47,513
+     - -7.8%, -1.8%
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, frame, hash mask 0x01F000 (``make perf``, ``perf_sort``)
+     - Sorted
+     - Bypassed
+     - Presorted, bypassed
+   * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
+     - 162, 7,486, 26,470
+     - 276, 14,088, 26,706
+     - 169, 7,152, 26,718
+   * - Lines read 20 or more times, and their reads
+     - 295, 7,223
+     - 605, 17,856
+     - 275, 6,868
+   * - Reads of the TLAS root line
+     - 34
+     - 46
+     - 35
+   * - Cache hit rate of new lookups
+     - 84.8%
+     - 84.9%
+     - 84.3%
+   * - Packets, mean rays a packet
+     - 1,048, 15.63
+     - 1,029, 15.92
+     - 1,029, 15.92
+   * - Releases by threshold, by age, by flush (mean rays)
+     - 1,010 (16.00), 12 (6.50), 26 (5.62)
+     - 1,023 (16.00), 0, 6 (2.67)
+     - 1,023 (16.00), 0, 6 (2.67)
+   * - Root lookups after one of the same line on their bank, and of those from the same packet
+     - 9,172 of 16,384, 98.2%
+     - 9,274 of 16,384, 100.0%
+     - 9,531 of 16,384, 99.9%
+   * - Other lookups after one of the same line on their bank, and of those from the same packet
+     - 65,762 of 350,839, 91.1%
+     - 65,085 of 350,839, 94.3%
+     - 67,810 of 350,839, 91.1%
+   * - Lookups after one of the same packet on their bank, any line
+     - 36.5%
+     - 38.0%
+     - 37.2%
+   * - Bins of the sorted setting in every 256 results
+     - 6.8
+     - 16.2
+     - 7.4
+   * - Results after one of the same bin
+     - 13,483
+     - 2,078
+     - 13,674
+   * - Mean cycles from intake to result
+     - 25,222
+     - 25,222
+     - 25,497
+   * - Rays a cycle
+     - 0.042
+     - 0.042
+     - 0.041
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level, frame, hash mask 0x01F000 (``make perf``, ``perf_sort``)
+     - Distinct lines
+     - Sorted
+     - Bypassed
+     - Presorted
+     - Cut sorted, presorted
+   * - TLAS nodes and instance records
+     - 753
+     - 7,957
+     - 11,722
+     - 8,164
+     - 32.1%, 30.4%
+   * - BLAS levels 0 and 1
+     - 15
+     - 377
+     - 439
+     - 407
+     - 14.1%, 7.3%
+   * - BLAS level 2 and below
+     - 582
+     - 6,612
+     - 6,854
+     - 6,629
+     - 3.5%, 3.3%
+   * - Triangle records
+     - 4,281
+     - 24,803
+     - 27,686
+     - 24,470
+     - 10.4%, 11.6%
+
+The key of octant and face cuts the TLAS reads by a third and the lower BLAS levels and the triangle
+records, 62% of the sorted reads, by 3.5% and 10.4%. The design reads 0.2 points more than the presorted
+order, well within the two points that would call for the replays, so they were not run, and the target is
+missed in the key rather than in the release rules, the admission or the cache. The key
+itself allows 15.1% in the store's window on this region, against 34.2% on the left tuning region, whose
+hit points all lie on the floor, and 20.7% on the right one. Most primary rays of the centre region hit the
+sphere of instance 112, whose bounce rays leave in every octant, but how much of the gap that explains was
+not examined. The sorted run releases 12 lists of rare keys by age after 65,535 cycles and flushes 26 at
+the end of the pass. Note that both the sorted and the bypassed run take 25,222 cycles on average from
+intake to result. Nearly equal times are expected where the store and the slots stay full in both runs at
+nearly the same rate, but the match to the cycle was not looked into.
+
+The figures below come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the earlier
+setting (hash mask 0x1FF000), on the design before its drain grouped released packets by bin (see Grouped
+release order for the figures of the grouped order). Sorting reads 7.8% more node lines than the arrival order (50,314 against
 46,688), so the target of a 30% cut is missed. The same rays grouped by the model's bin in windows of 1,024
 read 1.8% more (47,513), so the key of this setting allows no cut either. The three runs read the same 5,631
 distinct lines, 12.1% of the bypassed reads.
@@ -1731,7 +1868,8 @@ defines it. It was not compared with the model's ``ray_bin``.
 Where the design loses
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The design loses 6.0 points of the presorted cut on the frame (50,314 against 47,513 reads). The replays
+With the earlier setting and the release order before, the design loses 6.0 points of the presorted cut on
+the frame (50,314 against 47,513 reads). The replays
 of ``+perf_replay`` split the loss. Each replay is a diagnostic of ``make perf`` with plusargs, run with its
 own sorted and bypassed run, which read exactly what the measurement read for the earlier setting. The mask 0x1F000,
 whose presorted cut is larger, was replayed the same way.
@@ -1810,8 +1948,8 @@ Grouped release order
 ~~~~~~~~~~~~~~~~~~~~~
 
 The bin manager now drains the released packets of a context grouped by (bin, epoch), as its document
-describes under Release order. It is the measurement. Sorting reads 4.3% more node lines than the arrival
-order, so the target of a 30% cut is still missed.
+describes under Release order. With the earlier setting, sorting reads 4.3% more node lines than the arrival
+order on the frame.
 
 .. list-table::
    :header-rows: 1
@@ -1852,8 +1990,9 @@ design.
 Other settings on the frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are diagnostics, run after the measurement, not the measurement. Each replaces the earlier setting's
-hash mask by plusarg and is compared with its own bypassed run.
+These figures are diagnostics, run after the earlier setting's measurement on the design before the
+grouped release order. Each replaces the earlier setting's hash mask by plusarg and is compared with its
+own bypassed run.
 
 .. list-table::
    :header-rows: 1
@@ -2157,39 +2296,36 @@ on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.
 
 The fall is not the grouped release order's alone. The busy figure moves by several points with the seed,
 because the contexts of the warps and the order of the memory's answers are random draws, and a change of
-the design shifts every draw after it. With the present testbench, the bin manager from just before the
-grouped release order and the present one give these figures (``make test TESTS=full_perf_box
-full_perf_box_SEEDS=N``):
+the design shifts every draw after it. Three designs were run on the same scene with seeds 1 to 3
+(``make test TESTS=full_perf_box full_perf_box_SEEDS=N``): the whole tree of the 85.1% run, the present
+testbench with the bin manager from just before the grouped release order, and the present design.
 
 .. list-table::
    :header-rows: 1
 
    * - Seed (``full_perf_box``)
-     - Busy, before the grouped order
-     - Busy, grouped order
-     - Lines filled in the window, before and grouped
-     - MSHRs busy in banks 0 and 1, before and grouped
+     - Busy: tree of the 85.1% run, before the grouped order, grouped order
+     - Lines filled in the window, same order
+     - MSHRs busy in bank 0, same order
    * - 1
-     - 81.0%
-     - 79.7%
-     - 3,540, 3,708
-     - 11.03 and 11.10, 11.48 and 11.58
+     - 82.1%, 81.0%, 79.7%
+     - 3,395, 3,540, 3,708
+     - 10.47, 11.03, 11.48
    * - 2
-     - 84.9%
-     - 85.9%
-     - 3,297, 3,719
-     - 10.28 and 9.98, 11.51 and 11.58
+     - 85.1%, 84.9%, 85.9%
+     - 3,021, 3,297, 3,719
+     - 9.20, 10.28, 11.51
    * - 3
-     - 83.8%
-     - not finished
-     - 3,161
-     - 9.73 and 9.63
+     - 84.4%, 83.8%, not finished
+     - 2,850, 3,161, not finished
+     - 8.77, 9.73, not finished
 
-On seed 1 the grouped order costs 1.3 points, and on seed 2 it gains 1.0. The other 4.1 points of the fall
-from 85.1% lie in the changes of the RTL and the testbench between that run and the grouped release order,
-or in the random draws that those changes shifted. That earlier design was not run again. In both seeds
-the grouped order fills more lines in the window (the installs of the statistics module) and keeps more
-MSHRs busy. The cause of the extra fills was not examined, and no defect was found.
+On seed 1 the grouped order costs 1.3 points, and on seed 2 it gains 1.0. The tree of the 85.1% run gives
+82.1% on seed 1 when run again here, so that figure is not reproduced, and the cause of the difference was
+not found. Over the seeds that finished, the three designs lie within the spread of one design across
+seeds. The lines filled in the window (the installs of the statistics module) and the busy MSHRs rise from
+each design to the next in every seed. The cause of the extra fills was not examined, and no defect was
+found.
 
 .. list-table::
    :header-rows: 1

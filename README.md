@@ -82,8 +82,10 @@ register header for software is `include/bhr_regs.h`.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame | at least 30% | -4.3% (sorting reads more); the same rays presorted by the model's bin: -1.9% | `make perf` |
-| The same, whole-frame thumbnail of 64 x 64 pixels, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% | `make perf PERF_WORKLOAD=thumbnail` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.9%; the same rays presorted by the model's bin: 15.1% | `make perf` |
+| The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% | `make perf` |
+| The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
+| The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% | `make perf PERF_WORKLOAD=thumbnail` |
 | Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
 | Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
@@ -121,14 +123,18 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
 ## Known issues
 
 - Sorting does not reach its target. On the centre 64 x 64 pixels of a 1,920 x 1,080 frame of the team
-  scene, with the driver's setting for bounce rays (hash mask 0x1FF000: octant, face, u and v, threshold
-  16), sorting reads 4.3% more node lines than bypass, and the same rays presorted by the model's bin in
-  windows of 1,024 read 1.9% more (`make perf`). The fold of that mask mixes about five octants in a bin,
-  so the key of this setting allows no cut even presorted. Other masks allow up to 15% when presorted, and
-  none reaches 30% (`doc/verification.rst`, Performance). The whole-frame thumbnail of 64 x 64 pixels gave
-  -10.6% and -8.6% before the grouped release order and was not measured again.
-- The grouped release order lowered the box tester's busy figure from 85.1% to 79.7%
-  (`make test TESTS=full_perf_box`, target 75%). Why was not examined.
+  scene, with the driver's setting for bounce rays chosen on two tuning regions of the same frame (hash mask
+  0x01F000: octant and face, threshold 16), sorting reads 14.9% fewer node lines than bypass (`make perf`).
+  The same rays presorted by the model's bin in windows of 1,024 read 15.1% fewer, which is the cut that the
+  key allows in the store's window, and the design comes within 0.2 points of it. No key tried on
+  the tuning regions allowed 30% on both: the best presorted cuts were 34.2% and 20.7%, and origin bits over
+  the scene's bounds or the hit points' bounds lowered the cut (`doc/verification.rst`, Choosing the
+  setting). The earlier setting (hash mask 0x1FF000) gave -4.3%. The whole-frame thumbnail gave -10.6% and
+  -8.6% with the earlier setting before the grouped release order and was not measured again.
+- The box tester's busy figure moves by several points with the seed (79.7% to 85.9% over the seeds run,
+  target 75%). The figure of the grouped release order on seed 1 (79.7%) is 1.3 points below the design
+  before it, and on seed 2 it is 1.0 above. The earlier 85.1% on seed 1 was not reproduced when its tree was
+  run again (82.1%), and the cause was not found (`doc/verification.rst`, Box tester results).
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
   multiplies and a reciprocal cannot be shorter without changing a result bit (`doc/tri.rst`).
