@@ -1241,8 +1241,8 @@ them, because the generator draws the scene first and the rays of the traced reg
 
 The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
 owns. The setting below was chosen on the two tuning regions alone (see Choosing the setting) and committed
-before the one measurement run on the centre region. The centre region was not used to choose it. The
-thumbnail uses the same setting.
+before the one measurement run on the centre region. The centre region was not used to choose it. A run of
+the thumbnail now uses the same setting, and the thumbnail figures below are of the earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -1258,8 +1258,9 @@ thumbnail uses the same setting.
      - Likewise. The grid is left at the coarsest value that the register allows.
    * - Hash mask
      - 0x01F000 (octant and face)
-     - The best presorted and sorted cut on both tuning regions. Its five bits fold onto no other bit, so a
-       bin holds one octant and one dominant axis, and the key fills 32 of the 64 bins.
+     - The best sorted cut on both tuning regions, or within 0.1 points of it, and a presorted cut within
+       0.3 points of the best. Its five bits fold onto no other bit, so a bin holds one octant and one
+       dominant axis, and the key fills 32 of the 64 bins.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
@@ -1268,9 +1269,8 @@ thumbnail uses the same setting.
      - Full packets. Threshold 8 gave a cut lower by 0.3 and 0.4 points on the two tuning regions.
    * - Age limit
      - 65,535 cycles, the largest
-     - Bins are released by their threshold or by the high watermark, and the end of the pass is flushed.
-       Limits of 8,192 and 2,048 cycles raised the cut by at most 0.1 points on one region and lowered it
-       on the other.
+     - Lists are released mostly by their threshold, and the end of the pass is flushed. Limits of 8,192
+       and 2,048 cycles raised the cut by at most 0.1 points on one region and lowered it on the other.
    * - Store high watermark
      - 896 rays, the reset value
      -
@@ -1570,8 +1570,12 @@ The best presorted cut seen on the tuning regions, the cut that the key allows i
 34.2% on the left region (0x01F000, 0x01D000 and 0x00F000) and 20.7% on the right one (0x01D000). Within
 1,024 arrivals no mask tried allows 30% on the right region.
 
-The runs of one region follow each other in one simulation and start from different random states, which
-moves a run's reads by a few tens (see Grouped release order), about 0.1 points of cut.
+The runs are listed in ``dv/tests/cases/perf_tuning.txt``, and you run them on a region with, for example,
+``make perf PERF_WORKLOAD=tune_left perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
++max_cycles=100000000 +scene=build/tb/perf_sort/scene +perf_sweep=dv/tests/cases/perf_tuning.txt"``. The
+figures above came from several simulations that ran the lines in other groups and orders. Each run starts
+from the random state that the runs before it left, which moves its reads by a few tens (see Grouped release
+order), about 0.1 points of cut. The list as a whole was not run in one simulation.
 
 Note that this document already held diagnostics of the centre region with the masks 0x01F000 and
 0x03F000, run after the earlier measurement on the design before the grouped release order (see Other
@@ -2316,16 +2320,16 @@ testbench with the bin manager from just before the grouped release order, and t
      - 3,021, 3,297, 3,719
      - 9.20, 10.28, 11.51
    * - 3
-     - 84.4%, 83.8%, not finished
-     - 2,850, 3,161, not finished
-     - 8.77, 9.73, not finished
+     - 84.4%, 83.8%, 84.1%
+     - 2,850, 3,161, 3,445
+     - 8.77, 9.73, 10.59
 
-On seed 1 the grouped order costs 1.3 points, and on seed 2 it gains 1.0. The tree of the 85.1% run gives
-82.1% on seed 1 when run again here, so that figure is not reproduced, and the cause of the difference was
-not found. Over the seeds that finished, the three designs lie within the spread of one design across
-seeds. The lines filled in the window (the installs of the statistics module) and the busy MSHRs rise from
-each design to the next in every seed. The cause of the extra fills was not examined, and no defect was
-found.
+On seed 1 the grouped order costs 1.3 points, and on seeds 2 and 3 it gains 1.0 and 0.3. The tree of the
+85.1% run gives 82.1% on seed 1 when run again, so that figure is not reproduced, and the cause of the
+difference was not found. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the
+spread of one design across seeds. The lines filled in the window (the installs of the statistics module)
+and the busy MSHRs rise from each design to the next in every seed. The cause of the extra fills was not
+examined, and no defect was found.
 
 .. list-table::
    :header-rows: 1

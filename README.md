@@ -133,7 +133,7 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   -8.6% with the earlier setting before the grouped release order and was not measured again.
 - The box tester's busy figure moves by several points with the seed (79.7% to 85.9% over the seeds run,
   target 75%). The figure of the grouped release order on seed 1 (79.7%) is 1.3 points below the design
-  before it, and on seed 2 it is 1.0 above. The earlier 85.1% on seed 1 was not reproduced when its tree was
+  before it, and on seeds 2 and 3 it is 1.0 and 0.3 above, 83.2% on average for both. The earlier 85.1% on seed 1 was not reproduced when its tree was
   run again (82.1%), and the cause was not found (`doc/verification.rst`, Box tester results).
 - The triangle tester is 39 cycles deep, against the requirement's "about 14 stages". With FP32 adds of
   three cycles, multiplies of four and a reciprocal of ten at 400 MHz, its chain of five adds, three
