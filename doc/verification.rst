@@ -1408,17 +1408,25 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
    * - 1,920 x 1,080 frame, centre 64 x 64 pixels (the measurement)
      - ``make perf``
      - ``--frame 1920x1080 --region 64 --bounces 4``
+   * - Tuning region, left (pixels 448 to 511 across, 508 to 571 down)
+     - ``make perf PERF_WORKLOAD=tune_left``
+     - ``--frame 1920x1080 --region 64 --region-at 448x508 --bounces 4``
+   * - Tuning region, right (pixels 1,408 to 1,471 across, 508 to 571 down)
+     - ``make perf PERF_WORKLOAD=tune_right``
+     - ``--frame 1920x1080 --region 64 --region-at 1408x508 --bounces 4``
    * - Whole-frame thumbnail, 64 x 64 pixels
      - ``make perf PERF_WORKLOAD=thumbnail``
      - ``--image 64 --bounces 4``
 
+The driver's setting is chosen on two tuning regions of the same frame, the 64 x 64 pixel squares centred
+in its left and right halves on the rows of the centre region. They were named before any run on them and
+do not overlap the centre region. The scene and the rays of the centre region are the same with or without
+them, because the generator draws the scene first and the rays of the traced region only.
+
 The context is programmed as a driver would program it for diffuse bounce rays and for the 64 bins that it
-owns, and the setting below was fixed before the first run of the frame workload. The shader's tile order
-already brings origin locality. In the frame, the origins of a window lie within one cell of the finest grid
-(5 units at 4 bits), so origin bits in the key would only split rays of one direction where a cell boundary
-crosses the patch. The key's bits are therefore spent on direction alone (octant, face, u and v), so that
-the rays of one window that also leave in one direction share a bin. Both workloads use this setting, so
-the two rows differ in the pixel footprint alone.
+owns. The setting below was chosen on the two tuning regions alone (see Choosing the setting) and committed
+before the one measurement run on the centre region. The centre region was not used to choose it. A run of
+the thumbnail now uses the same setting, and the thumbnail figures below are of the earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -1428,29 +1436,33 @@ the two rows differ in the pixel footprint alone.
      - Reason
    * - Scene bounds
      - The scene's bounds, from ``scene.txt``
-     - The grid covers the whole room
+     - The hash mask keeps no origin bit, so the bounds do not reach the key
    * - Grid bits
      - 2 on every axis
-     - The hash mask keeps no origin bit, so the grid does not reach the key. It is left at the coarsest
-       value that the register allows.
+     - Likewise. The grid is left at the coarsest value that the register allows.
    * - Hash mask
-     - 0x1FF000 (octant, face, u and v)
-     - Direction within the store's window of rays, where the arrival order already groups origins. The 384
-       direction keys fold into the 64 bins. The fold puts u bit 1 and v onto the octant, so a bin holds
-       cells of one face and one u bit 0 from up to eight octants.
+     - 0x01F000 (octant and face)
+     - The best sorted cut on both tuning regions, or within 0.1 points of it, and a presorted cut within
+       0.3 points of the best. Its five bits fold onto no other bit, so a bin holds one octant and one
+       dominant axis, and the key fills 32 of the 64 bins.
    * - Bin range
      - Base 0, 64 bins
      - The whole range goes to the one context
    * - Release threshold
      - 16
-     - Full packets. A window of 1,024 rays over 64 bins gives 16 rays a bin on average.
+     - Full packets. Threshold 8 gave a cut lower by 0.3 and 0.4 points on the two tuning regions.
    * - Age limit
      - 65,535 cycles, the largest
-     - Bins are released by their threshold or by the high watermark, not by age, and the end of the pass
-       is flushed
+     - Lists are released mostly by their threshold, and the end of the pass is flushed. Limits of 8,192
+       and 2,048 cycles raised the cut by at most 0.1 points on one region and lowered it on the other.
    * - Store high watermark
      - 896 rays, the reset value
      -
+
+The measurements before used the same setting with the hash mask 0x1FF000 (octant, face, u and v), which
+spends the key on direction alone at a finer step. Its fold puts u bit 1 and v onto the octant, so a bin
+holds cells of one face and one u bit 0 from up to eight octants. That setting was fixed before the first
+run of the frame workload, and its rows stay below beside the measurement.
 
 The sorted and the bypassed run send the same rays in the same intake order. The sorted run programs the
 table above, and the bypassed run the same with the bypass bit set, so that every ray of the context goes to
@@ -1532,10 +1544,21 @@ packet, or a count of root lookups other than the rays and packets accepted, fai
 figure takes the interleaving of packets at admission as the design's own. It cannot see two packets whose
 root lookups are mixed, which would show as fewer root lookups after one of their own packet.
 
-For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N`` and ``+perf_threshold=N``
-replace the hash mask, the grid bits and the release threshold of the setting, for example
+For runs other than the measurement, ``+perf_hash_mask=HEX``, ``+perf_grid=N``, ``+perf_threshold=N``,
+``+perf_age=N`` and ``+perf_bounds=scene`` or ``hits`` replace the hash mask, the grid bits, the release
+threshold, the age limit and the scene bounds of the setting, for example
 ``make perf BUILD=build/diag perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
-+perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``.
++perf_threshold=8 +scene=build/diag/tb/perf_sort/scene"``. With ``hits`` the grid spans the bounds of the
+pass's bounce-ray origins, which a driver can take from the hit points of its primary pass, and an axis
+without extent gets a reciprocal of zero.
+
+``+perf_sweep=FILE`` runs many settings in one simulation, in place of the sorted, bypassed and presorted
+runs. Each line of the file holds a mode (``bypass``, ``presort``, ``sorted``, or ``fill``, ``first`` or
+``grouped`` for the replays), the threshold, the hash mask in hex, the grid bits, the bounds (``scene`` or
+``hits``) and the age limit, for example ``presort 16 01f000 2 scene 65535``. Every run prints one line
+that starts with ``sweep``, with its reads, its cut against the last bypassed run of the same threshold
+and its reads by level. The runs follow each other in one simulation, so each one starts from the random
+state that the runs before it left (see Grouped release order).
 
 The measurement runs for about 1,200,000 cycles with the presorted run, which took 8 minutes of wall-clock
 time beside two other runs of the same length, so it is its own make target, ``make perf`` (test ``perf_sort``), outside
@@ -1543,12 +1566,348 @@ time beside two other runs of the same length, so it is its own make target, ``m
 bounce rays a hit, checks every result, the counters and the release accounting, and prints the same
 figures, but does not check the target.
 
+Choosing the setting
+~~~~~~~~~~~~~~~~~~~~
+
+The driver's setting was chosen on the two tuning regions, ``make perf PERF_WORKLOAD=tune_left`` and
+``tune_right`` with ``+perf_sweep``. Every figure of this section is a diagnostic of a tuning region, not
+the measurement, and the centre region was not run while the setting was chosen.
+
+The presorted diagnostic came first, because it gives the cut that a key allows in the store's window
+before the release rules act, and it needs no sorted run. It was run over the scene's bounds and the
+bounds of the pass's hit points, grid bits 2 to 4 and hash masks whose bits fold onto no other bit, that
+is, at most one key bit for each of the six bin bits. Grid bit *n* below is bit *n* of the 4-bit cell
+``Q`` of an axis (interface specification, Sort key), so bit 3 halves the bounds. The hit points of the
+left region all lie on the floor (y from 0.001 to 0.001), and those of the right region reach objects up to
+y = 7.0. The cut is against the bypassed run of the same simulation, which read 42,985 lines on the left
+region and 36,284 on the right. The rows of 0x00F000 and 0x0BD000 ran in a simulation without a bypassed
+run and are cut against those figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hash mask, threshold 16 (presorted, diagnostic)
+     - Bounds, grid bits
+     - Left region, reads and cut
+     - Right region, reads and cut
+   * - 0x1FF000 (octant, face, u and v, folded), the earlier setting
+     - Scene, 2
+     - 33,832, 21.3%
+     - 32,756, 9.7%
+   * - 0x01F000 (octant and face)
+     - Scene, 2
+     - 28,286, 34.2%
+     - 28,865, 20.4%
+   * - 0x01D000 (octant x and z, face)
+     - Scene, 2
+     - 28,292, 34.2%
+     - 28,761, 20.7%
+   * - 0x00F000 (octant, face bit 0)
+     - Scene, 2
+     - 28,284, 34.2%
+     - 28,856, 20.5%
+   * - 0x03F000 (octant, face, u bit 0)
+     - Scene, 2
+     - 30,860, 28.2%
+     - 30,507, 15.9%
+   * - 0x0BD000 (octant x and z, face, u bit 0, v bit 0)
+     - Scene, 2
+     - 33,335, 22.4%
+     - 32,249, 11.1%
+   * - 0x007000 (octant)
+     - Scene, 2
+     - 28,971, 32.6%
+     - 29,136, 19.7%
+   * - 0x005000 (octant x and z)
+     - Scene, 2
+     - not run
+     - 29,460, 18.8%
+   * - 0x007E00 (octant, grid bit 3 of each axis)
+     - Scene, 2
+     - 29,001, 32.5%
+     - 30,398, 16.2%
+   * - 0x00003F (grid bits 1 and 0 of each axis)
+     - Scene, 4
+     - 42,870, 0.3%
+     - 35,956, 0.9%
+   * - 0x007E00 (octant, grid bit 3 of each axis)
+     - Hit points, 2
+     - 32,958, 23.3%
+     - 29,718, 18.1%
+   * - 0x000FC0 (grid bits 3 and 2 of each axis)
+     - Hit points, 2
+     - 42,984, 0.0%
+     - 36,040, 0.7%
+   * - 0x01F800 (octant, face, grid bit 3 of x)
+     - Hit points, 2
+     - 32,830, 23.6%
+     - 29,165, 19.6%
+   * - 0x01B900 (octant x and y, face, grid bits 3 and 2 of x)
+     - Hit points, 2
+     - 37,067, 13.8%
+     - 31,224, 13.9%
+   * - 0x01F020 (octant, face, grid bit 1 of x)
+     - Hit points, 3
+     - 35,471, 17.5%
+     - 32,963, 9.2%
+   * - 0x0381C0 (face, u bit 0, grid bit 2 of each axis)
+     - Hit points, 2
+     - 37,449, 12.9%
+     - 32,332, 10.9%
+   * - 0x007038 (octant, grid bit 1 of each axis)
+     - Hit points, 3
+     - 37,544, 12.7%
+     - 33,919, 6.5%
+   * - 0x007038
+     - Hit points, 4
+     - 37,552, 12.6%
+     - 33,877, 6.6%
+   * - 0x038007 (face, u bit 0, grid bit 0 of each axis)
+     - Hit points, 4
+     - 39,125, 9.0%
+     - 35,322, 2.7%
+   * - 0x00003F (grid bits 1 and 0 of each axis)
+     - Hit points, 4
+     - 43,706, -1.7%
+     - 36,276, 0.0%
+
+No mask with an origin bit did as well as the direction masks, over either bounds and at every grid size,
+and an origin bit added to a direction mask lowered its cut (0x01F800 against 0x01F000, 0x007E00 against
+0x007000). The rays of a window arrive tile by tile and a bin keeps them in arrival order, so a packet of
+one direction already takes its rays from neighbouring pixels. An origin bit over the hit points splits the
+window along the tile row, which the arrival order already does (0x000FC0 reads what the bypassed run
+reads), and a finer one splits the rays of one tile among bins. Over the scene's bounds at 2 grid bits a
+region spans one or two cells of each axis, so the origin bits of 0x007E00 add little to the octant. Of the
+direction keys, the masks that keep the octant and the face, or its low bit, come first. A finer direction
+step (u bit 0, or u and v folded onto the octant) loses more than a coarser one (octant alone, or octant x
+and z). Octant y adds nothing on the left region, whose rays all leave the floor upward.
+
+The best masks then went through the design, with one origin mask and one finer direction mask beside
+them, each against the bypassed run of its own threshold (42,985 and 42,901 reads on the left region and
+36,284 and 36,223 on the right for thresholds 16 and 8). The bypassed runs shared a simulation with the
+runs of the masks 0x1FF000, 0x01F000, 0x01D000 and 0x007000, and the rows of 0x00F000, 0x0BD000 and
+0x01F800 ran in simulations without one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hash mask (sorted by the design, diagnostic)
+     - Threshold, age limit
+     - Left region, reads and cut
+     - Right region, reads and cut
+   * - 0x1FF000, the earlier setting
+     - 16, 65,535
+     - 33,140, 22.9%
+     - 32,567, 10.2%
+   * - 0x01F000
+     - 16, 65,535
+     - 27,824, 35.3%
+     - 28,322, 21.9%
+   * - 0x01F000
+     - 16, 8,192
+     - 27,780, 35.4%
+     - 28,682, 21.0%
+   * - 0x01F000
+     - 16, 2,048
+     - 27,833, 35.2%
+     - 28,460, 21.6%
+   * - 0x01F000
+     - 8, 65,535
+     - 27,891, 35.0%
+     - 28,452, 21.5%
+   * - 0x01D000
+     - 16, 65,535
+     - 27,815, 35.3%
+     - 28,439, 21.6%
+   * - 0x01D000
+     - 8, 65,535
+     - 27,906, 35.0%
+     - 28,291, 21.9%
+   * - 0x007000
+     - 16, 65,535
+     - 28,117, 34.6%
+     - 28,852, 20.5%
+   * - 0x007000
+     - 8, 65,535
+     - 28,578, 33.4%
+     - 29,154, 19.5%
+   * - 0x00F000
+     - 16, 65,535
+     - 28,225, 34.3%
+     - 28,809, 20.6%
+   * - 0x0BD000
+     - 16, 65,535
+     - 33,202, 22.8%
+     - 31,644, 12.8%
+   * - 0x01F800 over the hit points, 2 grid bits
+     - 16, 65,535
+     - 31,947, 25.7%
+     - 28,804, 20.6%
+
+With the grouped release order the design reads no more than the presorted order on either region (35.3%
+against 34.2% and 21.9% against 20.4% for 0x01F000). The mask 0x01F000 with threshold 16 and the largest
+age limit gave the best cut on both regions, or one within 0.1 points of it, so it is the setting. It
+reaches the target on the left region and misses it on the right one, whose hit points lie on objects as
+well as on the floor.
+
+The best presorted cut seen on the tuning regions, the cut that the key allows in the store's window, is
+34.2% on the left region (0x01F000, 0x01D000 and 0x00F000) and 20.7% on the right one (0x01D000). Within
+1,024 arrivals no mask tried allows 30% on the right region.
+
+The runs are listed in ``dv/tests/cases/perf_tuning.txt``, and you run them on a region with, for example,
+``make perf PERF_WORKLOAD=tune_left perf_sort_ARGS="-GBUILD_SEL=0 +test=full_perf_sort +perf_levels
++max_cycles=100000000 +scene=build/tb/perf_sort/scene +perf_sweep=dv/tests/cases/perf_tuning.txt"``. The
+figures above came from several simulations that ran the lines in other groups and orders. Each run starts
+from the random state that the runs before it left, which moves its reads by a few tens (see Grouped release
+order), about 0.1 points of cut. The list as a whole was not run in one simulation.
+
+Note that this document already held diagnostics of the centre region with the masks 0x01F000 and
+0x03F000, run after the earlier measurement on the design before the grouped release order (see Other
+settings on the frame). The choice rests on the figures of this section alone.
+
 Sorting results
 ~~~~~~~~~~~~~~~
 
-These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the setting
-given above, on the design before its drain grouped released packets by bin (see Grouped release order
-for the current figures). Sorting reads 7.8% more node lines than the arrival order (50,314 against
+The measurement is one run of ``make perf`` (test ``perf_sort``, seed 1) on the centre region, made once
+after the setting chosen on the tuning regions had been committed. Sorting reads 14.9% fewer node lines than
+the arrival order (39,749 against 46,701), so the target of a 30% cut is missed. The same rays presorted by
+the model's bin in windows of 1,024 read 15.1% fewer (39,670). That is the cut that the key allows in the
+store's window, and the design comes within 0.2 points of it. The three runs read the same 5,631 distinct
+lines, 12.1% of the bypassed reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting, frame (``make perf``, ``perf_sort``)
+     - Sorted reads
+     - Bypassed reads
+     - Presorted reads
+     - Cut, presorted cut (target at least 30%)
+   * - Hash mask 0x01F000, chosen on the tuning regions, the measurement
+     - 39,749
+     - 46,701
+     - 39,670
+     - 14.9%, 15.1%
+   * - Hash mask 0x1FF000, the earlier setting, grouped release order
+     - 48,641
+     - 46,650
+     - 47,559
+     - -4.3%, -1.9%
+   * - Hash mask 0x1FF000, the earlier setting, release order before
+     - 50,314
+     - 46,688
+     - 47,513
+     - -7.8%, -1.8%
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, frame, hash mask 0x01F000 (``make perf``, ``perf_sort``)
+     - Sorted
+     - Bypassed
+     - Presorted, bypassed
+   * - Lines read again after under 1,000, 1,000 to 10,000 and over 10,000 cycles
+     - 162, 7,486, 26,470
+     - 276, 14,088, 26,706
+     - 169, 7,152, 26,718
+   * - Lines read 20 or more times, and their reads
+     - 295, 7,223
+     - 605, 17,856
+     - 275, 6,868
+   * - Reads of the TLAS root line
+     - 34
+     - 46
+     - 35
+   * - Cache hit rate of new lookups
+     - 84.8%
+     - 84.9%
+     - 84.3%
+   * - Packets, mean rays a packet
+     - 1,048, 15.63
+     - 1,029, 15.92
+     - 1,029, 15.92
+   * - Releases by threshold, by age, by flush (mean rays)
+     - 1,010 (16.00), 12 (6.50), 26 (5.62)
+     - 1,023 (16.00), 0, 6 (2.67)
+     - 1,023 (16.00), 0, 6 (2.67)
+   * - Root lookups after one of the same line on their bank, and of those from the same packet
+     - 9,172 of 16,384, 98.2%
+     - 9,274 of 16,384, 100.0%
+     - 9,531 of 16,384, 99.9%
+   * - Other lookups after one of the same line on their bank, and of those from the same packet
+     - 65,762 of 350,839, 91.1%
+     - 65,085 of 350,839, 94.3%
+     - 67,810 of 350,839, 91.1%
+   * - Lookups after one of the same packet on their bank, any line
+     - 36.5%
+     - 38.0%
+     - 37.2%
+   * - Bins of the sorted setting in every 256 results
+     - 6.8
+     - 16.2
+     - 7.4
+   * - Results after one of the same bin
+     - 13,483
+     - 2,078
+     - 13,674
+   * - Mean cycles from intake to result
+     - 25,222
+     - 25,222
+     - 25,497
+   * - Rays a cycle
+     - 0.042
+     - 0.042
+     - 0.041
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level, frame, hash mask 0x01F000 (``make perf``, ``perf_sort``)
+     - Distinct lines
+     - Sorted
+     - Bypassed
+     - Presorted
+     - Cut sorted, presorted
+   * - TLAS nodes and instance records
+     - 753
+     - 7,957
+     - 11,722
+     - 8,164
+     - 32.1%, 30.4%
+   * - BLAS levels 0 and 1
+     - 15
+     - 377
+     - 439
+     - 407
+     - 14.1%, 7.3%
+   * - BLAS level 2 and below
+     - 582
+     - 6,612
+     - 6,854
+     - 6,629
+     - 3.5%, 3.3%
+   * - Triangle records
+     - 4,281
+     - 24,803
+     - 27,686
+     - 24,470
+     - 10.4%, 11.6%
+
+The key of octant and face cuts the TLAS reads by a third and the lower BLAS levels and the triangle
+records, 62% of the sorted reads, by 3.5% and 10.4%. The design reads 0.2 points more than the presorted
+order, well within the two points that would call for the replays, so they were not run, and the target is
+missed in the key rather than in the release rules, the admission or the cache. The key
+itself allows 15.1% in the store's window on this region, against 34.2% on the left tuning region, whose
+hit points all lie on the floor, and 20.7% on the right one. Most primary rays of the centre region hit the
+sphere of instance 112, whose bounce rays leave in every octant, but how much of the gap that explains was
+not examined. The sorted run releases 12 lists of rare keys by age after 65,535 cycles and flushes 26 at
+the end of the pass. Note that both the sorted and the bypassed run take 25,222 cycles on average from
+intake to result. Nearly equal times are expected where the store and the slots stay full in both runs at
+nearly the same rate, but the match to the cycle was not looked into.
+
+The figures below come from ``make perf`` (test ``perf_sort``, seed 1) on the frame workload with the earlier
+setting (hash mask 0x1FF000), on the design before its drain grouped released packets by bin (see Grouped
+release order for the figures of the grouped order). Sorting reads 7.8% more node lines than the arrival order (50,314 against
 46,688), so the target of a 30% cut is missed. The same rays grouped by the model's bin in windows of 1,024
 read 1.8% more (47,513), so the key of this setting allows no cut either. The three runs read the same 5,631
 distinct lines, 12.1% of the bypassed reads.
@@ -1688,7 +2047,7 @@ and 94.2% (``make perf PERF_WORKLOAD=thumbnail``). What differs is how many line
 share. A sorted packet's lookups follow one of the same line 59,366 times, against 65,245 for a packet of
 16 neighbouring pixels in arrival order.
 
-The key of this setting gathers rays of many directions in one bin. The XOR fold puts u bit 1 and v onto the
+The key of the earlier setting gathers rays of many directions in one bin. The XOR fold puts u bit 1 and v onto the
 octant, so a bin of a window holds rays from 5.2 octants on average (weighted by rays), against one for the
 masks 0x1F000 and 0x3F000, which fold no field onto another. These counts come from a short Python script,
 not part of the project, that computes the key from the generated rays as the interface specification
@@ -1697,16 +2056,17 @@ defines it. It was not compared with the model's ``ray_bin``.
 Where the design loses
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The design loses 6.0 points of the presorted cut on the frame (50,314 against 47,513 reads). The replays
+With the earlier setting and the release order before, the design loses 6.0 points of the presorted cut on
+the frame (50,314 against 47,513 reads). The replays
 of ``+perf_replay`` split the loss. Each replay is a diagnostic of ``make perf`` with plusargs, run with its
-own sorted and bypassed run, which read exactly what the measurement read for the setting. The mask 0x1F000,
+own sorted and bypassed run, which read exactly what the measurement read for the earlier setting. The mask 0x1F000,
 whose presorted cut is larger, was replayed the same way.
 
 .. list-table::
    :header-rows: 1
 
    * - Order of the rays, frame (``make perf`` with plusargs)
-     - Setting, reads and cut
+     - Earlier setting, reads and cut
      - Mask 0x1F000, reads and cut
    * - Sorted by the design
      - 50,314, -7.8%
@@ -1728,7 +2088,7 @@ whose presorted cut is larger, was replayed the same way.
      - 12.5, 12.5, 6.2, 7.3
 
 The design's own lists, sent in bypass in the order of their threshold releases, read within 10 lines of
-the sorted run for the setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
+the sorted run for the earlier setting, and every level within 31 lines. With the mask 0x1F000 they read 159 fewer
 lines, and the sorted run also released 12 lists by age, which the replay leaves out. So the stages after
 the release (the admission and its interleaving of packets, the issue order and the replacement) treat the
 sorted run's packets as they treat the same packets in bypass, and the loss against the presorted order
@@ -1736,7 +2096,7 @@ does not lie in them. The replacement was also not where repeated reads came fro
 come within 1,000 cycles of the previous read of the line in every run.
 
 The loss lies in the order of the releases. The same lists, sent bin by bin within each window, come close
-to the presorted cut (-1.4% against -1.8% for the setting, 12.8% against 15.0% for the mask 0x1F000), so
+to the presorted cut (-1.4% against -1.8% for the earlier setting, 12.8% against 15.0% for the mask 0x1F000), so
 what a list holds costs little. A bin's lists are released one at a time, each when it fills, so the packets of one
 key in a window leave spread over the window with other keys between them, and its lines are replaced
 before the key's next packet comes. In the grouped order the packets of a key leave back to back and share
@@ -1760,14 +2120,14 @@ of the specification, whose release rule the design follows.
      - The reads of the design's own lists sent bin by bin within each window, 40,641 (12.8%)
      - 49,127 reads (-5.4%), as the same lists read in fill order (48,968). 12.5 bins of the key in every
        256 results, against 6.2.
-   * - Release order of a bin's lists, the setting
+   * - Release order of a bin's lists, the earlier setting
      - Frame workload, hash mask 0x1FF000, threshold 16, sorted (``make perf`` with
        ``+perf_replay=grouped``)
      - 47,320 reads (-1.4%)
      - 50,314 reads (-7.8%), as the same lists read in fill order (50,324). 20.0 bins in every 256 results,
        against 14.8.
    * - Partial lists at the end of the pass
-     - Frame workload, setting, flush after the last ray
+     - Frame workload, earlier setting, flush after the last ray
      - Flush releases of the few lists still open, as in the bypassed run (6 of 2.67 rays)
      - 58 flush releases of 6.34 rays on average, 1,059 packets against 1,029. The effect on the reads was
        not measured on its own.
@@ -1776,8 +2136,8 @@ Grouped release order
 ~~~~~~~~~~~~~~~~~~~~~
 
 The bin manager now drains the released packets of a context grouped by (bin, epoch), as its document
-describes under Release order. It is the measurement. Sorting reads 4.3% more node lines than the arrival
-order, so the target of a 30% cut is still missed.
+describes under Release order. With the earlier setting, sorting reads 4.3% more node lines than the arrival
+order on the frame.
 
 .. list-table::
    :header-rows: 1
@@ -1802,16 +2162,25 @@ order, so the target of a 30% cut is still missed.
      - 7,024
 
 The sorted run now spreads its results over as few bins as the presorted run (15.2 in every 256) and the
-grouped replay (14.8). The bypassed and presorted runs follow the sorted run in the same simulation. In the
-bypassed run every ray goes to one list, so the order of its packets is the same as before, yet it read 38
-fewer lines. The cause was not examined. The replays of ``+perf_replay`` and the other hash masks were not
-run again.
+grouped replay (14.8). The replays of ``+perf_replay`` and the other hash masks were not run again.
+
+The bypassed and presorted runs follow the sorted run in the same simulation. In the bypassed run every ray
+goes to one list, so the order of its packets is the same as before, yet it read 38 fewer lines. The
+difference comes from the testbench's random draws, not from the design. Among those draws, the memory
+model picks at random which of the due reads of different IDs it answers first, and the bypassed run starts
+from the random state that the sorted run before it left, which the grouped release order changed. With the
+present testbench on the left tuning region, a bypassed run at the start of a simulation read 42,985 lines
+both with the bin manager from before the grouped release order and with the present one, every level
+equal, and a second bypassed run straight after it in the same simulation read 43,024. Runs that start from
+different random states therefore differ by a few tens of reads, about 0.1 points of cut, on the same
+design.
 
 Other settings on the frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These figures are diagnostics, run after the measurement, not the measurement. Each replaces the setting's
-hash mask by plusarg and is compared with its own bypassed run.
+These figures are diagnostics, run after the earlier setting's measurement on the design before the
+grouped release order. Each replaces the earlier setting's hash mask by plusarg and is compared with its
+own bypassed run.
 
 .. list-table::
    :header-rows: 1
@@ -1821,7 +2190,7 @@ hash mask by plusarg and is compared with its own bypassed run.
      - Bypassed reads
      - Cut
      - Presorted reads, cut
-   * - 0x1FF000, the setting
+   * - 0x1FF000, the earlier setting
      - 50,314
      - 46,688
      - -7.8%
@@ -1840,13 +2209,13 @@ hash mask by plusarg and is compared with its own bypassed run.
 No mask tried reaches the target, sorted or presorted. The two masks that fold no field onto another allow
 a cut when presorted (15.0% for octant and face, 9.0% with u bit 0 as well), and the design reads 5.4% and
 5.8% more than the arrival order. With these masks the lists of the rarest keys reach the age limit of
-65,535 cycles (12 and 51 age releases), which the setting's mask never did.
+65,535 cycles (12 and 51 age releases), which the earlier setting's mask never did.
 
 Whole-frame thumbnail results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures come from ``make perf`` (test ``perf_sort``, seed 1) on the whole-frame thumbnail, on the design
-with the face coordinates in its key, with the setting given above. They were the measurement before the
+with the face coordinates in its key, with the earlier setting. They were the measurement before the
 workload moved to the frame, and ``make perf PERF_WORKLOAD=thumbnail`` runs the same workload again. Sorting reads 10.6% more
 node lines than the arrival order (54,141 against 48,971), so the target of a 30% cut is missed. The three runs read the
 same 6,462 distinct lines, 13.2% of the bypassed reads, so the compulsory reads are a small part of the total.
@@ -1961,7 +2330,7 @@ Other settings and earlier designs on the thumbnail
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These figures are diagnostics on the whole-frame thumbnail, run after its measurement. The first three rows are the
-present design with the setting's hash mask or threshold replaced by plusarg, each against its own bypassed
+present design with the earlier setting's hash mask or threshold replaced by plusarg, each against its own bypassed
 run, whose reads differ by a few tens because the testbench's random draws fall differently. Two of them
 were run again with ``+perf_presort``, which repeats the sorted and bypassed runs exactly.
 
@@ -1973,7 +2342,7 @@ were run again with ``+perf_presort``, which repeats the sorted and bypassed run
      - Bypassed reads
      - Cut
      - Presorted reads, cut
-   * - Hash mask 0x1FF000 (the setting), threshold 8
+   * - Hash mask 0x1FF000 (the earlier setting), threshold 8
      - 52,657
      - 48,922
      - -7.6%
@@ -2011,8 +2380,8 @@ were run again with ``+perf_presort``, which repeats the sorted and bypassed run
 
 The fewer direction bits a key holds, the less the design loses, because its bins fill sooner and a packet's
 rays come from fewer warps. Threshold 8 halves the rays that a bin gathers and recovers 3.0 points of the
-setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it leaves out the
-face coordinates. No setting tried makes the design read fewer lines than the arrival order.
+earlier setting's loss. The mask 0x07E00 reads exactly what it read on the 17-bit design, because it
+leaves out the face coordinates. No setting tried makes the design read fewer lines than the arrival order.
 
 The coarser keys do allow a cut, and the design loses it. Presorted by the mask 0x1F000 the rays read 7.5%
 fewer lines than in arrival order, and the design reads 5.6% more, a loss of 13.1 points. With the mask
@@ -2111,8 +2480,40 @@ open, in a run made before the bin manager counted only the rays of open lists a
 same test gave 85.1% busy before the bin manager grouped the released packets of a bin, with lookup ready
 low on 25.8% and 23.2% of the cycles, hit rates of 74.2% and 73.0% and 9.14 and 9.32 busy MSHRs in banks 0
 and 1. With the grouped release order it gives 79.7% busy (15,934 nodes in 20,004 cycles), lookup ready low
-on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.58 busy MSHRs. Why the
-grouped order lowers the figure was not examined.
+on 31.9% and 30.5% of the cycles, hit rates of 71.0% and 69.4% and 11.48 and 11.58 busy MSHRs.
+
+The fall is not the grouped release order's alone. The busy figure moves by several points with the seed,
+because the contexts of the warps and the order of the memory's answers are random draws, and a change of
+the design shifts every draw after it. Three designs were run on the same scene with seeds 1 to 3
+(``make test TESTS=full_perf_box full_perf_box_SEEDS=N``): the whole tree of the 85.1% run, the present
+testbench with the bin manager from just before the grouped release order, and the present design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed (``full_perf_box``)
+     - Busy: tree of the 85.1% run, before the grouped order, grouped order
+     - Lines filled in the window, same order
+     - MSHRs busy in bank 0, same order
+   * - 1
+     - 82.1%, 81.0%, 79.7%
+     - 3,395, 3,540, 3,708
+     - 10.47, 11.03, 11.48
+   * - 2
+     - 85.1%, 84.9%, 85.9%
+     - 3,021, 3,297, 3,719
+     - 9.20, 10.28, 11.51
+   * - 3
+     - 84.4%, 83.8%, 84.1%
+     - 2,850, 3,161, 3,445
+     - 8.77, 9.73, 10.59
+
+On seed 1 the grouped order costs 1.3 points, and on seeds 2 and 3 it gains 1.0 and 0.3. The tree of the
+85.1% run gives 82.1% on seed 1 when run again, so that figure is not reproduced, and the cause of the
+difference was not found. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the
+spread of one design across seeds. The lines filled in the window (the installs of the statistics module)
+and the busy MSHRs rise from each design to the next in every seed. The cause of the extra fills was not
+examined, and no defect was found.
 
 .. list-table::
    :header-rows: 1
