@@ -92,8 +92,9 @@ A list has an open bit, its owning context, head and tail entries, a count, a de
 pending bits (due, flush, commit), all in flops. Each store entry has a next pointer and a 5-bit size in
 flops. When a released list is linked behind an entry, the list's count is written as that entry's
 size, so the drain reads the size of the next packet together with the next pointer. The link arrays
-take one append and up to ``releases_per_cycle`` + 1 link writes per cycle, more write ports than a
-RAM macro of the PDK has, so both are written entry by entry and synthesis builds them as registers.
+take one append and up to 2 x (``releases_per_cycle`` + 1) link writes per cycle, because a join writes
+two links. That is more write ports than a RAM macro of the PDK has, so both are written entry by entry
+and synthesis builds them as registers.
 Their area is given in the timing document.
 
 ``bhr_bin`` instantiates ``bhr_bin_store`` (banks, free lists, write steering), ``bhr_bin_lists`` (intake
@@ -266,14 +267,30 @@ follower.
 The open bit, context and tail of each release's record are read in the release cycle, by list index,
 together with that cycle's own link updates of the record, and registered. The join decision in the link
 cycle uses only these copies, so no record multiplexer sits in front of the link arrays' write decoders.
-The follower is read in the link cycle, because it only feeds the written data. A group that closes in the
-release cycle reads as closed even when a link in that cycle starts it again, so the next packet of that
-list starts a group of its own. The close compares each record's first entry with its context's chain
+The follower is read in the link cycle, because it only feeds the written data. A group that closes in
+the release cycle reads as closed even when a link in that cycle starts it again, so the next packet of
+that list starts a group of its own. The close compares each record's first entry with its context's chain
 head and takes the arbiter's grant, so a group closes at the edge after the pick, and the drain reads the
 link of a packet's last entry one cycle after the pick at the earliest. Because the compare takes the
 record as it stands, a record whose group has long left, or that has not been written since the reset,
 closes again when its stale first entry heads the chain of its context at a pick. Such a close only costs a
 join, and so order, never a packet.
+
+A release sees its chain as the releases of the earlier slots of its cycle left it. Because a list is released at most once per cycle, a tail group set by an
+earlier slot is never the list of a later one, so each slot compares itself with the tail group only as
+the cycle starts, from registers, and the order of the slots stays a short chain of selects.
+
+The link cycle decides every write to the link arrays and to the followers (which entry or list, and
+what value) and registers it, and the write lands at the end of the next cycle. The chain registers and
+the group records themselves are updated in the link cycle. Until a write has landed, its register stands
+in for the array: the drain's read of a next pointer and size takes the registered write to the same
+entry, and a join's read of a follower takes the registered follower write of its list. The last join
+into a group is linked in the cycle of the group's pick, because its record was read in the cycle before
+the pick, where the group was still open. Its writes land at the end of the cycle after the pick, which
+is the first cycle in which the drain can read the link of the group's tail (a one-ray packet), and that
+read takes the registered write. A join therefore never lands after the drain has passed its entry. The
+``join_pick`` scenario links a packet in the cycles before, of and after the pick of its group, behind
+a one-ray packet.
 
 Packets of later releases can pass a released packet only by joining a group ahead of it, and every group
 ahead of it closes by the end of the current window. The rays that join before then were in open lists or
@@ -325,10 +342,10 @@ builds, and the paths that still miss 400 MHz, are given in the timing document.
      - List lookup (one of 128 or 256), append, threshold or conflict release, store write
      - Read decision: chain head, next pointer lookup
    * - *t* + 2
-     - Append and link writes into the link arrays
+     - Append written into the link arrays, releases linked into the chains
      - Store read
    * - *t* + 3
-     -
+     - Link writes of the releases into the link arrays
      - Word into the output buffer
    * - *t* + 4
      -
@@ -336,7 +353,9 @@ builds, and the paths that still miss 400 MHz, are given in the timing document.
 
 The intake's append and every release are registered and reach the link arrays and chains one cycle after
 the list reads, so that no list lookup drives the arrays' write decoders. The drain reads an appended
-pointer two cycles after the list's release at the earliest, when the late write has landed. The intake
+pointer two cycles after the list's release at the earliest, when the late write has landed. The link
+writes of a release are registered once more, so that the chain state does not drive the write decoders
+either, and the drain reads them through their registers in the cycle before they land. The intake
 registers a ray's arrival stamp and its bank's age limit, and the deadline is added in the next cycle, so
 that no adder sits behind ``ray_in``.
 
@@ -470,8 +489,9 @@ keep the chains as a model of packets, placing each link where the chain reports
   context and cannot close in the release cycle (at the end of a window, or when the record's first entry
   heads its chain, where the drain may pick it);
 - every packet starts at the front of its chain, and the drain decides exactly its rays;
-- each chain's valid bit, head, size and tail, and the link and size written at the end of every waiting
-  packet, match the model, so no packet is lost or linked twice;
+- each chain's valid bit, head, size and tail, and the link and size at the end of every waiting packet
+  (from the array, or from the registered write to that entry), match the model, so no packet is lost or
+  linked twice;
 - no packet is passed by more than 2 x ``DEPTH`` rays released after it.
 
 The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_bin_formal_chain``.
@@ -493,6 +513,11 @@ The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_b
      - With the drain stopped, lists of A, B and P are released, then lists of A fill the store. The drain
        then takes only context 0 and every entry it frees is refilled with lists of B, which join B's group
        ahead of P. P must be passed by more than ``DEPTH`` rays and by no more than 2 x ``DEPTH``
+   * - ``join_pick``
+     - A one-ray packet of A, flushed, then a packet of B wait with the drain stopped. A second list of A
+       is released while the drain starts, one cycle later in each of 26 trials. It must join when its
+       link is in the cycle of A's pick or before (A, A, B) and start a group of its own when it is later
+       (A, B, A), and the trials must cover the link in the cycle before, of and after the pick
    * - ``order``, ``backpressure``
      - Random bins and contexts, with random ``take`` and ``ready``
    * - ``flush``, ``commit``, ``abort``, ``conflict``

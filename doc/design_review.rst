@@ -147,3 +147,48 @@ not exist yet says so.
      - ``ncache_ctx_lines`` (a commit of context 0 leaves the lines of contexts 1 to 3, reads open at the commit
        serve the other context's merges) and the top-level ``full_cache_ctx`` (context 1 fetches none of its
        lines again while context 0 commits twice, and its intake never stalls).
+
+Later work: the release chains
+------------------------------
+
+Later work that changes the architecture is reviewed in the same way. A reviewer who had no part in the
+change read the requirements, the plan and the specification of the time, not the RTL. A first draft moved
+the release chains' links into a RAM behind a queue of released lists, and findings 13 and 14 of that
+review withdrew it. The chains stay in flops, with a write port per release slot, and their writes are
+registered for a cycle so that the whole builds meet the clock on the netlist as written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - Chains in a RAM behind a queue: context 0's chain holds A1 (entry 5) then B1 (entry 9). A release of
+       (A, 0) in entry 20 joins, and its writes next[5] = 20 and next[20] = 9 wait behind a join of
+       context 1. The drain picks A1 and reads next[5] = 9 before the write lands, so entry 20 is in no
+       chain and no free list, its ray never returns and the old epoch never retires.
+     - high
+     - The draft was withdrawn and the chains stay in flops. The one added stage, between a join's
+       decision and its link writes, keeps the close rule: the last join into a group is decided in the
+       cycle of the pick, and the drain's first read of the group's tail link, one cycle after the pick,
+       takes the registered write.
+     - ``join_pick`` in ``bin_full`` and ``bin_sort`` (a join linked in the cycle before, of and after the
+       pick of a group whose first packet holds one ray). A copy of the RTL whose drain does not read the
+       registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
+       cycles and does not reach the drain of a joined packet, which needs 17.
+   * - 14
+     - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
+       that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
+       fills and they stall about 120 cycles. One-ray lists that join every cycle queue about 960 writes
+       (1,920 in the sort-only build) by the time the store fills, so a shorter queue delays a release past
+       the age bound.
+     - high
+     - The draft was withdrawn. The links keep a write port per release slot in flops, and the write
+       select is registered so that it meets the clock.
+     - ``make synth-sort`` meets 400 MHz on the netlist as written (18 ps, commit ``bd34550``).
+       ``make synth-full`` was not run on that RTL. ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists
+       opened every cycle and released by age with no release waiting for a write port).

@@ -6,11 +6,11 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
 
-Both builds meet 400 MHz by synthesis's own figure (9 ps to spare in the full build, 1 ps in the sort-only
-build) and by its layout estimate, but not on the netlist as written, which misses by 301 ps and 266 ps on
-the writes of the bin manager's release chains (see Whole builds). Every unit is laid out on its own with the
-unit budgets on its ports (see Layout), and the full build's bin manager, which holds those paths, meets
-400 MHz there after repair. Neither build has been laid out whole.
+The sort-only build meets 400 MHz by synthesis's own figure, by its layout estimate and on the netlist as
+written, since the bin manager's release chains register their link writes (see Whole builds). The full
+build was last synthesized before that change, and its netlist as written missed by 301 ps on the writes
+of the release chains. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
+Neither build has been laid out whole.
 
 Running synthesis
 -----------------
@@ -183,8 +183,8 @@ do not count the macros.
 In neither build does synthesis build a memory of more than 4,096 bits from flops, so both pass the layout
 flow's memory limit. The bin manager's link arrays are registers by design (see Arrays).
 
-Every failing endpoint of the netlists as written is a register of the bin manager's release chains
-(``u_bin.u_chain``: ``next_ptr``, ``follow_head``, ``link_size`` and ``follow_size``). The worst path, in both
+Before the change, every failing endpoint of the netlists as written was a register of the bin manager's
+release chains (``u_bin.u_chain``: ``next_ptr``, ``follow_head``, ``link_size`` and ``follow_size``). The worst path, in both
 builds, starts at ``release_ctx_q[0]``, reads the chain's empty flag and tail of that context, and ends at
 the write select of one entry's next pointer (``next_ptr[851]`` in the full build, 47 cells deep with fan-outs
 of 225 and 233). The layout estimate meets the clock on these paths (+9 ps in the full build), and the full
@@ -226,6 +226,39 @@ different place, and two runs of the sort-only build gave +28 and -21 ps. The ea
      - ``u_bin.u_chain.u_out.g_flops.read_ptr[0]``
      - ``u_bin.u_chain.record_open_q[3]``
      - 47
+
+After the release chains registered their link writes, the sort-only build was synthesized again on
+commit ``bd34550`` with ``SYNTH_THREADS=3``, under a load of about 50. ``make synth-full`` was not run on
+that RTL, because the layouts of the bin manager had the machine.
+
+.. list-table:: Sort-only build with the link writes registered (``make synth-sort``, commit ``bd34550``)
+   :header-rows: 1
+
+   * - Cells
+     - Registers
+     - Macros
+     - Area
+     - Worst slack, synthesis's own
+     - Estimate, register to register
+     - Netlist, worst slack
+     - Netlist, register to register
+     - Failing endpoints
+   * - 668,593
+     - 80,106
+     - 45
+     - 138,538
+     - 2
+     - 2
+     - 18
+     - 18
+     - 0
+
+The latest path by the layout estimate is the drain's read of a next pointer in the bin manager
+(``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of the same build on
+commit ``08d8af9``, in which the slots still compared themselves with the tail group in slot order, missed
+by 198 ps on the netlist as written, with 75 failing endpoints, all in the release chains (``carry_head_q``,
+``chain_tail``, ``tail_group``). That run's path, from ``release_ctx_q[0]`` through the slot order to the
+follower of the last slot, led to the change of commit ``bd34550``.
 
 Units
 -----
@@ -629,6 +662,7 @@ them.
    :header-rows: 1
 
    * - Target
+     - RTL
      - Cells
      - Registers
      - Area
@@ -636,24 +670,58 @@ them.
      - Estimate, register to register
      - Netlist, register to register
    * - ``make synth-bin_chain_full``
+     - link writes in the link cycle
      - 186,222
      - 22,213
      - 24,367
      - 4,479 (15,360 bits)
      - 64
      - -36
+   * - ``make synth-bin_chain_full``
+     - link writes registered (commit ``bd34550``)
+     - 157,425
+     - 22,400
+     - 22,185
+     - 4,479 (15,360 bits)
+     - 115
+     - 178
    * - ``make synth-bin_chain_sort``
+     - link writes in the link cycle
      - 435,669
      - 45,333
      - 57,773
      - 9,555 (32,768 bits)
      - 16
      - -323
+   * - ``make synth-bin_chain_sort``
+     - link writes registered (commit ``bd34550``)
+     - 394,898
+     - 45,603
+     - 53,259
+     - 9,555 (32,768 bits)
+     - 12
+     - 191
 
-Both rows include the waiting groups of the release order (see the bin manager document). Their netlists
-miss 400 MHz register to register before repair, by 36 ps (full) and 323 ps (sort-only, 36,881 failing
-endpoints), on the writes of the groups' followers and of the next pointers, and the layout estimate meets
-it. Before the waiting groups, the sort-only chains had 228,028 cells and met the clock with 327 ps to spare.
+The rows with the link writes in the link cycle are the figures of the earlier release of this document,
+which were not measured again. Both include the waiting groups of the release order (see the bin manager
+document). There the netlists missed 400 MHz register to register before repair, by 36 ps (full) and
+323 ps (sort-only, 36,881 failing endpoints), on paths from the release registers through the chain's
+empty flag and tail, the slot order and the tail group's record to the write selects of the next pointers
+and to the followers. Before the waiting groups, the sort-only chains had 228,028 cells and met the clock
+with 327 ps to spare.
+
+The link cycle now decides each write (entry, or list for a follower) and registers it, together with
+the source of each written value, and the write lands in the next cycle, where the drain reads it
+through its register (see the bin manager document, Release order). Each release slot is compared with
+its chain's tail group and that group's record from registers, ahead of the slot order, and every slot
+reads its follower whether or not it joins. Both netlists then meet 400 MHz between registers, and
+the cells fall by 15% (full) and 9% (sort-only). The cell reports were not compared in detail, so where
+the cells went is not known. By the layout estimate the latest register path of the sort-only chains is
+now the drain's read of a next pointer (from ``active_ctx`` through the chain head, the 2,048-entry read
+and the bypass of the registered writes to ``chain_head``), 12 ps inside the clock. On the netlist as
+written the worst register path has 191 ps to spare. The write ports
+themselves are not fewer. Each release slot still writes one link, or two when it joins, because a
+release never waits, so an entry takes up to 2 x (``releases_per_cycle`` + 1) writes and an append.
 
 The arrays' register area is their bit count times the area of the register cell that synthesis chose
 (``DFFHQNx1``, 0.2916 square micrometres). They are about 2% of the area of ``make synth-full`` and

@@ -377,7 +377,10 @@ the table because their lines are gone: ``m013``, ``m017`` and ``m021`` of the f
 line the bin manager's watermark hold rewrote, ``m037``, the reset of the triangle tester's result register,
 which the range check on the output path replaced, and ``m047``, a compare of the order keys that the box
 tester's pairwise folds replaced, and ``m031``, the scheduler's stack write data select, which went when
-refilled groups moved to RAMs of their own. The runner follows a drawn line that edits above it have moved: to the line
+refilled groups moved to RAMs of their own. Three more left when the release chains' link writes were
+registered: ``m083``, the record context of the tail group, now read from registers ahead of the slots,
+and ``m085`` and ``m088``, the write enable and the link compare of an entry, which the registered write
+ports replaced. The runner follows a drawn line that edits above it have moved: to the line
 with the same text nearest to the drawn number, when no other line with that text is as near.
 
 The table below is of the run of ``.ci/run`` before ``m031`` left. In a run of ``.ci/run`` on a clean clone
@@ -622,7 +625,8 @@ Grouped release order of the bin manager
 
 ``m079`` to ``m088`` come from the waiting groups, joins and link arrays of ``bhr_bin_chain``, drawn with
 ``--units bin --lines rtl/bin/bhr_bin_chain.sv:231-501 --count 10``. Each names ``bin_full`` and
-``bin_sort``, which bind the chain properties (``bhr_bin_chain_sva``) into the unit.
+``bin_sort``, which bind the chain properties (``bhr_bin_chain_sva``) into the unit. The table below is of their
+first run. ``m083``, ``m085`` and ``m088`` have since left the table with their lines (see Results).
 
 .. list-table:: ``make mutants MUTANT_IDS="m079 ... m088"``
    :header-rows: 1
@@ -671,6 +675,58 @@ into the group just started. The packet order at the ports therefore stays withi
 the record of its list is open in its context and cannot close in the release cycle. A list is released by
 one context in two cycles in a row when an abort releases it while the intake opens it again with a ray
 that the abort releases in the next cycle, and there the mutant missed the join.
+
+Registered link writes of the bin manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m089`` to ``m098`` come from the registered link writes, the drain's read through them and the
+followers of ``bhr_bin_chain``, drawn with ``--units bin --count 10 --shares bin=10`` and ``--lines`` over
+the lines that the change added. Five are control logic. Each names ``bin_full`` and ``bin_sort``. The
+table was committed before the first run. The run below is of
+``make mutants MUTANT_IDS="m055 m057 ... m098"`` with ``JOBS=2`` on commit ``bd34550``, every bin row. It
+was stopped after 14 of its 22 rows to leave the machine to the layouts, so ``m091`` to ``m098`` have not
+been run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - ``m089``
+     - An append writes every entry but its own
+     - Killed by ``bin_full`` seed 1
+   * - ``m090``
+     - The size of a link write is all ones
+     - Killed by ``bin_full`` seed 1
+   * - ``m091``
+     - The drain reads the registered write of every entry but its own
+     - Not run
+   * - ``m092``
+     - The next pointer of a link write is all ones
+     - Not run
+   * - ``m093``
+     - A follower write goes to every list but its own
+     - Not run
+   * - ``m094``
+     - The chain takes the next packet's size on every drained ray, not only the last
+     - Not run
+   * - ``m095``
+     - Every joining slot takes its follower from the slots before it
+     - Not run
+   * - ``m096``
+     - A registered link write goes to every entry but its own
+     - Not run
+   * - ``m097``, ``m098``
+     - The follower and link write valid bits are set in reset
+     - Not run
+
+In the same run ``m057``, ``m074``, ``m080``, ``m081`` and ``m086`` were killed by ``bin_full`` seed 1, and
+``m058``, ``m064``, ``m082``, ``m084`` and ``m087`` were proved equivalent again. ``m055`` ran out of the
+runner's 300 s under a load of about 50, which decides nothing. ``m079`` survived, which the Known issues of
+the README list. It also survives on the design before the change: a copy of that RTL with the mutation
+passed ``bin_full`` seeds 1 and 2 (``bin_sort`` was not run), so the abort and intake case that killed it no longer arises in the
+seeds' traffic, and no new check was written for it.
 
 Top-level testbench
 -------------------
@@ -2123,18 +2179,19 @@ Results
      - 4 entries in two banks, 2 bins, one release slot
      - 15 cycles
      - Pass
-     - 42 s
+     - 433 s under a load of about 50
    * - The release chains follow a model of packets and groups. Every release is linked in the cycle
        after it, a join goes behind the newest waiting packet of its list in an open group of its
        context, and a release joins whenever its list's record is open in its context and cannot close
        in the release cycle. Every packet starts at the front of its chain, each chain's valid bit,
        head, size and tail and every link between waiting packets match the model, and no packet is
-       passed by more than 2 x DEPTH rays released after it (``bhr_bin.chain``).
+       passed by more than 2 x DEPTH rays released after it (``bhr_bin.chain``). The links are those that
+       the drain reads, with the write registered in the cycle before in place of its entry.
      - ``bhr_bin``
      - 4 entries in two banks, 2 bins, one release slot, contexts 0 and 1
-     - 12 cycles
+     - 12 cycles (the drain of a joined packet needs 17)
      - Pass
-     - 23 s
+     - 312 s under a load of about 50
    * - Two busy MSHRs that have not failed hold one line only when a commit has blocked one of them.
        Only a free MSHR opens, and the two banks never open the same one (``bhr_ncache_mshr.bounded``).
      - ``bhr_ncache_mshr``
@@ -2207,14 +2264,33 @@ its line present (``bhr_ncache_bank.cover``, 11 seconds, within 7 cycles).
 ``bhr_bin.chain`` checks the release chains of ``bhr_bin_chain`` against the model in
 ``bhr_bin_formal_chain``, bound into the chain module for contexts 0 and 1, the only ones that the harness
 drives (``a_chain_idle`` holds the others idle). It removes the port and store assertions, which
-``bhr_bin.bounded`` proves, and stops at 12 cycles, because a 13th cycle alone took 270 seconds under a load
-of about 35. ``bhr_bin.cover`` first reaches a join, and a join that passes a waiting packet, in the 10th
-cycle (``c_chain_join``, ``c_chain_join_passes``), so the proof checks the links and chain registers after
-the first joins but does not reach the drain of a joined packet. Applied to copies of the design, the
-mutants ``m081``, ``m083`` and ``m085`` were checked to fail the proof (``a_chain_join`` in cycle 9,
-``a_chain_links`` in cycle 11). The cover task removes the chain model's
-assertions, which the proof checks. In ``make formal FORMAL_PROOFS="bhr_bin.bounded bhr_bin.chain
-bhr_bin.cover"`` with ``JOBS=2`` under a load of about 15, the three tasks passed in 56, 23 and 54 seconds.
+``bhr_bin.bounded`` proves. The model compares the links of waiting packets with the link arrays as the
+drain reads them, that is with the write registered in the cycle before in place of the array entry it
+goes to. ``bhr_bin.cover`` first reaches a join, and a join that passes a waiting packet, in the 10th
+cycle (``c_chain_join``, ``c_chain_join_passes``), and the start of a joined packet, which the drain finds
+through the join's link, in the 16th (``c_chain_join_drained``). A proof that reaches the drain of a joined
+packet therefore needs 17 cycles, and the proof stops at 12. With the link writes registered and under a
+load of about 40 to 50, a run to 17 cycles with abc's bmc3 passed cycles 0 to 11 in 41 seconds and had not
+finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) passed cycles 0 to 12 in
+227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped, so the proof checks the
+links and chain registers after the first joins but not the drain of a joined packet, and a join that
+lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
+properties bound). Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
+checked to fail the proof (``a_chain_join`` in cycle 9, ``a_chain_links`` in cycle 11). ``m083`` and
+``m085`` have since left the table with their lines. The cover task removes the chain model's assertions,
+which the proof checks. ``bhr_bin.join_drained`` holds ``c_chain_join_drained`` on its own, at 17 cycles
+and with a time limit of 1,800 s, because the cover task would take several times as long with it. It is
+not in the task list of ``make formal`` and runs with ``make formal-run/bhr_bin.join_drained
+FORMAL_TIMEOUT=2000``. On the first design with registered link writes (commit ``dc07235``), a run of the
+cover task to 26 cycles reached ``c_chain_join_drained`` in the 16th cycle after 5 minutes 15 seconds
+under a load of about 20 to 40. On the present design ``bhr_bin.join_drained`` ran out of its 1,800 s in
+the 16th cycle, after the other covers, under a load of 50 to 70, so it has not passed on this design.
+
+On the present design, ``make formal FORMAL_PROOFS="bhr_bin.chain bhr_bin.cover bhr_bin.bounded"`` with
+``JOBS=2`` under a load of about 50 passed ``bhr_bin.chain`` in 312 s and ``bhr_bin.bounded`` in 433 s,
+and ``bhr_bin.cover`` ran out of its 480 s in the 14th cycle. Before the change, under a load of about
+15, the three tasks passed in 56, 23 and 54 seconds. The cover task was not run again on a quieter
+machine, so it has not passed on the present design either.
 The bin manager tests assert the same properties at full size in every run (``bhr_bin_chain_sva``).
 
 Assumptions and reductions

@@ -98,13 +98,14 @@ register header for software is `include/bhr_regs.h`.
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 77 minutes (4,638 s, commit `4c76f79`, see Known issues); four cores 2,730 s (commit `ee22c2c`); the landing run of commit `3930872` on the machine's eight cores 1,331 s | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds on the present RTL (`make synth-full`, `make synth-sort`, figures in `doc/timing.rst`): the full
-build has 1,134,503 cells, 201,810 registers and 221 macros in 234,845 um2, the sort-only build 726,977
-cells, 79,840 registers and 45 macros in 143,572 um2. Both meet 400 MHz by synthesis's own figure (9 ps and
-1 ps to spare) and by its layout estimate, but their netlists as written, before the buffering and sizing of
-layout, miss by 301 ps and 266 ps on the writes of the bin manager's release chains (see Known issues). Both
-netlists pass one short top-level test each and leave reset with every control output known (`make gls`,
-`make gls-reset`).
+whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). The sort-only
+build, on commit `bd34550`, has 668,593 cells, 80,106 registers and 45 macros in 138,538 um2, and meets
+400 MHz by synthesis's own figure and its layout estimate (2 ps to spare) and on the netlist as written
+(18 ps). The full build was last synthesized before the release chains registered their link writes: it
+has 1,134,503 cells, 201,810 registers and 221 macros in 234,845 um2, meets 400 MHz by synthesis's own
+figure (9 ps), and its netlist as written misses by 301 ps on the writes of the release chains (see Known
+issues). Both netlists of the earlier RTL pass one short top-level test each and leave reset with every
+control output known (`make gls`, `make gls-reset`), which was not run again on commit `bd34550`.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints every unit routes
@@ -162,13 +163,13 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   placement ran out of the machine's memory. Its passing run started from the clock tree of the run before,
   with a hold margin at the RAM macros that acts only after the tree, and `make pnr-bin_sort` was not run
   from the start with the present settings.
-- The writes of the bin manager's release chains (the next pointers and group followers of every store
-  entry, selected from the release slots' contexts in one cycle) miss 400 MHz on the whole builds' netlists
-  as written by 301 ps (full) and 266 ps (sort-only), 47 cells deep with fan-outs over 200. Synthesis's
-  layout estimate meets them, and the full build's bin manager meets 400 MHz in its layout with 68.5 ps to
-  spare. The sort-only chains grew from 228,028 to 435,669 cells with the grouped release order
-  (`make synth-bin_chain_sort`). Neither build has been laid out whole, so these paths have been timed after
-  layout only in the unit runs.
+- The bin manager's release chains register their link writes for a cycle, so the netlist of
+  `make synth-sort` as written meets 400 MHz between registers (18 ps to spare, commit `bd34550`), where it
+  missed by 266 ps. `make synth-full` has not been run on that RTL, so the full build's figure of 301 ps
+  short, on the RTL before the change, still stands. Neither build has been laid out whole.
+- The mutant `m079` (a release reads its list's record as closed where it is open, in the cycle after
+  its list was linked) survives `bin_full` and `bin_sort`, also on the RTL before the registered link
+  writes. It costs a join, so order only, and no new check has been written for it.
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
