@@ -74,7 +74,10 @@ export HOLD_SLACK_MARGIN = $(or $($(FLOW_VARIANT)_HOLD_SLACK_MARGIN),10)
 # final reports, which check hold with the uncertainty of the constraints. It is not added before
 # the clock tree, because the tree builder, which looks at hold, then built a tree with latencies of
 # 200 to 545 ps (439 to 460 ps without the margin), where the port budgets assume a balanced tree.
+# The full build's bin manager has the same macros, and without the margin one of their write-data
+# pins missed hold by 1.6 ps after routing.
 bin_sort_MACRO_HOLD_REPAIR_MARGIN = 30
+bin_full_MACRO_HOLD_REPAIR_MARGIN = 30
 export MACRO_HOLD_REPAIR_MARGIN = $(or $($(FLOW_VARIANT)_MACRO_HOLD_REPAIR_MARGIN),0)
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold_margin.tcl
 export PRE_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))macro_hold_check.tcl
