@@ -8,8 +8,9 @@ flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the s
 
 The sort-only build meets 400 MHz by synthesis's own figure, by its layout estimate and on the netlist as
 written, since the bin manager's release chains register their link writes (see Whole builds). The full
-build was last synthesized before that change, and its netlist as written missed by 301 ps on the writes
-of the release chains. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
+build meets it by synthesis's own figure and its layout estimate, but its netlist as written misses by
+125 ps at eight registers: four of the box tester's slab stages, a path that met in earlier runs, and
+four write-valid registers of the release chains (48 ps at most), where it missed by 301 ps before. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
 Neither build has been laid out whole.
 
 Running synthesis
@@ -228,8 +229,49 @@ different place, and two runs of the sort-only build gave +28 and -21 ps. The ea
      - 47
 
 After the release chains registered their link writes, the sort-only build was synthesized again on
-commit ``bd34550`` with ``SYNTH_THREADS=3``, under a load of about 50. ``make synth-full`` was not run on
-that RTL, because the layouts of the bin manager had the machine.
+commit ``bd34550`` with ``SYNTH_THREADS=3``, under a load of about 50, and both builds on commit
+``26b94e6``, whose RTL is the same, with ``SYNTH_THREADS=3`` under a load of 30 to 60.
+
+.. list-table:: Both builds with the link writes registered (``make synth-full`` and ``make synth-sort``, commit ``26b94e6``)
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Cells
+     - 1,117,499
+     - 668,593
+   * - Registers
+     - 201,986
+     - 80,106
+   * - Macros
+     - 221
+     - 45
+   * - Area
+     - 233,713
+     - 138,538
+   * - Worst slack, synthesis's own
+     - 2
+     - 2
+   * - Estimate, register to register
+     - 2
+     - 2
+   * - Netlist, worst slack and register to register
+     - -125
+     - 18
+   * - Failing endpoints, in all and between registers
+     - 8, 8
+     - 0, 0
+
+The full build's failing endpoints are ``s2_shift[1]`` to ``s2_shift[4]`` of one upper-plane stage of the
+box tester's slab (``u_box.u_slab.g_place_child[2].g_place_axis[0].u_hi``, from the lower plane's
+``s1_sub``, -125 ps at worst), whose RTL has not changed since the runs in which that path met, and
+``write_valid_q[1]`` to ``write_valid_q[4]`` of the release chains, from ``chain_head[12]`` through the
+drain's empty test, the link decision and the comparison of the write entries that drops the earlier of
+two writes to one entry (-48 ps at worst). The netlists of these runs passed ``make gls`` and
+``make gls-reset``.
+
+The sort-only build alone, on commit ``bd34550``:
 
 .. list-table:: Sort-only build with the link writes registered (``make synth-sort``, commit ``bd34550``)
    :header-rows: 1
@@ -1145,8 +1187,11 @@ top-level testbench, including the comparison of each closest hit with the refer
      - 2,819
      - 38 s
 
-The runs used the netlists of ``make synth-full`` and ``make synth-sort`` on the RTL of commit ``e8a7e58``
-with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts. The times
+The table's runs used the netlists of ``make synth-full`` and ``make synth-sort`` on the RTL of commit
+``e8a7e58`` with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts.
+On commit ``26b94e6`` (the registered link writes of the release chains) all four runs passed again on the
+netlists of that commit, with the RTL hash checked before each run, and with the same cycle counts (3,864,
+546, 2,819 and 1,058). The times
 are wall time on a shared machine. Copies of the netlists with one control output's driver, or the input of
 the register behind ``ray_ready`` or ``irq``, tied to an unknown value failed ``make gls-reset``, and a copy
 with one bit of ``hit_data`` unknown failed ``make gls-sort``. ``make gls`` takes whatever netlist the last
