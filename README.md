@@ -46,7 +46,10 @@ the full build (0) or the sort-only build (1).
   only its own context's lines.
 - A box tester (one 4-wide node per cycle, exact dequantization, a slab test rounded outward so that no
   child that float64 hits is culled over the whole FP32 range), a watertight FP32 triangle tester (one
-  triangle per cycle, 39 cycles deep) and an instance transformer.
+  triangle per cycle, 39 cycles deep) and an instance transformer (a static instance every three cycles).
+- Motion blur in the full build: every ray carries an FP32 time, and motion instance records of two lines
+  (the time-0 and time-1 matrices) are interpolated at the ray's time before the instance transform, one
+  motion instance every four cycles. The sort-only build carries the time's bits as user bits.
 - Closest hit per slot with a fixed tie rule, candidate and verdict ports for non-opaque triangles and
   procedural leaves, fixed bounds on a verdict's wait under continuous triangle and hit traffic and on the end
   of an aborted ray that waits for a verdict, and results out of order by tag.
@@ -112,6 +115,7 @@ target would make:
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
+| Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 11 proved equivalent (`m040` proved alone after the last whole run), none waived, no survivor | `make mutants` |
@@ -119,26 +123,24 @@ target would make:
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 116 minutes (6,970 s, commit `f1875bc`, before the present order of the run, see Known issues) | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). The sort-only
-build, on commit `bd34550`, has 668,593 cells, 80,106 registers and 45 macros in 138,538 um2, and meets
-400 MHz by synthesis's own figure and its layout estimate (2 ps to spare) and on the netlist as written
-(18 ps). The full build was last synthesized before the release chains registered their link writes: it
-has 1,134,503 cells, 201,810 registers and 221 macros in 234,845 um2, meets 400 MHz by synthesis's own
-figure (9 ps), and its netlist as written misses by 301 ps on the writes of the release chains (see Known
-issues). Both netlists of the earlier RTL pass one short top-level test each and leave reset with every
-control output known (`make gls`, `make gls-reset`), which was not run again on commit `bd34550`.
+whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On commit
+`26b94e6` the full build has 1,117,499 cells, 201,986 registers and 221 macros in 233,713 um2, and the
+sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both meet 400 MHz by
+synthesis's own figure and its layout estimate (2 ps to spare). The sort-only netlist as written meets it
+too (18 ps), and the full build's misses by 125 ps at eight registers (see Known issues). Both netlists
+pass one short top-level test each and leave reset with every control output known (`make gls`,
+`make gls-reset`), which refuse a netlist whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints every unit routes
-clean and meets setup at the slow corner and hold at the fast corner, and the routed netlists of all but
-the scheduler are proved equal to their RTL (`doc/timing.rst`, Layout). The proof of the scheduler's routed netlist ran out of
-the machine's memory and then ended with no answer. Its synthesized netlist was proved equal to its RTL in
-1,184 s when nothing else ran beside the proof. The sort-only bin manager is laid out at half its store,
-because its full size ran out of the machine's memory in placement, and its last run started from the
-clock tree of the run before. The layout reads a corrected abstract of the `fakeregfile_128x64` macro,
-whose stock power stripes lie too close to its pins for the router.
+tree, and proves each routed netlist equal to its RTL. On the RTL of release 1.0 every unit routes clean,
+meets setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its
+RTL (`doc/timing.rst`, Layout). The scheduler's proof needs about 12 GB and must run with nothing heavy
+beside it (`make pnr-eq-sched` reruns it on an existing layout). @@BINSORT@@ The layout reads a corrected
+abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
+router. Motion blur, added after the release, changes the key generator, the scheduler, the node cache, the
+box tester and the instance transformer, which were not laid out again on it.
 
-Release 1.0 is not declared, because the scheduler's routed netlist has not been proved equal to its RTL.
+@@RELEASE@@
 
 ## Known issues
 
@@ -166,16 +168,18 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- `.ci/run` on a clean clone of commit `f1875bc` under `taskset -c 0,1`, with an empty HOME and the flow's
-  settings, took 6,970 s (116 minutes, 377 passed, 0 failed): `make lint elab` 174 s, `make test` 1,364 s,
-  `make formal` 262 s, and `make coverage` 5,156 s with `make mutants` (2,935 s) beside it. The present
-  order of the run (`make formal` alone, then `make coverage` beside `make lint elab`, `make test` and `make
-  mutants`, with the first seeds left to coverage and the mutant proofs taken from the record) has not been
-  timed whole on two cores. A run of it under `taskset -c 6,7` on a machine at a load of 55 to 65 was
-  stopped after 40 minutes. By then `make formal` had taken 491 s (30 passed), `make lint elab` 1,252 s and
-  `make test` 645 s (130 runs, 130 passed, 0 failed), the last two beside the coverage builds, and neither
-  top-level coverage model had finished compiling. At that load these figures are upper bounds and do not
-  show whether the run keeps to 90 minutes.
+- `.ci/run` is not shown to keep within 90 minutes on two cores, and is likely to exceed it. On a clean
+  clone of commit `f1875bc` under `taskset -c 0,1`, with an empty HOME and the flow's settings, it took
+  6,970 s (116 minutes, 377 passed, 0 failed) in the order of that commit. The present order (`make formal`
+  alone, then `make coverage` beside `make lint elab`, `make test` and `make mutants`, with the first seeds
+  left to coverage and the mutant proofs taken from the record) ran on a clean clone of commit `26b94e6`
+  under `taskset -c 0,1`, with an empty HOME, while every other process of the machine was kept on its other
+  six cores: `make formal` 182 s (30 passed), `make lint elab` 312 s, `make test` 430 s (130 runs passed,
+  86 left to coverage) and `make mutants` 2,037 s (88 rows), all beside the coverage builds. By then, about
+  50 minutes into the run, coverage had built one of its 30 models (`sort_basic`'s, in 1,898 s), and the
+  run was stopped when the machine's disk filled with the outputs of other runs. At that pace the coverage
+  builds alone take far longer than 90 minutes on two cores. Cutting them (fewer models, other compiler
+  settings) was not measured.
 - The Verilator coverage models are the largest part of CI. The full build's top-level model took 598 s
   of user time and 81 s of system time to build on one core at a machine load of about 13 (365 compiles,
   430 s in the evaluation code at `-O1` and 211 s in the start-up code at `-O0`). At a load of 55 to 65,
@@ -189,21 +193,16 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   and 10 to 332 s for each of the other nine rows). The proofs on record avoid this while the
   sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
   `make mutants-record` is run and its record committed.
-- The scheduler's routed netlist was not proved equal to its RTL. The checker's first step, which follows
-  the stages of synthesis back to the RTL, held 7.6 to 9.9 GB when the kernel ended it for lack of memory
-  on the shared 24 GB machine, and the proof it then started without the stages ended with no answer
-  after 3,164 s. Run alone with 10 GB or more free, the same job proved the scheduler's synthesized netlist
-  equal to its RTL in 1,184 s, so the routed one should be proved the same way (`make pnr-sched` with at
-  least 12 GB free). Synthesis moves no register of the scheduler. Reading only the needed fields of the
-  256-slot state array would shrink the proof, and was not done because the layout would have to run again.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
-  placement ran out of the machine's memory. Its passing run started from the clock tree of the run before,
-  with a hold margin at the RAM macros that acts only after the tree, and `make pnr-bin_sort` was not run
-  from the start with the present settings.
-- The bin manager's release chains register their link writes for a cycle, so the netlist of
-  `make synth-sort` as written meets 400 MHz between registers (18 ps to spare, commit `bd34550`), where it
-  missed by 266 ps. `make synth-full` has not been run on that RTL, so the full build's figure of 301 ps
-  short, on the RTL before the change, still stands. Neither build has been laid out whole.
+  placement once ran out of the machine's memory while other layouts ran beside it. Whether the full store
+  now fits placement was not tried.
+- The full build's netlist as written (`make synth-full`, commit `26b94e6`) misses 400 MHz by 125 ps at
+  eight registers: four shift registers of one slab stage of the box tester, whose RTL is unchanged and
+  whose path met in earlier runs, and four write-valid registers of the release chains (48 ps at most), on a
+  path from a chain's head through the drain's empty test, the link decision and the comparison of the
+  registered write entries. The sort-only netlist meets it with 18 ps to spare, and the release chains alone
+  (`make synth-bin_chain_full`, `make synth-bin_chain_sort`) with 178 ps and 191 ps. Registering the link
+  writes took the chains' miss from 301 ps to 48 ps in the full build. Neither build has been laid out whole.
 - The mutant `m079` (a release reads its list's record as closed where it is open, in the cycle after
   its list was linked) survives `bin_full` and `bin_sort`, also on the RTL before the registered link
   writes. It costs a join, so order only, and no new check has been written for it.
