@@ -206,6 +206,24 @@ box tester and the instance transformer, which were not laid out again on it.
 - The mutant `m079` (a release reads its list's record as closed where it is open, in the cycle after
   its list was linked) survives `bin_full` and `bin_sort`, also on the RTL before the registered link
   writes. It costs a join, so order only, and no new check has been written for it.
+- Motion blur changes the key generator, the scheduler, the node cache, the box tester and the instance
+  transformer, and none of them has been laid out again on it, so `make pnr-inst` and `make pnr-sched` have
+  not been run on the motion RTL. `make synth-sched` and `make synth-inst` meet 400 MHz between registers on
+  their netlists as written (124 ps and 324 ps to spare). The instance transformer now answers 43 cycles
+  after its pop for every record, ten more than before, three more than the architecture's estimate,
+  because the time-0 products wait for sub(1, t).
+- The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
+  the filler never reaches the row that is read, but the mutant differs in a register, and the equivalence
+  checker gave no answer within its 600 s on a loaded machine.
+- Two points of the specification are left open for motion records: bits 7:4 of an instance record's flags
+  byte are not named reserved, and a line 1 answers with bits 3:0 of line 0's flags only; and whether the box
+  test reports an instance or motion instance child of a BLAS node as hit before the scheduler drops it. No
+  consumer reads the flag bits, and the second affects stack use only.
+- The motion top-level tests check less than their names suggest in three places: a ray still open 300
+  cycles after an abort, with the hit port ready, is taken as not yet on its way and must return ABORTED;
+  the count of line-1 reads after a commit between a record's two steps is printed, not checked; and a
+  line-1 read needs only some earlier error-free answer of its line 0. The model is compared with the
+  float64 brute force by primitive and instance on 99% of the motion scene's rays, not by distance.
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
