@@ -558,6 +558,110 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Count the lists that one context releases in two cycles in a row, and those whose group closes in
+  // the second of them
+  int relink_seen;
+  int relink_closing;
+  int relink_prev[LISTS];
+
+  always @(posedge clk) begin
+    int released[LISTS];
+    for (int l = 0; l < LISTS; l++) released[l] = -1;
+    if (!rst_n) begin
+      relink_seen = 0;
+      relink_closing = 0;
+    end else begin
+      for (int k = 0; k < $bits(u_dut.release_valid); k++) begin
+        if (u_dut.release_valid[k]) released[u_dut.release_list[k]] = int'(u_dut.release_ctx[k]);
+      end
+      for (int l = 0; l < LISTS; l++) begin
+        if (released[l] >= 0 && released[l] == relink_prev[l]) begin
+          relink_seen++;
+          if (u_dut.u_chain.group_close[l]) relink_closing++;
+        end
+      end
+    end
+    relink_prev = released;
+  end
+
+  // Release a list by a flush in the cycle in which a ray of its own context opens it again, and by a
+  // ray of another context in the next cycle. With a packet of another bin ahead and the drain
+  // stopped, the group of the first release is open, so the second must join it. Each trial moves the
+  // two rays one cycle later against the flush. The second part lets the drain pick the group in the
+  // cycle of the second release, which then must not join.
+  task automatic test_relink();
+    localparam int BinX = 2;
+    localparam int BinL = 6;
+    localparam int Trials = 16;
+    int flushes;
+    begin_test("relink");
+    for (int delay = 0; delay < Trials; delay++) begin
+      // Stop the drain and release a packet of X ahead
+      drain_on <= 1'b0;
+      send(0, BinX);
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+      flushes = u_sb.reason_count[REASON_FLUSH];
+      pulse_flush(0);
+      while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+
+      // Open L, then flush it while rays of contexts 0 and 1 arrive for it
+      send(0, BinL);
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+      fork
+        pulse_flush(0);
+        begin
+          repeat (delay) @(posedge clk);
+          send(0, BinL);
+          send(1, BinL);
+        end
+      join
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (20) @(posedge clk);
+      drain_all();
+    end
+    expect_that(relink_seen > 0, "no list was released twice in a row by one context");
+
+    // Release a first packet of L alone, so that its group heads the chain, then the two releases as
+    // before, and start the drain one cycle later in each trial, so that it picks the group in the
+    // cycle of the second release
+    for (int delay = 0; delay < Trials / 2; delay++) begin
+      for (int start = 0; start < Trials; start++) begin
+        drain_on <= 1'b0;
+        send(0, BinL);
+        while (source.size() != 0 || ray_valid) @(posedge clk);
+        repeat (4) @(posedge clk);
+        flushes = u_sb.reason_count[REASON_FLUSH];
+        pulse_flush(0);
+        while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+        send(0, BinL);
+        while (source.size() != 0 || ray_valid) @(posedge clk);
+        repeat (4) @(posedge clk);
+        fork
+          pulse_flush(0);
+          begin
+            repeat (delay) @(posedge clk);
+            send(0, BinL);
+            send(1, BinL);
+          end
+          begin
+            repeat (start) @(posedge clk);
+            drain_on <= 1'b1;
+          end
+        join
+        while (source.size() != 0 || ray_valid) @(posedge clk);
+        repeat (20) @(posedge clk);
+        drain_all();
+      end
+    end
+    $display(
+        "[%0d] relink: %0d lists released twice in a row by one context, %0d with their group closing",
+        cycle, relink_seen, relink_closing);
+    expect_that(relink_closing > 0, "no list was released twice in a row with its group closing");
+    end_test();
+  endtask
+
   // Push one packet toward the bound on the rays that may pass it. With the drain stopped, lists of
   // bins A and B are released, then the packet of bin P, then lists of A until the store is full,
   // all of which join the group of A ahead of P. The drain then starts on A, the first window of
@@ -1229,6 +1333,7 @@ module bhr_bin_tb
         if (which == "all" || which == "random") test_random();
         // Last, so that the random draws of the scenarios before it stay as they were
         if (which == "all" || which == "join_pick") test_join_pick();
+        if (which == "all" || which == "relink") test_relink();
       end
       begin
         wait (cycle >= WATCHDOG_CYCLES);

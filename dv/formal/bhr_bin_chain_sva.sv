@@ -40,7 +40,8 @@ module bhr_bin_chain_sva
     input logic [2*SLOTS-1:0]                  write_valid,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_entry,
     input logic [2*SLOTS-1:0][    INDEX_W-1:0] write_next,
-    input logic [2*SLOTS-1:0][PKT_COUNT_W-1:0] write_size
+    input logic [2*SLOTS-1:0][PKT_COUNT_W-1:0] write_size,
+    input logic [  SLOTS-1:0]                  follow_valid
 );
 
   localparam int PASSED_MAX = 2 * DEPTH;
@@ -246,6 +247,28 @@ module bhr_bin_chain_sva
   end
   /* verilator lint_on BLKSEQ */
 
+  // Every registered link or follower write belongs to a release linked in the cycle before, so none
+  // is pending out of reset
+  logic [SLOTS-1:0] linked_before;
+  logic             source_ok;
+
+  always @(posedge clk) linked_before <= link_release;
+
+  always_comb begin
+    source_ok = 1'b1;
+    for (int w = 0; w < 2 * SLOTS; w++) begin
+      if (write_valid[w] && !linked_before[w/2]) source_ok = 1'b0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (follow_valid[s] && !linked_before[s]) source_ok = 1'b0;
+    end
+  end
+
+  a_chain_write_source :
+  assert property (@(posedge clk) disable iff (!rst_n) source_ok)
+  else
+    $error("a link or follower write is registered without a release linked in the cycle before");
+
   // A release joins the open group of its list that its record describes
   a_chain_must_join :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 must_ok)
@@ -321,6 +344,7 @@ bind bhr_bin_chain bhr_bin_chain_sva #(
     .write_valid  (write_valid_q),
     .write_entry  (write_entry_q),
     .write_next   (write_next),
-    .write_size   (write_size)
+    .write_size   (write_size),
+    .follow_valid (follow_valid_q)
 );
 `endif
