@@ -492,7 +492,9 @@ keep the chains as a model of packets, placing each link where the chain reports
 - each chain's valid bit, head, size and tail, and the link and size at the end of every waiting packet
   (from the array, or from the registered write to that entry), match the model, so no packet is lost or
   linked twice;
-- no packet is passed by more than 2 x ``DEPTH`` rays released after it.
+- no packet is passed by more than 2 x ``DEPTH`` rays released after it;
+- every registered link or follower write belongs to a release linked in the cycle before, so none is
+  pending out of reset.
 
 The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_bin_formal_chain``.
 
@@ -518,6 +520,13 @@ The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_b
        is released while the drain starts, one cycle later in each of 26 trials. It must join when its
        link is in the cycle of A's pick or before (A, A, B) and start a group of its own when it is later
        (A, B, A), and the trials must cover the link in the cycle before, of and after the pick
+   * - ``relink``
+     - A list of context 0 is released by a flush in the cycle in which a ray of context 0 opens it
+       again, and by a ray of context 1 in the next cycle, 16 trials one cycle apart. With a packet of
+       another bin ahead and the drain stopped, the second release must join the first one's group.
+       In 128 more trials the group heads its chain and the drain starts one cycle later in each, and
+       the trials must include one in which the drain picks the group in the cycle of the second
+       release, which then must not join
    * - ``order``, ``backpressure``
      - Random bins and contexts, with random ``take`` and ``ready``
    * - ``flush``, ``commit``, ``abort``, ``conflict``

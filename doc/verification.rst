@@ -723,10 +723,22 @@ been run.
 
 In the same run ``m057``, ``m074``, ``m080``, ``m081`` and ``m086`` were killed by ``bin_full`` seed 1, and
 ``m058``, ``m064``, ``m082``, ``m084`` and ``m087`` were proved equivalent again. ``m055`` ran out of the
-runner's 300 s under a load of about 50, which decides nothing. ``m079`` survived, which the Known issues of
-the README list. It also survives on the design before the change: a copy of that RTL with the mutation
-passed ``bin_full`` seeds 1 and 2 (``bin_sort`` was not run), so the abort and intake case that killed it no longer arises in the
-seeds' traffic, and no new check was written for it.
+runner's 300 s under a load of about 50, which decides nothing. ``m079`` survived. It also survived on the
+design before the change: a copy of that RTL with the mutation passed ``bin_full`` seeds 1 and 2
+(``bin_sort`` was not run), so the case that killed it no longer arose in the seeds' traffic. In the
+continuous integration of commit ``bd34550``, ``m097`` and ``m098`` survived as well.
+
+Two checks were added for them. The ``relink`` scenario of the bin benches releases a list of one context
+in two cycles in a row, the second time in the cycle that links the first, with the group open and with
+the drain picking the group in that cycle. ``m079`` then misses the join, and ``a_chain_must_join`` fails.
+``m097`` and ``m098`` set the follower and link write valid bits in reset, so a write is pending in the
+first cycle after it. Every entry is written before the drain reads it, so the stray writes corrupt
+nothing that is read, and no port shows them. The chain properties therefore assert that every
+registered link or follower write belongs to a release linked in the cycle before
+(``a_chain_write_source``), which the two mutants fail in the first cycle after every reset.
+``make mutants MUTANT_IDS="m079 m097 m098" MUTANT_TIMEOUT=900`` with ``JOBS=2`` on commit ``b7c890a`` killed
+all three by ``bin_full`` seed 1. The longer time limit was needed because the baseline's ``bin_sort``
+seed 1 ran out of 300 s on the loaded machine.
 
 Top-level testbench
 -------------------

@@ -167,9 +167,6 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   `make synth-sort` as written meets 400 MHz between registers (18 ps to spare, commit `bd34550`), where it
   missed by 266 ps. `make synth-full` has not been run on that RTL, so the full build's figure of 301 ps
   short, on the RTL before the change, still stands. Neither build has been laid out whole.
-- The mutant `m079` (a release reads its list's record as closed where it is open, in the cycle after
-  its list was linked) survives `bin_full` and `bin_sort`, also on the RTL before the registered link
-  writes. It costs a join, so order only, and no new check has been written for it.
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
