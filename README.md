@@ -203,9 +203,6 @@ box tester and the instance transformer, which were not laid out again on it.
   registered write entries. The sort-only netlist meets it with 18 ps to spare, and the release chains alone
   (`make synth-bin_chain_full`, `make synth-bin_chain_sort`) with 178 ps and 191 ps. Registering the link
   writes took the chains' miss from 301 ps to 48 ps in the full build. Neither build has been laid out whole.
-- The mutant `m079` (a release reads its list's record as closed where it is open, in the cycle after
-  its list was linked) survives `bin_full` and `bin_sort`, also on the RTL before the registered link
-  writes. It costs a join, so order only, and no new check has been written for it.
 - Motion blur changes the key generator, the scheduler, the node cache, the box tester and the instance
   transformer, and none of them has been laid out again on it, so `make pnr-inst` and `make pnr-sched` have
   not been run on the motion RTL. `make synth-sched` and `make synth-inst` meet 400 MHz between registers on
