@@ -256,7 +256,8 @@ Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
 You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
-simulation, 300 by default). The runner first runs the named tests on an unmutated copy, and stops if any of
+simulation, 900 by default, because the bin manager's sort-only bench ran past 300 s on a loaded machine
+in the baseline of ``.ci/run``). The runner first runs the named tests on an unmutated copy, and stops if any of
 them fails, because a failing test proves nothing about a mutant. ``MUTANT_PASSED`` names the results of an
 earlier ``make test`` of the same sources (``build/test/results.tsv``, as ``.ci/run`` sets it), and the
 baseline then repeats only the runs that are not listed there as passed. For each row it then copies the sources,

@@ -5,7 +5,7 @@ MUTANTS_MK := 1
 
 MUTANT_OUT := $(BUILD)/mutants
 MUTANT_TABLE := dv/mutants/mutants.tsv
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 # Rows to run, every row when empty
 MUTANT_IDS ?=
 # Results of an earlier make test of the same sources, whose passing runs the baseline skips
