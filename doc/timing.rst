@@ -768,8 +768,9 @@ Settings
      - 10 um left and right, 4 um above and below
      - The macros' pins lie along their vertical edges, and the wires to them need room.
    * - ``MACRO_HOLD_REPAIR_MARGIN``
-     - 30 ps for ``bin_sort``, 0 elsewhere
-     - Routing took 13 to 24 ps of hold slack at the store macros' write-data pins. The margin is added to
+     - 30 ps for ``bin_sort`` and ``bin_full``, 0 elsewhere
+     - Routing took 13 to 24 ps of hold slack at the store macros' write-data pins, and without the margin
+       ``bin_full`` missed hold there by 1.6 ps. The margin is added to
        the hold uncertainty of the macro clock pins before global routing and taken off before the final
        reports, which check hold with the constraints' own uncertainty. Added before the clock tree, it
        unbalanced the tree (latencies of 200 to 545 ps), which the port budgets do not allow.
@@ -812,13 +813,18 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Every row was laid out on the RTL of commit ``e8a7e58``, which is the RTL of this release, with the
+The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
+link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
-margin do nothing in the other units. The sort-only bin manager's last run started from the clock tree of
-its run before (``4_1_cts.odb``), because the margin acts only after the tree, and ``make pnr-bin_sort`` has
-not been run from the start with the present settings.
+margin do nothing in the other units. Both bin manager rows ran from the start with the committed
+settings, together, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that
+also ran the continuous integration. The full build's bin manager first ran without the macro margin and
+missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the intake
+register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
+sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
+of the run after that, whose layout took 1,465 s.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -984,30 +990,30 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (118 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
-     - final
+     - final, commit ``bd34550``
      - full
-     - 251,830
-     - 316,210
-     - 62,167, 43%
-     - 68.5
+     - 235,460
+     - 307,612
+     - 61,472, 44%
+     - 22.3
      - 0.0
-     - 8.3
+     - 6.8
      - 0
      - all
-     - equivalent (230 s)
+     - equivalent (223 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - final
+     - final, commit ``bd34550``
      - half store (``DEPTH=1024``)
-     - 477,252
-     - 584,058
-     - 92,251, 44%
-     - 52.9
+     - 448,171
+     - 558,699
+     - 89,908, 44%
+     - 57.7
      - 0.0
-     - 6.95
+     - 7.8
      - 0
      - all
-     - equivalent (2,548 s)
+     - equivalent (2,215 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - final
@@ -1049,9 +1055,12 @@ but it shows that the proof decides when it has the memory.
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
 placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
-beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. Its worst
-setup path is the feed-through from ``ctx_abort[2]`` to ``head_count[10]`` (+52.9 ps), and its worst hold
-path runs between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
+beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. The full
+store was not tried again with the registered link writes, because the machine had no room for it, so
+whether it now fits placement is not known. On commit ``bd34550`` the layout took 2,197 s. Its worst setup
+path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and its worst hold path runs between flops
+of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
+``head_count[10]`` (+52.9 ps) and a path between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
 took 13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library
 asks 50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins
 +21.6 ps or more.

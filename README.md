@@ -113,8 +113,8 @@ clean and meets setup at the slow corner and hold at the fast corner, and the ro
 the scheduler are proved equal to their RTL (`doc/timing.rst`, Layout). The proof of the scheduler's routed netlist ran out of
 the machine's memory and then ended with no answer. Its synthesized netlist was proved equal to its RTL in
 1,184 s when nothing else ran beside the proof. The sort-only bin manager is laid out at half its store,
-because its full size ran out of the machine's memory in placement, and its last run started from the
-clock tree of the run before. The layout reads a corrected abstract of the `fakeregfile_128x64` macro,
+because its full size ran out of the machine's memory in placement. Both bin manager layouts ran from the
+start on commit `bd34550`. The layout reads a corrected abstract of the `fakeregfile_128x64` macro,
 whose stock power stripes lie too close to its pins for the router.
 
 Release 1.0 is not declared, because the scheduler's routed netlist has not been proved equal to its RTL.
@@ -160,9 +160,8 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
   least 12 GB free). Synthesis moves no register of the scheduler. Reading only the needed fields of the
   256-slot state array would shrink the proof, and was not done because the layout would have to run again.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
-  placement ran out of the machine's memory. Its passing run started from the clock tree of the run before,
-  with a hold margin at the RAM macros that acts only after the tree, and `make pnr-bin_sort` was not run
-  from the start with the present settings.
+  placement ran out of the machine's memory. The full size was not tried again after the release chains
+  registered their link writes, so whether it now fits is not known.
 - The bin manager's release chains register their link writes for a cycle, so the netlist of
   `make synth-sort` as written meets 400 MHz between registers (18 ps to spare, commit `bd34550`), where it
   missed by 266 ps. `make synth-full` has not been run on that RTL, so the full build's figure of 301 ps
