@@ -179,7 +179,8 @@ registered for a cycle so that the whole builds meet the clock on the netlist as
      - ``join_pick`` in ``bin_full`` and ``bin_sort`` (a join linked in the cycle before, of and after the
        pick of a group whose first packet holds one ray). A copy of the RTL whose drain does not read the
        registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
-       cycles and does not reach the drain of a joined packet, which needs 17.
+       cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
+       task ``bhr_bin.join_drained``.
    * - 14
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
@@ -190,5 +191,5 @@ registered for a cycle so that the whole builds meet the clock on the netlist as
      - The draft was withdrawn. The links keep a write port per release slot in flops, and the write
        select is registered so that it meets the clock.
      - ``make synth-sort`` meets 400 MHz on the netlist as written (18 ps, commit ``bd34550``).
-       ``make synth-full`` was not run on that RTL. ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists
+       ``make synth-full`` misses by 48 ps on four link write valid bits, a known issue. ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists
        opened every cycle and released by age with no release waiting for a write port).

@@ -6,10 +6,10 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
 
-The sort-only build meets 400 MHz by synthesis's own figure, by its layout estimate and on the netlist as
-written, since the bin manager's release chains register their link writes (see Whole builds). The full
-build was last synthesized before that change, and its netlist as written missed by 301 ps on the writes
-of the release chains. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
+Since the bin manager's release chains register their link writes (see Whole builds), both builds meet
+400 MHz by synthesis's own figure and its layout estimate, and the sort-only build also on the netlist as
+written. The full build's netlist as written misses by 125 ps in the box tester's slab stage and by 48 ps
+in the release chains, on 8 endpoints, where it missed by 301 ps on 11,564 before. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
 Neither build has been laid out whole.
 
 Running synthesis
@@ -227,34 +227,58 @@ different place, and two runs of the sort-only build gave +28 and -21 ps. The ea
      - ``u_bin.u_chain.record_open_q[3]``
      - 47
 
-After the release chains registered their link writes, the sort-only build was synthesized again on
-commit ``bd34550`` with ``SYNTH_THREADS=3``, under a load of about 50. ``make synth-full`` was not run on
-that RTL, because the layouts of the bin manager had the machine.
+After the release chains registered their link writes, both builds were synthesized again on commit
+``bd34550`` with ``SYNTH_THREADS=3``, the sort-only build under a load of about 50 and the full build
+after the layouts, under a load of about 13.
 
-.. list-table:: Sort-only build with the link writes registered (``make synth-sort``, commit ``bd34550``)
+.. list-table:: Both builds with the link writes registered (commit ``bd34550``)
    :header-rows: 1
 
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
    * - Cells
-     - Registers
-     - Macros
-     - Area
-     - Worst slack, synthesis's own
-     - Estimate, register to register
-     - Netlist, worst slack
-     - Netlist, register to register
-     - Failing endpoints
-   * - 668,593
+     - 1,117,499
+     - 668,593
+   * - Registers
+     - 201,986
      - 80,106
+   * - Macros
+     - 221
      - 45
+   * - Area
+     - 233,713
      - 138,538
+   * - Worst slack, synthesis's own
      - 2
      - 2
+   * - Estimate, register to register
+     - 2
+     - 2
+   * - Netlist, worst slack
+     - -125
      - 18
+   * - Netlist, register to register
+     - -125
      - 18
-     - 0
+   * - Failing endpoints, in all and between registers
+     - 8, 8
+     - 0, 0
 
-The latest path by the layout estimate is the drain's read of a next pointer in the bin manager
-(``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of the same build on
+Of the full build's 8 failing endpoints, 4 are in the box tester's slab stage
+(``u_box.u_slab.g_place_child[2].g_place_axis[0].u_hi.s2_shift``, -125 ps from ``u_lo.s1_sub``), a unit that
+the change did not touch, and 4 are the link write valid bits of the release chains
+(``u_bin.u_chain.write_valid_q[1]`` to ``[4]``, -48 ps at worst). Their path starts at ``chain_head``, finds
+whether the drain empties the chain in this cycle, which decides between a link and a new chain head,
+and ends in the compare that drops the earlier of two writes to one entry. The full build's estimate has
+its latest path in the hit unit (+2 ps).
+
+In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
+the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
+build on
 commit ``08d8af9``, in which the slots still compared themselves with the tail group in slot order, missed
 by 198 ps on the netlist as written, with 75 failing endpoints, all in the release chains (``carry_head_q``,
 ``chain_tail``, ``tail_group``). That run's path, from ``release_ctx_q[0]`` through the slot order to the

@@ -2295,14 +2295,15 @@ and with a time limit of 1,800 s, because the cover task would take several time
 not in the task list of ``make formal`` and runs with ``make formal-run/bhr_bin.join_drained
 FORMAL_TIMEOUT=2000``. On the first design with registered link writes (commit ``dc07235``), a run of the
 cover task to 26 cycles reached ``c_chain_join_drained`` in the 16th cycle after 5 minutes 15 seconds
-under a load of about 20 to 40. On the present design ``bhr_bin.join_drained`` ran out of its 1,800 s in
-the 16th cycle, after the other covers, under a load of 50 to 70, so it has not passed on this design.
+under a load of about 20 to 40. On the present design ``bhr_bin.join_drained`` first ran out of its 1,800 s in
+the 16th cycle under a load of 50 to 70, and then passed in 231 s under a load of about 13, reaching
+``c_chain_join_drained`` in the 16th cycle.
 
 On the present design, ``make formal FORMAL_PROOFS="bhr_bin.chain bhr_bin.cover bhr_bin.bounded"`` with
 ``JOBS=2`` under a load of about 50 passed ``bhr_bin.chain`` in 312 s and ``bhr_bin.bounded`` in 433 s,
-and ``bhr_bin.cover`` ran out of its 480 s in the 14th cycle. Before the change, under a load of about
-15, the three tasks passed in 56, 23 and 54 seconds. The cover task was not run again on a quieter
-machine, so it has not passed on the present design either.
+and ``bhr_bin.cover`` ran out of its 480 s in the 14th cycle. Run again alone under a load of about 13,
+``make formal FORMAL_PROOFS="bhr_bin.cover"`` passed in 83 s. Before the change, under a load of about 15,
+the three tasks passed in 56, 23 and 54 seconds.
 The bin manager tests assert the same properties at full size in every run (``bhr_bin_chain_sva``).
 
 Assumptions and reductions

@@ -98,14 +98,13 @@ register header for software is `include/bhr_regs.h`.
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 77 minutes (4,638 s, commit `4c76f79`, see Known issues); four cores 2,730 s (commit `ee22c2c`); the landing run of commit `3930872` on the machine's eight cores 1,331 s | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). The sort-only
-build, on commit `bd34550`, has 668,593 cells, 80,106 registers and 45 macros in 138,538 um2, and meets
-400 MHz by synthesis's own figure and its layout estimate (2 ps to spare) and on the netlist as written
-(18 ps). The full build was last synthesized before the release chains registered their link writes: it
-has 1,134,503 cells, 201,810 registers and 221 macros in 234,845 um2, meets 400 MHz by synthesis's own
-figure (9 ps), and its netlist as written misses by 301 ps on the writes of the release chains (see Known
-issues). Both netlists of the earlier RTL pass one short top-level test each and leave reset with every
-control output known (`make gls`, `make gls-reset`), which was not run again on commit `bd34550`.
+whole builds with `make synth-full` and `make synth-sort` on commit `bd34550` (figures in
+`doc/timing.rst`): the full build has 1,117,499 cells, 201,986 registers and 221 macros in 233,713 um2, the
+sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both meet 400 MHz by
+synthesis's own figure and its layout estimate (2 ps to spare each). On the netlist as written, before
+the buffering and sizing of layout, the sort-only build meets it with 18 ps to spare, and the full build
+misses by 125 ps on 8 endpoints (see Known issues). The gate-level runs (`make gls`, `make gls-reset`)
+passed on the netlists of the earlier RTL and were not run again on commit `bd34550`.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. On the present RTL and constraints every unit routes
@@ -162,10 +161,11 @@ Release 1.0 is not declared, because the scheduler's routed netlist has not been
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
   placement ran out of the machine's memory. The full size was not tried again after the release chains
   registered their link writes, so whether it now fits is not known.
-- The bin manager's release chains register their link writes for a cycle, so the netlist of
-  `make synth-sort` as written meets 400 MHz between registers (18 ps to spare, commit `bd34550`), where it
-  missed by 266 ps. `make synth-full` has not been run on that RTL, so the full build's figure of 301 ps
-  short, on the RTL before the change, still stands. Neither build has been laid out whole.
+- The full build's netlist as written (`make synth-full`, commit `bd34550`) misses 400 MHz by 125 ps in the
+  box tester's slab stage and by 48 ps on the link write valid bits of the bin manager's release chains,
+  whose path runs from the chain head through the drain's emptying of the chain to the compare that drops
+  the earlier of two writes to one entry. Before the link writes were registered it missed by 301 ps on
+  11,564 endpoints of the chains. Neither build has been laid out whole.
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
