@@ -684,8 +684,8 @@ followers of ``bhr_bin_chain``, drawn with ``--units bin --count 10 --shares bin
 the lines that the change added. Five are control logic. Each names ``bin_full`` and ``bin_sort``. The
 table was committed before the first run. The run below is of
 ``make mutants MUTANT_IDS="m055 m057 ... m098"`` with ``JOBS=2`` on commit ``bd34550``, every bin row. It
-was stopped after 14 of its 22 rows to leave the machine to the layouts, so ``m091`` to ``m098`` have not
-been run.
+was stopped after 14 of its 22 rows to leave the machine to the layouts, so ``m091`` to ``m096`` have not
+been run on their own here.
 
 .. list-table::
    :header-rows: 1
@@ -719,7 +719,7 @@ been run.
      - Not run
    * - ``m097``, ``m098``
      - The follower and link write valid bits are set in reset
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
 
 In the same run ``m057``, ``m074``, ``m080``, ``m081`` and ``m086`` were killed by ``bin_full`` seed 1, and
 ``m058``, ``m064``, ``m082``, ``m084`` and ``m087`` were proved equivalent again. ``m055`` ran out of the
