@@ -6,10 +6,10 @@ corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every 
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
 flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
 
-The sort-only build meets 400 MHz by synthesis's own figure, by its layout estimate and on the netlist as
-written, since the bin manager's release chains register their link writes (see Whole builds). The full
-build was last synthesized before that change, and its netlist as written missed by 301 ps on the writes
-of the release chains. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
+Since the bin manager's release chains register their link writes (see Whole builds), both builds meet
+400 MHz by synthesis's own figure and its layout estimate, and the sort-only build also on the netlist as
+written. The full build's netlist as written misses by 125 ps in the box tester's slab stage and by 48 ps
+in the release chains, on 8 endpoints, where it missed by 301 ps on 11,564 before. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
 Neither build has been laid out whole.
 
 Running synthesis
@@ -227,34 +227,58 @@ different place, and two runs of the sort-only build gave +28 and -21 ps. The ea
      - ``u_bin.u_chain.record_open_q[3]``
      - 47
 
-After the release chains registered their link writes, the sort-only build was synthesized again on
-commit ``bd34550`` with ``SYNTH_THREADS=3``, under a load of about 50. ``make synth-full`` was not run on
-that RTL, because the layouts of the bin manager had the machine.
+After the release chains registered their link writes, both builds were synthesized again on commit
+``bd34550`` with ``SYNTH_THREADS=3``, the sort-only build under a load of about 50 and the full build
+after the layouts, under a load of about 13.
 
-.. list-table:: Sort-only build with the link writes registered (``make synth-sort``, commit ``bd34550``)
+.. list-table:: Both builds with the link writes registered (commit ``bd34550``)
    :header-rows: 1
 
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
    * - Cells
-     - Registers
-     - Macros
-     - Area
-     - Worst slack, synthesis's own
-     - Estimate, register to register
-     - Netlist, worst slack
-     - Netlist, register to register
-     - Failing endpoints
-   * - 668,593
+     - 1,117,499
+     - 668,593
+   * - Registers
+     - 201,986
      - 80,106
+   * - Macros
+     - 221
      - 45
+   * - Area
+     - 233,713
      - 138,538
+   * - Worst slack, synthesis's own
      - 2
      - 2
+   * - Estimate, register to register
+     - 2
+     - 2
+   * - Netlist, worst slack
+     - -125
      - 18
+   * - Netlist, register to register
+     - -125
      - 18
-     - 0
+   * - Failing endpoints, in all and between registers
+     - 8, 8
+     - 0, 0
 
-The latest path by the layout estimate is the drain's read of a next pointer in the bin manager
-(``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of the same build on
+Of the full build's 8 failing endpoints, 4 are in the box tester's slab stage
+(``u_box.u_slab.g_place_child[2].g_place_axis[0].u_hi.s2_shift``, -125 ps from ``u_lo.s1_sub``), a unit that
+the change did not touch, and 4 are the link write valid bits of the release chains
+(``u_bin.u_chain.write_valid_q[1]`` to ``[4]``, -48 ps at worst). Their path starts at ``chain_head``, finds
+whether the drain empties the chain in this cycle, which decides between a link and a new chain head,
+and ends in the compare that drops the earlier of two writes to one entry. The full build's estimate has
+its latest path in the hit unit (+2 ps).
+
+In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
+the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
+build on
 commit ``08d8af9``, in which the slots still compared themselves with the tail group in slot order, missed
 by 198 ps on the netlist as written, with 75 failing endpoints, all in the release chains (``carry_head_q``,
 ``chain_tail``, ``tail_group``). That run's path, from ``release_ctx_q[0]`` through the slot order to the
@@ -768,8 +792,9 @@ Settings
      - 10 um left and right, 4 um above and below
      - The macros' pins lie along their vertical edges, and the wires to them need room.
    * - ``MACRO_HOLD_REPAIR_MARGIN``
-     - 30 ps for ``bin_sort``, 0 elsewhere
-     - Routing took 13 to 24 ps of hold slack at the store macros' write-data pins. The margin is added to
+     - 30 ps for ``bin_sort`` and ``bin_full``, 0 elsewhere
+     - Routing took 13 to 24 ps of hold slack at the store macros' write-data pins, and without the margin
+       ``bin_full`` missed hold there by 1.6 ps. The margin is added to
        the hold uncertainty of the macro clock pins before global routing and taken off before the final
        reports, which check hold with the constraints' own uncertainty. Added before the clock tree, it
        unbalanced the tree (latencies of 200 to 545 ps), which the port budgets do not allow.
@@ -812,13 +837,18 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Every row was laid out on the RTL of commit ``e8a7e58``, which is the RTL of this release, with the
+The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
+link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
-margin do nothing in the other units. The sort-only bin manager's last run started from the clock tree of
-its run before (``4_1_cts.odb``), because the margin acts only after the tree, and ``make pnr-bin_sort`` has
-not been run from the start with the present settings.
+margin do nothing in the other units. Both bin manager rows ran from the start with the committed
+settings, together, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that
+also ran the continuous integration. The full build's bin manager first ran without the macro margin and
+missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the intake
+register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
+sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
+of the run after that, whose layout took 1,465 s.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -984,30 +1014,30 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (118 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
-     - final
+     - final, commit ``bd34550``
      - full
-     - 251,830
-     - 316,210
-     - 62,167, 43%
-     - 68.5
+     - 235,460
+     - 307,612
+     - 61,472, 44%
+     - 22.3
      - 0.0
-     - 8.3
+     - 6.8
      - 0
      - all
-     - equivalent (230 s)
+     - equivalent (223 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - final
+     - final, commit ``bd34550``
      - half store (``DEPTH=1024``)
-     - 477,252
-     - 584,058
-     - 92,251, 44%
-     - 52.9
+     - 448,171
+     - 558,699
+     - 89,908, 44%
+     - 57.7
      - 0.0
-     - 6.95
+     - 7.8
      - 0
      - all
-     - equivalent (2,548 s)
+     - equivalent (2,215 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - final
@@ -1044,9 +1074,12 @@ proofs of other units and were ended for lack of memory, after which the checker
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
 placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
-beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. Its worst
-setup path is the feed-through from ``ctx_abort[2]`` to ``head_count[10]`` (+52.9 ps), and its worst hold
-path runs between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
+beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. The full
+store was not tried again with the registered link writes, because the machine had no room for it, so
+whether it now fits placement is not known. On commit ``bd34550`` the layout took 2,197 s. Its worst setup
+path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and its worst hold path runs between flops
+of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
+``head_count[10]`` (+52.9 ps) and a path between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
 took 13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library
 asks 50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins
 +21.6 ps or more.
