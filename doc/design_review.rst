@@ -179,7 +179,8 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
      - ``join_pick`` in ``bin_full`` and ``bin_sort`` (a join linked in the cycle before, of and after the
        pick of a group whose first packet holds one ray). A copy of the RTL whose drain does not read the
        registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
-       cycles and does not reach the drain of a joined packet, which needs 17.
+       cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
+       task ``bhr_bin.join_drained``.
    * - 14
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
