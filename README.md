@@ -116,11 +116,11 @@ target would make:
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit | `make coverage` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit (commit `438c9ea`, before motion blur) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 81 rows: 70 killed, 11 proved equivalent (`m040` proved alone after the last whole run), none waived, no survivor | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14; the scheduler meets every layout figure, but the proof of its routed netlist ran out of memory and ended with no answer | `make pnr-<unit>` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | 116 minutes (6,970 s, commit `f1875bc`, before the present order of the run, see Known issues) | `.ci/run` |
+| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 proved equivalent, 1 waived (`m103`), no survivor, each row judged by its last run: `.ci/run` of commit `26b94e6` for the units that motion blur left alone, `make mutants MUTANT_IDS=...` on the motion RTL for the units it changed and for `m079`, `m086`, `m097` and `m098` | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the RTL of commit `5cc42da`, before motion blur; the scheduler's proof ran alone (942 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On commit
@@ -132,15 +132,22 @@ pass one short top-level test each and leave reset with every control output kno
 `make gls-reset`), which refuse a netlist whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. On the RTL of release 1.0 every unit routes clean,
+tree, and proves each routed netlist equal to its RTL. On the RTL of commit `5cc42da` every unit routes clean,
 meets setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its
 RTL (`doc/timing.rst`, Layout). The scheduler's proof needs about 12 GB and must run with nothing heavy
-beside it (`make pnr-eq-sched` reruns it on an existing layout). @@BINSORT@@ The layout reads a corrected
+beside it (`make pnr-eq-sched` reruns it on an existing layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`), from the start with the committed settings. The layout reads a corrected
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
 router. Motion blur, added after the release, changes the key generator, the scheduler, the node cache, the
 box tester and the instance transformer, which were not laid out again on it.
 
-@@RELEASE@@
+Release 1.0 is not declared. Commit `5cc42da` meets every other criterion of the release: every unit
+passes `make pnr-<unit>` on its RTL (the scheduler and both bin managers were laid out again on it, and the
+other eleven units keep their runs on the same RTL, constraints and settings), and `make synth-full`,
+`make synth-sort`, `make gls` and `make gls-reset` pass on its RTL (commit `26b94e6`, the same RTL).
+`.ci/run` on a clean clone of its parent `438c9ea` passed formal, lint, elab, test and coverage (291
+passed, 0 failed, 1,869 s on six cores) but failed at the mutant baseline, whose run of `bin_sort` went
+past the 300 s limit on a machine at a load of about 40. Commit `5cc42da` raises that limit to 900 s. One
+run of `.ci/run` on that commit remains before the release can be declared.
 
 ## Known issues
 
