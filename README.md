@@ -215,7 +215,8 @@ run of `.ci/run` on that commit remains before the release can be declared.
   not been run on the motion RTL. `make synth-sched` and `make synth-inst` meet 400 MHz between registers on
   their netlists as written (124 ps and 324 ps to spare). The instance transformer now answers 43 cycles
   after its pop for every record, ten more than before, three more than the architecture's estimate,
-  because the time-0 products wait for sub(1, t).
+  because the time-0 products wait for sub(1, t). The line and branch coverage of the motion RTL was not
+  measured before this commit; `.ci/run` measures it and enforces 90%.
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
   the filler never reaches the row that is read, but the mutant differs in a register, and the equivalence
   checker gave no answer within its 600 s on a loaded machine.
