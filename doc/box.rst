@@ -158,8 +158,11 @@ Results
 
 ``box_res_t`` holds the slot and level of the node, ``num_hit`` (0 to 4), and the hit children with
 their entry distances in places 0 to ``num_hit`` - 1. The places behind them are zero. Children of
-kind EMPTY and of kinds 6 and 7 are never hit. A MOTION_INSTANCE child is tested like an instance child,
-also at level 1, where the scheduler drops both.
+kind EMPTY and of kinds 6 and 7 are never hit. The tester decides by the kind alone and tests children of
+the other five kinds at both levels, so an INSTANCE or MOTION_INSTANCE child of a BLAS node is reported
+as hit when its box is, and takes its place in the entry order. The scheduler drops such a child before it
+chooses the nearest child, which makes it EMPTY at the block's ports (see the Traversal scheduler
+document).
 
 Ray setup
 ---------
@@ -203,7 +206,8 @@ Berkeley SoftFloat library (softfloatpy), and compares every ray setup and every
 It also runs a float64 slab test on every node of a finite ray, and the testbench fails if a child hit
 by it is culled. The vectors hold directed cases (signed zeros, denormal and infinite direction
 components, zero times infinity, origins on planes, equal entries, clamped exponents, ``tc`` below
-``tmin``) and random nodes with random exponents. About a tenth of the random rays have direction
+``tmin``), nodes of instance and motion instance children sent at both levels, where the script fails
+unless six such children are hit at level 1, and random nodes with random exponents. About a tenth of the random rays have direction
 components of magnitude 2^126 and above, and some rays start near the largest finite value and aim at
 boxes near either end of the range. The seeds vary the pace of the nodes, the credit return and the noise
 written into idle slots' closest distances.

@@ -113,6 +113,11 @@ line 0, and its line 1 is sent only when line 0 answered ``more``.
 
 Line 1 holds the time-1 matrix in bytes 0 to 47. The rest of the line is never read.
 
+Bits 7:4 of the instance flags are reserved, and no unit reads them. A static record or a line 0 answers
+with all eight bits of its own flags byte, and a line 1 with bits 3:0 of its line 0 and bits 7:4 zero,
+because the stash keeps only the four defined bits. The instance ray carries the same flags as the
+answer.
+
 Stash
 -----
 

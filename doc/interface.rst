@@ -444,7 +444,7 @@ origin, with one power-of-two scale per axis.
 
 A node is built correctly when, for every non-empty child, ``lo`` is not greater than ``hi`` on every axis and
 every dequantized plane is exact (see Box test). Kinds 6 and 7 are treated as EMPTY, and so are INSTANCE and
-MOTION_INSTANCE children in a node of a BLAS, because instances do not nest.
+MOTION_INSTANCE children in a node of a BLAS, because instances do not nest (see Traversal).
 
 Triangle record
 ~~~~~~~~~~~~~~~
@@ -491,10 +491,14 @@ Instance record
      - Instance mask
    * - 61
      - ``flags``
-     - Bit 0 TRIANGLE_CULL_DISABLE, bit 1 FLIP_FACING, bit 2 FORCE_OPAQUE, bit 3 FORCE_NON_OPAQUE
+     - Bit 0 TRIANGLE_CULL_DISABLE, bit 1 FLIP_FACING, bit 2 FORCE_OPAQUE, bit 3 FORCE_NON_OPAQUE, bits 7:4
+       reserved
    * - 52 (bits 7:2), 53 to 55, 62, 63
      - reserved
      -
+
+The block ignores the reserved bits and bytes of an instance record, flag bits 7:4 included, so they change
+no result. You should write them as zero.
 
 Motion instance record
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -519,7 +523,8 @@ line 1 at line pointer + 2 *i* + 1. The record need not be aligned to 128 bytes.
      - 48 to 63
      - reserved
 
-Only the matrix moves. ``blas_root``, ``inst_id``, ``mask`` and ``flags`` are taken from line 0. The ray is
+Only the matrix moves. ``blas_root``, ``inst_id``, ``mask`` and ``flags`` are taken from line 0, and the
+reserved bits and bytes of both lines are ignored. The ray is
 transformed with the matrix interpolated at its clamped time (see Motion interpolation). The box of a
 MOTION_INSTANCE child is tested against the world ray alone, so the TLAS builder must make it contain the
 instance's BLAS at every time in [0, 1]. A box that bounds the two poses alone is not enough when the
@@ -1133,11 +1138,14 @@ Traversal
 ---------
 
 A ray starts at the TLAS root of its (context, epoch) bank with level 0. A box node's hit children are visited
-nearest first, and the others are pushed on the ray's stack. A triangle leaf tests its records one after the
-other. An instance leaf transforms the ray into each instance in turn and traverses its BLAS from the root with
-level 1. A motion instance leaf does the same with each motion record in turn. A procedural leaf becomes a
-candidate. When the stack is empty, or the ray ends, the ray returns HIT with its closest hit or MISS. A stack
-entry whose entry distance is above the closest ``t`` is skipped when popped.
+nearest first, and the others are pushed on the ray's stack. In a node of a BLAS an INSTANCE or
+MOTION_INSTANCE child is EMPTY whatever its box. It is neither visited nor pushed, takes no stack entry and
+causes no memory access, and the other hit children of the node are visited and pushed as if it were absent.
+A triangle leaf tests its records one after the other. An instance leaf transforms the ray into each instance
+in turn and traverses its BLAS from the root with level 1. A motion instance leaf does the same with each
+motion record in turn. A procedural leaf becomes a candidate. When the stack is empty, or the ray ends, the
+ray returns HIT with its closest hit or MISS. A stack entry whose entry distance is above the closest ``t`` is
+skipped when popped.
 
 A motion record takes two steps of the ray, because a ray has one memory operation in flight at a time. The
 first reads line 0 and tests the mask. A failed mask ends the record as for a static instance, and the ray goes

@@ -197,7 +197,9 @@ The records of an instance leaf that remain when the ray enters one of its insta
 entry below the BLAS entries. It is pushed at the first box result of the BLAS that has hits, has an entry
 distance of minus infinity, so it is never skipped, and takes one place of the 8. If the BLAS root has no
 hits the ray goes to the next instance record at once. An instance or motion instance child of a BLAS node
-counts as empty, because instances do not nest, and the box lane drops it from the box result.
+counts as empty, because instances do not nest. The box tester reports it like any other hit child, and
+the box lane drops it from the box result as it takes the result, before the nearest child is chosen and
+before any push, so the other children keep their order and the dropped child takes no stack entry.
 
 Through empty queues the next lookup of a ray reaches ``lookup`` five cycles after its box result and seven
 cycles after its leaf done, and a ray's first lookup comes 20 cycles after its packet beat. These are the
@@ -373,7 +375,7 @@ admitted while the free-slot queue is being filled, that every push reaches only
 of every lookup, that ``more`` comes only for line 0 of a motion record and that line 1 is looked up only
 after it, one line further, and the progress bounds. The testbench also checks the world ray of every
 admitted ray, its time included, and requires that each run meets passing and failing masks on motion
-records and a motion child in a BLAS node, that ``sched_errors`` fails lines 0 and 1 of motion records, and
+records, a motion child and an instance child in a BLAS node reported as hit, that ``sched_errors`` fails lines 0 and 1 of motion records, and
 that ``sched_abort`` ends a ray between the two lines. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
 
 .. list-table::

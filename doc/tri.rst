@@ -135,7 +135,7 @@ the specification on the Berkeley SoftFloat library (softfloatpy), and the testb
 ray setup and every result bit for bit. The vectors hold:
 
 - every combination of the ray's culling and opacity flags with every instance flag, on a triangle and
-  its mirror image;
+  its mirror image, each instance flag value with the reserved bits 7:4 clear and set;
 - hit distances exactly at ``tmin`` and ``tc`` and one ulp outside;
 - degenerate triangles, rays in a triangle's plane, infinite, NaN and denormal coordinates;
 - closed meshes (octahedra and subdivided cubes, rotated, scaled and moved, their vertices rounded to

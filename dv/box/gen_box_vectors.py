@@ -406,6 +406,22 @@ def limit_cases(rng):
     return cases
 
 
+def nesting_cases(rng):
+    """Instance and motion instance children, which the tester reports by kind at either level."""
+    one = f32(1.0)
+    ray = {"org": [f32(-1.0), f32(3.0), f32(3.0)], "direction": [one, f32(0.125), f32(-0.0625)],
+           "tmin": rm.POS_ZERO}
+    nodes = [
+        make_node(rng, [rm.POS_ZERO] * 3, [0, 0, 0], [[(2, 5), (2, 5), (2, 5)]] * 4,
+                  [rm.KIND_INST, rm.KIND_MINST, rm.KIND_INST, rm.KIND_MINST]),
+        make_node(rng, [rm.POS_ZERO] * 3, [0, 0, 0],
+                  [[(4, 9), (1, 6), (1, 6)], [(2, 5), (2, 5), (2, 5)], [(3, 8), (2, 5), (1, 5)],
+                   [(1, 7), (0, 6), (0, 6)]],
+                  [rm.KIND_MINST, rm.KIND_BOX, rm.KIND_INST, rm.KIND_TRI]),
+    ]
+    return [(ray, node, f32(20.0)) for node in nodes]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -434,6 +450,23 @@ def main():
         stream.write(1 - level, slot, random_ray(rng))
         box.emit(level, slot, ray, node, tc, finite_ray(ray_in))
     progress(f"{stats['nodes']} directed nodes")
+
+    # Give each nesting case a ray at both levels, with its own generator so the random part stays
+    nested_hits = 0
+    for ray_in, node, tc in ([] if args.limits else nesting_cases(random.Random(args.seed + 1))):
+        for level in range(LEVELS):
+            slot = stream.new_slot()
+            ray = stream.write(level, slot, ray_in)
+            box.emit(level, slot, ray, node, tc, True)
+            _, hits, _ = rm.box_test(node, ray, tc)
+            if level == 1:
+                nested_hits += sum(node["kind"][child] in (rm.KIND_INST, rm.KIND_MINST)
+                                   for child, _ in hits)
+    if not args.limits:
+        progress(f"{nested_hits} instance children hit at level 1")
+        if nested_hits < 6:
+            progress("the nesting cases lost their instance hits at level 1")
+            return 1
 
     for index in range(args.nodes):
         slot = stream.new_slot()

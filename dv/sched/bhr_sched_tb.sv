@@ -152,6 +152,7 @@ module bhr_sched_tb;
   int            motion_failed;
   int            motion_second;
   int            blas_motion;
+  int            blas_static;
   int            motion_aborted;
   int            motion_faults    [        2];
 
@@ -787,6 +788,7 @@ module bhr_sched_tb;
         box_hits(rays[slot_ray[response.slot]], response.line, num_hit, child, entry);
         for (int c = 0; c < num_hit; c++) begin
           if (response.level && child[c].kind == CHILD_MINST) blas_motion++;
+          if (response.level && child[c].kind == CHILD_INST) blas_static++;
         end
         result         = '0;
         result.slot    = SLOT_W'(response.slot);
@@ -1303,8 +1305,8 @@ module bhr_sched_tb;
     $display("sched: %0d packets in %0d cycles", packets_started, cycle);
     $display("sched: motion records: %0d masks passed, %0d failed, %0d line 1 lookups, %0d BLAS",
              motion_passed, motion_failed, motion_second, blas_motion);
-    $display("sched: motion children dropped as empty, %0d rays aborted between the two lines",
-             motion_aborted);
+    $display("sched: %0d instance children reported in a BLAS, %0d rays aborted between the two lines",
+             blas_static, motion_aborted);
     $display("sched: %0d fill faults on line 0 and %0d on line 1 of a motion record",
              motion_faults[0], motion_faults[1]);
     $display(
@@ -1333,6 +1335,7 @@ module bhr_sched_tb;
     if (motion_passed == 0 || motion_failed == 0 || motion_second == 0 || blas_motion == 0) begin
       report("motion records were not met with passing and failing masks and in a BLAS");
     end
+    if (blas_static == 0) report("no instance child of a BLAS node was reported hit");
     if (test_name == "abort" && motion_aborted == 0) report("no ray was aborted between two lines");
     if (test_name == "errors" && (motion_faults[0] == 0 || motion_faults[1] == 0)) begin
       report("no fill fault on either line of a motion record");

@@ -220,10 +220,6 @@ run of `.ci/run` on that commit remains before the release can be declared.
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
   the filler never reaches the row that is read, but the mutant differs in a register, and the equivalence
   checker gave no answer within its 600 s on a loaded machine.
-- Two points of the specification are left open for motion records: bits 7:4 of an instance record's flags
-  byte are not named reserved, and a line 1 answers with bits 3:0 of line 0's flags only; and whether the box
-  test reports an instance or motion instance child of a BLAS node as hit before the scheduler drops it. No
-  consumer reads the flag bits, and the second affects stack use only.
 - The motion top-level tests check less than their names suggest in three places: a ray still open 300
   cycles after an abort, with the hit port ready, is taken as not yet on its way and must return ABORTED;
   the count of line-1 reads after a commit between a record's two steps is printed, not checked; and a
