@@ -101,23 +101,27 @@ target would make:
 
 ## Measured results
 
+A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of
+later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit `e8a7e58`, the registered link writes of
+the release chains with `bd34550`, and motion blur with `2c83b90`, whose RTL is the present one.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.9%; the same rays presorted by the model's bin: 15.1% | `make perf` |
-| The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% | `make perf` |
-| The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
-| The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% | `make perf PERF_WORKLOAD=thumbnail` |
-| Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits | `make test TESTS="full_commit sort_commit"` |
-| Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles | `make test TESTS="full_commit sort_commit"` |
-| Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles | `make test TESTS=full_age_load` |
-| Age overshoot with another context aborted, full build | at most 40 cycles | at most 23 cycles | `make test TESTS=full_abort_age` |
-| Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles | `make test TESTS=sort_age` |
-| Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles | `make test TESTS="bin_full bin_sort"` |
-| Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 | `make test TESTS=ncache_perf` |
-| Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop | `make test TESTS=inst` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.9%; the same rays presorted by the model's bin: 15.1% (RTL of `e8a7e58`) | `make perf` |
+| The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
+| The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
+| The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% (RTL of `cdb5df8`) | `make perf PERF_WORKLOAD=thumbnail` |
+| Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits (RTL of `8828ae5`; sort-only again on the motion RTL, commit `0e1fc8a`, seeds 1 to 3) | `make test TESTS="full_commit sort_commit"` |
+| Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles (RTL of `8828ae5`; sort-only again on the motion RTL, commit `0e1fc8a`, seeds 1 to 3) | `make test TESTS="full_commit sort_commit"` |
+| Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles (RTL of `8828ae5`) | `make test TESTS=full_age_load` |
+| Age overshoot with another context aborted, full build | at most 40 cycles | at most 23 cycles (RTL of `e8a7e58`) | `make test TESTS=full_abort_age` |
+| Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=sort_age` |
+| Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles (RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
+| Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=ncache_perf` |
+| Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit (commit `438c9ea`, before motion blur) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `26b94e6`, before motion blur) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 proved equivalent, 1 waived (`m103`), no survivor, each row judged by its last run: `.ci/run` of commit `26b94e6` for the units that motion blur left alone, `make mutants MUTANT_IDS=...` on the motion RTL for the units it changed and for `m079`, `m086`, `m097` and `m098` | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the RTL of commit `5cc42da`, before motion blur; the scheduler's proof ran alone (942 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
