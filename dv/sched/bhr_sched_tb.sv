@@ -1305,7 +1305,7 @@ module bhr_sched_tb;
     $display("sched: %0d packets in %0d cycles", packets_started, cycle);
     $display("sched: motion records: %0d masks passed, %0d failed, %0d line 1 lookups, %0d BLAS",
              motion_passed, motion_failed, motion_second, blas_motion);
-    $display("sched: %0d instance children reported in a BLAS, %0d rays aborted between the two lines",
+    $display("sched: %0d instance children reported in a BLAS, %0d rays aborted between two lines",
              blas_static, motion_aborted);
     $display("sched: %0d fill faults on line 0 and %0d on line 1 of a motion record",
              motion_faults[0], motion_faults[1]);

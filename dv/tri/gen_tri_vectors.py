@@ -258,8 +258,9 @@ def flag_cases(rng, case, stream):
     tri = {"v": [[f32(-1.0), f32(-1.0), f32(5.0)], [f32(1.0), f32(-1.0), f32(5.0)],
                  [f32(0.0), f32(1.0), f32(5.0)]], "prim_id": 11, "flags": 0}
     mirror = {"v": [tri["v"][0], tri["v"][2], tri["v"][1]], "prim_id": 12, "flags": 1}
+    inst_flag_values = [defined | reserved for defined in range(16) for reserved in (0x00, 0xF0)]
     for ray_flags in range(0, ALL_FLAGS + 1):
-        for inst_flags in [defined | reserved for defined in range(16) for reserved in (0x00, 0xF0)]:
+        for inst_flags in inst_flag_values:
             level = 1
             slot = stream.new_slot()
             ray_in = {"org": [f32(0.1), f32(0.1), rm.POS_ZERO],
