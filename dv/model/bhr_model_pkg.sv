@@ -1097,6 +1097,7 @@ package bhr_model_pkg;
     int unsigned unsupported;
     logic lines[line_ptr_t];
     logic unread[line_ptr_t];
+    fp32_t second_entry[line_ptr_t];
     int unsigned stack_bound;
 
     function hit_t expected(logic epoch);
@@ -1136,6 +1137,15 @@ package bhr_model_pkg;
         end
       end
       return 1'b0;
+    endfunction
+
+    // Line 1 of a motion record that the ray reads in every traversal order. No accepted hit may lie
+    // below the record's entry distance, or a box on its path can be culled, and the ray must not be
+    // able to end early.
+    function logic must_read(line_ptr_t line);
+      if (!second_entry.exists(line) || ends_early) return 1'b0;
+      foreach (accepted[i]) if (sf_lt(accepted[i].t, second_entry[line])) return 1'b0;
+      return 1'b1;
     endfunction
 
     // A result the specification allows for this ray; why names the first difference
@@ -1393,6 +1403,11 @@ package bhr_model_pkg;
                 end
                 second = inst_rec_t'(mem.read_ptr(line_ptr + 1));
                 res.lines[line_ptr+1] = 1'b1;
+                if (res.second_entry.exists(line_ptr + 1)) begin
+                  res.second_entry[line_ptr+1] = sf_min(res.second_entry[line_ptr+1], next.path_entry);
+                end else begin
+                  res.second_entry[line_ptr+1] = next.path_entry;
+                end
                 void'(inst_transform(motion_record(inst, second, ray.ray_time), world, inst_org,
                                      inst_dir));
                 ray_setup(inst_org, inst_dir, ray.tmin, ray.flags, inst.inst_id, inst.flags,

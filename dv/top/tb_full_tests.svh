@@ -27,6 +27,7 @@
     int          kind;
     logic [31:0] prim_id;
     logic [31:0] inst_id;
+    real         t;
   } brute_hit_t;
 
   brute_hit_t brute[$];
@@ -57,6 +58,7 @@
       entry.kind    = kind;
       entry.prim_id = prim[31:0];
       entry.inst_id = inst[31:0];
+      entry.t       = t;
       brute.push_back(entry);
     end
     $fclose(fd);

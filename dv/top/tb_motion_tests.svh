@@ -2,8 +2,8 @@
 
   localparam int MOTION_FIND_LIMIT = 20000;
   localparam int MOTION_HOLD_CYCLES = 400;
-  localparam int MOTION_RETURN_MARGIN = 300;
   localparam int MOTION_TARGET_RAYS = 64;
+  localparam real MOTION_T_TOLERANCE = 1.0e-4;
 
   typedef struct {
     line_ptr_t line0;
@@ -11,12 +11,37 @@
     logic [31:0] inst_id;
   } motion_record_t;
 
+  typedef struct {
+    longint issue;
+    longint answer;
+    logic failed;
+  } line_read_t;
+
+  // A ray of the watched context during a step, by serial
+  typedef struct {
+    longint accept;
+    longint result;
+    status_e status;
+    logic must_wait;
+  } step_ray_t;
+
   motion_record_t motion_records[$];
   logic second_lines[line_ptr_t];
   line_ptr_t fill_line[NUM_MSHR];
   logic fill_failed[NUM_MSHR];
-  logic line_answered[line_ptr_t];
+  logic fill_open[NUM_MSHR];
+  longint fill_issue[NUM_MSHR];
+  longint line_answer_issue[line_ptr_t];
+  longint answer_floor = 0;
+  longint merge_floor = NEVER;
+  longint merges_checked;
   int line_reads[line_ptr_t];
+  line_read_t watch_reads[$];
+  int watch_read_index[NUM_MSHR];
+  logic watch_on = 1'b0;
+  int watch_ctx;
+  line_ptr_t watch_line;
+  step_ray_t step_rays[longint];
   longint line_reads_checked;
   longint motion_hits_expected;
   logic [31:0] motion_ids[logic [31:0]];
@@ -63,34 +88,143 @@
   // Called for every valid ray accepted while line_check is set: the lines it may read, and whether
   // its closest hit lies in a moving instance
   function automatic void note_lines(bhr_model_result model);
+    step_ray_t entry;
     foreach (model.lines[line]) lines_allowed[line] = 1'b1;
     lines_ray_masks |= model.ray.mask;
     if ((model.status == ST_HIT) && motion_ids.exists(model.closest.inst_id)) motion_hits_expected++;
+
+    // track the rays of a step's context
+    if (watch_on && (int'(model.ray.ctx) == watch_ctx)) begin
+      entry.accept = cycle;
+      entry.result = NEVER;
+      entry.status = ST_MISS;
+      entry.must_wait = model.must_read(watch_line);
+      step_rays[live[model.ray.tag].serial] = entry;
+    end
+  endfunction
+
+  // Called for every result while line_check is set. A ray that reads the watched line 1 in every
+  // traversal order cannot finish while a line of the record is held in memory.
+  function automatic void motion_result(hit_t hit, track_t entry, longint when);
+    step_ray_t ray;
+    if (!step_rays.exists(entry.serial)) return;
+    ray = step_rays[entry.serial];
+    ray.result = when;
+    ray.status = status_e'(hit.status);
+    step_rays[entry.serial] = ray;
+    if (ray.must_wait && u_mem.hold_reads && ((hit.status == ST_HIT) || (hit.status == ST_MISS))) begin
+      fail($sformatf(
+           "tag %h must read line 1 of the target, which is held, but returned status %0d",
+           hit.tag,
+           hit.status
+           ));
+    end
+  endfunction
+
+  // Whether the watched context had a ray in flight in every cycle from "from" to "to"
+  function automatic logic busy_between(longint from, longint to, longint skip);
+    longint reach;
+    logic moved;
+    reach = from;
+    do begin
+      moved = 1'b0;
+      foreach (step_rays[serial]) begin
+        if ((serial != skip) && (step_rays[serial].accept <= reach) &&
+            (step_rays[serial].result > reach)) begin
+          reach = step_rays[serial].result;
+          moved = 1'b1;
+        end
+      end
+    end while (moved && (reach < to));
+    return reach >= to;
+  endfunction
+
+  function automatic void watch_start(int ctx);
+    watch_on = 1'b1;
+    watch_ctx = ctx;
+    watch_line = target.line0 + line_ptr_t'(1);
+    watch_reads.delete();
+    step_rays.delete();
+  endfunction
+
+  function automatic void watch_stop();
+    watch_on = 1'b0;
+    step_rays.delete();
+  endfunction
+
+  function automatic int must_wait_count();
+    int count;
+    count = 0;
+    foreach (step_rays[serial]) if (step_rays[serial].must_wait) count++;
+    return count;
   endfunction
 
   // Every line read must be one that an accepted ray may read. Line 1 of a motion record is read only
-  // after an answer to line 0, so line 0 must have been read without error at least once before.
+  // after an answer to line 0, so line 0 must have been read without error, by a read issued after
+  // answer_floor, before line 1 is read. After merge_floor, two reads of one line are never open at
+  // once unless the earlier one saw an error beat, because every lookup merges with the open read.
   always @(posedge clk) begin
     line_ptr_t line;
     int id;
-    if (rst_n && line_check && m_axi_rvalid && m_axi_rready && (int'(m_axi_rid) < NUM_MSHR)) begin
-      id = int'(m_axi_rid);
-      if (m_axi_rresp != AXI_OKAY) fill_failed[id] = 1'b1;
-      if (m_axi_rlast && !fill_failed[id]) line_answered[fill_line[id]] = 1'b1;
+    if (!rst_n) begin
+      foreach (fill_open[i]) fill_open[i] = 1'b0;
+      answer_floor = cycle;
+      merge_floor  = cycle;
     end
     if (rst_n && line_check && m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < NUM_MSHR)) begin
       line = line_ptr_t'(m_axi_araddr >> LINE_OFFSET_W);
-      fill_line[m_axi_arid] = line;
-      fill_failed[m_axi_arid] = 1'b0;
+      for (int i = 0; i < NUM_MSHR; i++) begin
+        if (fill_open[i] && (fill_line[i] == line) && !fill_failed[i] && (merge_floor != NEVER) &&
+            (fill_issue[i] > merge_floor)) begin
+          fail($sformatf(
+               "line %h read again with ID %0d while its read with ID %0d, issued in cycle %0d, is open",
+               m_axi_araddr,
+               m_axi_arid,
+               i,
+               fill_issue[i]
+               ));
+        end
+      end
+      if ((merge_floor != NEVER) && (cycle > merge_floor)) merges_checked++;
+    end
+    if (rst_n && line_check && m_axi_rvalid && m_axi_rready && (int'(m_axi_rid) < NUM_MSHR)) begin
+      id = int'(m_axi_rid);
+      if (m_axi_rresp != AXI_OKAY) fill_failed[id] = 1'b1;
+      if (m_axi_rlast) begin
+        fill_open[id] = 1'b0;
+        if (!fill_failed[id]) line_answer_issue[fill_line[id]] = fill_issue[id];
+        if (watch_read_index[id] >= 0) begin
+          watch_reads[watch_read_index[id]].answer = cycle;
+          watch_reads[watch_read_index[id]].failed = fill_failed[id];
+          watch_read_index[id] = -1;
+        end
+      end
+    end
+    if (rst_n && line_check && m_axi_arvalid && m_axi_arready && (int'(m_axi_arid) < NUM_MSHR)) begin
+      id = int'(m_axi_arid);
+      line = line_ptr_t'(m_axi_araddr >> LINE_OFFSET_W);
+      fill_line[id] = line;
+      fill_failed[id] = 1'b0;
+      fill_open[id] = 1'b1;
+      fill_issue[id] = cycle;
+      watch_read_index[id] = -1;
+      if (watch_on && (line == watch_line)) begin
+        watch_reads.push_back('{issue: cycle, answer: NEVER, failed: 1'b0});
+        watch_read_index[id] = watch_reads.size() - 1;
+      end
       line_reads_checked++;
       if (line_reads.exists(line)) line_reads[line]++;
       else line_reads[line] = 1;
       if (!lines_allowed.exists(line)) begin
         fail($sformatf("line %h read, and no accepted ray may read it", m_axi_araddr));
       end
-      if (second_lines.exists(line) && !line_answered.exists(line - line_ptr_t'(1))) begin
-        fail($sformatf("line 1 of a motion record read at %h before any answer to its line 0",
-                       m_axi_araddr));
+      if (second_lines.exists(line) && !(line_answer_issue.exists(line - line_ptr_t'(1)) &&
+                                        (line_answer_issue[line-line_ptr_t'(1)] > answer_floor))) begin
+        fail($sformatf(
+             "line 1 of a motion record read at %h before an answer to its line 0 read after cycle %0d",
+             m_axi_araddr,
+             answer_floor
+             ));
       end
     end
   end
@@ -102,8 +236,13 @@
     note($sformatf("%0d motion records in the TLAS", motion_records.size()));
     lines_allowed.delete();
     line_reads.delete();
-    line_answered.delete();
+    line_answer_issue.delete();
+    foreach (fill_open[i]) fill_open[i] = 1'b0;
+    foreach (watch_read_index[i]) watch_read_index[i] = -1;
     lines_ray_masks = '0;
+    answer_floor = 0;
+    merge_floor = cycle;
+    merges_checked = 0;
     line_check = 1'b1;
   endtask
 
@@ -136,7 +275,9 @@
          ));
     if (must_reach && (tested == 0)) fail("no record that every ray's mask fails was reached");
     note($sformatf(
-         "%0d line reads checked against the lines that the model's rays may read", line_reads_checked
+         "%0d line reads checked against the lines that the model's rays may read, %0d against open reads of the same line",
+         line_reads_checked,
+         merges_checked
          ));
   endfunction
 
@@ -160,16 +301,24 @@
 
   // The model against the float64 brute force on every scene ray: both miss, or both hit the same
   // primitive of the same instance. Grazing rays may differ, so a share of 99% must agree, the limit
-  // of the model's own scene test.
+  // of the model's own scene test. Where they agree on a hit, t must lie within the relative 1e-4
+  // of that test too.
   function automatic void compare_brute();
     bhr_model_result model;
     int same;
     int moving;
     int moving_same;
+    int distances;
+    int outside;
+    real error;
+    real worst;
     logic agree;
     same = 0;
     moving = 0;
     moving_same = 0;
+    distances = 0;
+    outside = 0;
+    worst = 0.0;
     foreach (scene.rays[i]) begin
       model = tracer.trace(scene.rays[i], scene_root());
       agree = (model.status == ST_MISS) && !brute[i].hit;
@@ -181,6 +330,27 @@
         moving++;
         if (agree) moving_same++;
       end
+
+      // distance of an agreeing hit
+      if (agree && brute[i].hit) begin
+        distances++;
+        error = sf_to_real(model.closest.t) - brute[i].t;
+        if (error < 0.0) error = -error;
+        error = error / ((brute[i].t > 1.0e-30) ? brute[i].t : 1.0e-30);
+        if (error > worst) worst = error;
+        if (error > MOTION_T_TOLERANCE) begin
+          outside++;
+          if (outside <= 3) begin
+            fail($sformatf(
+                 "scene ray %0d: model t %g, float64 t %g, relative error %g",
+                 i,
+                 sf_to_real(model.closest.t),
+                 brute[i].t,
+                 error
+                 ));
+          end
+        end
+      end
     end
     note($sformatf(
          "model against float64: %0d of %0d scene rays agree, %0d of %0d whose float64 hit is in a moving instance",
@@ -189,8 +359,17 @@
          moving_same,
          moving
          ));
+    note($sformatf(
+         "model against float64: %0d of %0d distances of agreeing hits within %g relative, worst %g",
+         distances - outside,
+         distances,
+         MOTION_T_TOLERANCE,
+         worst
+         ));
     if (real'(same) < 0.99 * real'(scene.rays.size())) fail("model and float64 agree on fewer than 99% of the rays");
     if (moving == 0) fail("no float64 hit in a moving instance");
+    if (distances == 0) fail("no hit on which model and float64 agree");
+    if (outside > 0) fail($sformatf("%0d distances outside the tolerance", outside));
   endfunction
 
   // Motion scene rays with their own times, then with times outside [0, 1] and NaN times
@@ -278,74 +457,181 @@
     u_mem.hold_high = '0;
   endfunction
 
-  // A commit of the context drops its cached lines, so its next rays read the record again
+  // A commit of the context drops its cached lines, so its next rays read the record again. The
+  // other contexts are idle, so from here on an answer to line 0 counts only if it was read after the
+  // commit, and every read is open to merges.
   task automatic fresh_lines(int ctx);
     longint done;
     commit_now(ctx, done);
+    answer_floor = done + 1;
+    merge_floor  = done + 1;
     while (cycle < done + 2) @(posedge clk);
   endtask
 
-  // Abort with rays waiting for line 1 of the target. Every ray of the context still open some time
-  // after the abort, when no result of it can be on its way to the port, must return ABORTED.
+  // Abort with rays waiting for line 1 of the target, then the rays again while the abort is busy.
+  // A ray that must read line 1 cannot finish while it is held, so its result is not on its way at
+  // the abort and it must return ABORTED. A ray accepted two or more cycles after the write while the
+  // context had a ray in flight in every cycle since the write was accepted while ABORT_BUSY was set,
+  // so it must return ABORTED too. Any other ray may return ABORTED or its model result.
   task automatic step_abort(int ctx);
     int unsigned held_before;
     longint done;
-    int open;
     logic [31:0] status;
-    longint aborted_before;
+    int waiting;
+    int waiting_aborted;
+    int joined;
+    int joined_aborted;
+    int others;
+    int others_aborted;
     fresh_lines(ctx);
-    aborted_before = status_count[ST_ABORTED];
+    watch_start(ctx);
     hold_line(target.line0 + line_ptr_t'(1), held_before);
     queue_target(ctx);
     wait_held(held_before, "abort step");
+    wait_sent();
     repeat ($urandom_range(40, 1)) @(posedge clk);
     u_apb.write_timed(creg(ctx, CREG_CMD), 32'h1 << CMD_ABORT, done);
     abort_from[ctx].push_back(done);
     abort_to[ctx].push_back(NEVER);
-    while (cycle < done + MOTION_RETURN_MARGIN) @(posedge clk);
-    open = 0;
-    foreach (live[tag]) begin
-      track_t entry;
-      entry = live[tag];
-      if (int'(entry.ray.ctx) != ctx) continue;
-      entry.must_abort = 1'b1;
-      live[tag] = entry;
-      open++;
-    end
-    note($sformatf(
-         "abort of context %0d with line 1 of the target held: %0d rays still open %0d cycles later",
-         ctx,
-         open,
-         MOTION_RETURN_MARGIN
-         ));
-    if (open == 0) fail("no ray waited for line 1 at the abort");
-    repeat (MOTION_HOLD_CYCLES - MOTION_RETURN_MARGIN) @(posedge clk);
+    queue_target(ctx);
+    repeat (MOTION_HOLD_CYCLES) @(posedge clk);
     release_line();
     do read_reg(creg(ctx, CREG_STATUS), status); while (status[STATUS_ABORT_BUSY]);
     abort_to[ctx][abort_to[ctx].size()-1] = u_apb.done_cycle;
     drain("abort step");
-    if (status_count[ST_ABORTED] == aborted_before) fail("no ray returned ABORTED");
+
+    // every ray of the context against the rule
+    waiting = 0;
+    waiting_aborted = 0;
+    joined = 0;
+    joined_aborted = 0;
+    others = 0;
+    others_aborted = 0;
+    foreach (step_rays[serial]) begin
+      step_ray_t ray;
+      ray = step_rays[serial];
+      if (ray.result == NEVER) begin
+        fail($sformatf("ray %0d of the abort step has no result", serial));
+      end else if (ray.must_wait && (ray.accept <= done)) begin
+        waiting++;
+        if (ray.status == ST_ABORTED) waiting_aborted++;
+      end else if ((ray.accept >= done + 2) && busy_between(done, ray.accept, serial)) begin
+        joined++;
+        if (ray.status == ST_ABORTED) joined_aborted++;
+      end else begin
+        others++;
+        if (ray.status == ST_ABORTED) others_aborted++;
+      end
+    end
+    note($sformatf(
+         "abort of context %0d in cycle %0d with line 1 of the target held: %0d of %0d rays that must read it returned ABORTED, %0d of %0d accepted during the abort, %0d of %0d others",
+         ctx,
+         done,
+         waiting_aborted,
+         waiting,
+         joined_aborted,
+         joined,
+         others_aborted,
+         others
+         ));
+    if (waiting_aborted != waiting) fail("a ray that must read the held line 1 returned other than ABORTED");
+    if (joined_aborted != joined) fail("a ray accepted during the abort returned other than ABORTED");
+    if (waiting == 0) fail("no ray that must read line 1 was open at the abort");
+    if (joined == 0) fail("no ray was accepted while the abort was busy");
+    watch_stop();
   endtask
 
-  // Commit while rays wait for line 1 of the target; rays after the commit take the same record
+  // Commit while rays wait for line 1 of the target; rays after the commit take the same record.
+  // The rays before the commit share the held read. The commit keeps the context from merging with
+  // it and drops the line, so the rays after it read line 1 again, and those reads merge with each
+  // other.
   task automatic step_commit(int ctx);
     int unsigned held_before;
     longint done;
+    longint fire;
+    int earlier_reads;
+    int later_reads;
+    int held_after;
     fresh_lines(ctx);
+    watch_start(ctx);
     hold_line(target.line0 + line_ptr_t'(1), held_before);
     queue_target(ctx);
     wait_held(held_before, "commit step");
     repeat ($urandom_range(40, 1)) @(posedge clk);
     commit_now(ctx, done);
+    fire = done + 1;
+
+    // reads open at the commit may serve older lookups, so only the line 1 reads are checked here
+    merge_floor = NEVER;
     queue_target(ctx);
     repeat (MOTION_HOLD_CYCLES) @(posedge clk);
-    note($sformatf(
-         "commit of context %0d with line 1 of the target held: %0d reads of it while held",
-         ctx,
-         u_mem.held_count - held_before
-         ));
+    held_after = 0;
+    foreach (watch_reads[i]) if (watch_reads[i].issue > fire) held_after++;
     release_line();
     drain("commit step");
+
+    earlier_reads = 0;
+    later_reads = 0;
+    foreach (watch_reads[i]) begin
+      if (watch_reads[i].issue <= fire) begin
+        earlier_reads++;
+        continue;
+      end
+      later_reads++;
+      for (int j = 0; j < i; j++) begin
+        if ((watch_reads[j].issue > fire) && !watch_reads[j].failed &&
+            (watch_reads[j].answer >= watch_reads[i].issue)) begin
+          fail($sformatf(
+               "line 1 of the target read in cycle %0d while the read of cycle %0d, after the commit, was open",
+               watch_reads[i].issue,
+               watch_reads[j].issue
+               ));
+        end
+      end
+    end
+    note($sformatf(
+         "commit of context %0d in cycle %0d with line 1 of the target held: %0d reads of it before the commit, %0d after (%0d while held), %0d rays that must read it",
+         ctx,
+         fire,
+         earlier_reads,
+         later_reads,
+         held_after,
+         must_wait_count()
+         ));
+    if (earlier_reads != 1) fail($sformatf("%0d reads of line 1 before the commit, one expected", earlier_reads));
+    if (later_reads == 0) fail("line 1 of the target was not read again after the commit");
+    if (must_wait_count() == 0) fail("no ray of the commit step must read line 1");
+    watch_stop();
+  endtask
+
+  // Hold line 0 of the target while its rays wait: no ray may read line 1 until line 0 is answered,
+  // and the rays that must read line 1 read it once line 0 is released
+  task automatic step_hold_line0(int ctx);
+    int unsigned held_before;
+    int held_reads;
+    int later_reads;
+    fresh_lines(ctx);
+    watch_start(ctx);
+    hold_line(target.line0, held_before);
+    queue_target(ctx);
+    wait_held(held_before, "line 0 step");
+    repeat (MOTION_HOLD_CYCLES) @(posedge clk);
+    held_reads = watch_reads.size();
+    release_line();
+    drain("line 0 step");
+    later_reads = watch_reads.size() - held_reads;
+    note($sformatf(
+         "line 0 of the target held %0d cycles on context %0d: %0d reads of line 1 while held, %0d after, %0d rays that must read it",
+         MOTION_HOLD_CYCLES,
+         ctx,
+         held_reads,
+         later_reads,
+         must_wait_count()
+         ));
+    if (held_reads != 0) fail("line 1 of the target read while its line 0 was held");
+    if (must_wait_count() == 0) fail("no ray of the line 0 step must read line 1");
+    else if (later_reads == 0) fail("line 1 of the target not read after line 0 was released");
+    watch_stop();
   endtask
 
   // One failed read of line 0 or line 1 of the target; the rays waiting for it end with FAULT
@@ -387,11 +673,14 @@
     step_abort(1);
     u_sink.hit_ready_percent = 70;
     step_commit(2);
+    step_hold_line0(1);
     step_fill_error(3, 0, AXI_SLVERR);
     step_fill_error(3, 1, AXI_DECERR);
     step_fill_error(0, 1, AXI_SLVERR);
 
-    // the record still answers on every context after all of it
+    // the record still answers on every context after all of it, and the contexts keep lines read
+    // before their last commits
+    answer_floor = 0;
     for (int c = 0; c < NUM_CTX; c++) queue_target(c);
     wait_sent();
     full_finish("full_motion_steps");

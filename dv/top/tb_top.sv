@@ -907,6 +907,7 @@ module tb_top;
            "tag %h of a bank whose root always fails returned status %0d", hit.tag, hit.status));
     end
 
+    if (!SORT && line_check) motion_result(hit, entry, when);
     if (leave_watch.exists(hit.tag)) leave_watch[hit.tag] = when;
     last_result_cycle[hit.ctx] = when;
 
