@@ -112,6 +112,12 @@ passes, line 1 is recorded and read, and the record of line 0 with the interpola
 instance transform as a static record would. ``instances`` counts every record, ``motion_records`` the motion
 records among them. The time functions are also available on their own.
 
+The tracer culls no box against a closer hit, so ``lines`` holds the lines that a ray may read, not those that
+it must read. For line 1 of every record whose mask passes, ``second_entry`` keeps the smallest entry distance
+of the boxes that lead to the record. ``must_read(line)`` is true when no accepted hit lies below that distance
+and the ray cannot end early. Then no order of traversal culls a box on the record's path (Interface
+specification, Closest hit and Traversal), and the ray reads line 1 before it can return.
+
 .. list-table::
    :header-rows: 1
 
@@ -985,7 +991,12 @@ model gives it when it loads the scene, so that no ray turns invalid by accident
 - motion tests: every line read (IDs 0 to 31) is a line that some ray accepted before it may read in the
   model, which reads line 1 of a motion record only for a ray that passes the mask on line 0. Line 1 of a
   record whose mask no ray passes must never be read, and line 0 of at least one such record must be read.
-  A read of line 1 must come after a read of line 0 of the same record that returned without error.
+  A read of line 1 must come after a read of line 0 of the same record that returned without error. In the
+  steps of ``full_motion_steps``, where one context runs after a commit that dropped its lines, and after a
+  reset, that read of line 0 must have been issued after the commit or the reset. Once every commit has
+  fired with no ray in the block, a line is never read while an earlier read of it without an error beat is
+  still open, because every miss merges with it (Interface specification, Ordering and meeting points, and
+  the node cache document, MSHRs and merging);
 
 A reset cancels every open tag. A result for a tag that is not open fails the test, and the message says
 whether the tag was cancelled by a reset or has had its result already. Tags are handed out in turn over all
@@ -1265,21 +1276,26 @@ Tests
      - Reset alone, and an access in the first cycle after it that was not held through it
    * - ``full_motion``
      - The model against the float64 brute force on every ray of the motion scene (both miss, or both hit
-       the same primitive of the same instance, on at least 99% of the rays). Then the motion scene's rays
-       with their own times, 2% made invalid (a NaN time among the kinds), then every
+       the same primitive of the same instance, on at least 99% of the rays, and every ``t`` of such a hit
+       within a relative 1e-4 of the float64 value, the tolerance of ``model_selftest``). Then the motion
+       scene's rays with their own times, 2% made invalid (a NaN time among the kinds), then every
        second one again with the ray model's times (20% at the ends, 40% outside [0, 1], 10% NaN), with
        backpressure everywhere; every line read against the model's lines, and no line 1 read of a record
        that no ray's mask passes
      - Motion blur: random, boundary, out-of-range and NaN times; static and motion records in one TLAS; a
        failed mask reads no line 1
    * - ``full_motion_steps``
-     - The record whose line 1 the most scene rays read, and 64 of those rays. Its line 1 is held in memory
-       while the rays wait on it, and then context 1 is aborted (every ray of the context still open 300
-       cycles after the write, with ``hit_ready`` always high, must return ABORTED) and context 2 commits and
-       sends the rays again. Then one SLVERR on line 0, one DECERR on line 1 and one SLVERR on line 1, each
-       after a commit that drops the context's lines; every failed read must end a ray that may read the
-       line with FAULT. Last, the rays on every context
-     - Abort, commit and fill errors between a record's two steps
+     - The record whose line 1 the most scene rays read, and 64 of those rays, each step on a context whose
+       lines a commit has just dropped. A ray that must read the held line (``must_read``) may not return
+       while a line of the record is held. Line 1 is held while the rays wait on it, and context 1 is
+       aborted and sent the rays again. Every ray that must read line 1 and was accepted before the abort
+       write completed, and every ray accepted two or more cycles after it while the context had a ray in
+       flight in every cycle since, must return ABORTED. Then context 2 commits with line 1 held and sends
+       the rays again: exactly one read of line 1 before the commit, at least one after it, and no two of
+       those open at once. Then line 0 is held 400 cycles on context 1, with no read of line 1 meanwhile and
+       one after it. Then one SLVERR on line 0, one DECERR on line 1 and one SLVERR on line 1; every failed
+       read must end a ray that may read the line with FAULT. Last, the rays on every context
+     - Abort, commit, held line 0 and fill errors between a record's two steps
    * - ``full_motion_reset``
      - Two resets while rays of every context wait on the held line 1 of that record, then the rays on every
        context and the first half of the motion scene
@@ -1320,14 +1336,18 @@ Some checks are weaker than the rules they stand for:
   TLAS-only rays returned 2,041 to 2,130 cycles after their commit. Each makes 12 line reads (10 nodes and 2
   triangle records), which all missed after the commit dropped the context's lines, so the figure fits a
   chain of reads of 60 to 200 cycles and lies far below the scheduler's share alone.
-- A motion record's two steps show at the ports only as two line reads, and a line 0 held in the node cache
-  needs no read, so the order of the two steps is checked only against the first answer to line 0 in the
-  test. The abort and reset cases of
-  ``full_motion_steps`` and ``full_motion_reset`` know only that some ray waits on the held line 1, not
-  which, and ``full_motion_steps`` takes a ray that is still open 300 cycles after the abort, with the hit
-  port always ready, as one whose result is not yet on its way to the port. The number of reads of line 1
-  after the commit is printed and not checked, because the interface specification does not fix whether a
-  ray after a commit joins a read that an older ray started.
+- A motion record's two steps show at the ports only as two line reads. The read address channel carries the
+  line and an MSHR number but no ray, slot or context, a line 0 held in the node cache is answered without a
+  read, and rays of any context merge on one read. So a read of line 1 is tied to an error-free answer to line 0
+  of the same record, issued after the last commit of the only running context or the last reset, and never to
+  the ray that reads it. With several contexts running and no reset in between, any earlier answer counts.
+- The commit step of ``full_motion_steps`` expects the rays after the commit to read line 1 again while the
+  older rays' read is open, as the node cache document states (Contexts and commits). The interface
+  specification does not say whether a ray after a commit joins a read that an older ray started. The number
+  of reads after the commit is not bounded above, because an eviction may force another read.
+- In the abort step of ``full_motion_steps`` a ray that may skip the record, because a closer hit can cull a
+  box on its path, may return its model result or ABORTED. In seeds 1 and 2, 17 of the 64 rays sent before
+  the abort were of this kind, and 17 of the 18 rays under neither rule returned HIT.
 - The simulator reports a violated ``unique case`` in ``rtl/fp/bhr_fp_add.sv`` as a warning, 100 times in
   every full-build run and 6 times in every sort-only run that was read, all ahead of the testbench's first
   progress message, and prints no more after 100. The test runner does not count these warnings, so such a

@@ -224,11 +224,16 @@ run of `.ci/run` on that commit remains before the release can be declared.
   byte are not named reserved, and a line 1 answers with bits 3:0 of line 0's flags only; and whether the box
   test reports an instance or motion instance child of a BLAS node as hit before the scheduler drops it. No
   consumer reads the flag bits, and the second affects stack use only.
-- The motion top-level tests check less than their names suggest in three places: a ray still open 300
-  cycles after an abort, with the hit port ready, is taken as not yet on its way and must return ABORTED;
-  the count of line-1 reads after a commit between a record's two steps is printed, not checked; and a
-  line-1 read needs only some earlier error-free answer of its line 0. The model is compared with the
-  float64 brute force by primitive and instance on 99% of the motion scene's rays, not by distance.
+- The motion top-level tests tie a record's two steps to a ray only as far as the ports allow. The read
+  address carries no ray, slot or context, and the node cache answers line 0 without a read, so a line-1
+  read needs an error-free answer to line 0 of the same record, read after the last commit of the only
+  running context or the last reset (any earlier answer while several contexts run). After an abort with
+  line 1 held, ABORTED is required of every ray that must read line 1 in every traversal order and of every
+  ray accepted while the context stayed busy. A ray that a closer hit lets skip the record may return its
+  model result. A commit between the two steps must leave one read of line 1 before it and at least one
+  after it, never two open at once. That second read follows the node cache document, because the interface
+  specification does not say whether a ray after a commit joins an older read
+  (`doc/verification.rst`, Tests).
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
   unknown select, held by pipeline registers without reset, can match none. This was read from the code,
