@@ -1258,6 +1258,9 @@ Ordering and meeting points
      - The refill read is issued only after every earlier spill write of the slot has its response.
    * - Commit and a ray of the context in one cycle
      - The ray keeps the old epoch bit.
+   * - A line read open at a commit, and a later miss of the committing context on that line
+     - The later miss reads the line again, because the open read may return data older than the commit. Rays
+       of other contexts may still share the open read.
    * - Commit and abort of one context
      - A commit is held while the abort is busy. An abort does not cancel a pending commit.
    * - Flush and rays arriving
