@@ -849,9 +849,11 @@ Results
 ~~~~~~~
 
 The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
-link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
+link writes (see Arrays), and every other row first on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
-a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
+a time on a machine that also ran the continuous integration. The rows of the context manager, ray setup,
+triangle tester, hit unit and memory port were then laid out again on the RTL of commit ``2c23ba0``, with
+the package of the motion RTL (see below). The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
 margin do nothing in the other units. Both bin manager rows ran from the start with the committed
 settings, together, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that
@@ -860,6 +862,33 @@ missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro
 register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
 sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
 of the run after that, whose layout took 1,465 s.
+
+Motion blur changed the shared package (``rtl/common/bhr_pkg.sv``) but no file of its own in the context
+manager, ray setup, triangle tester, hit unit and memory port, so these seven rows were laid out again
+on the package of the motion RTL (commit ``2c23ba0``). They ran one at a time with three cores each
+(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also ran tests and other layouts. Each
+gave the figures of its earlier run on commit ``e8a7e58`` to the cell and to the 0.1 ps, so only the
+proof times in the table are new. The layouts took the times below.
+
+.. list-table:: Layout times on commit ``2c23ba0``
+   :header-rows: 1
+
+   * - Target
+     - Layout
+   * - ``make pnr-tri``
+     - 309 s
+   * - ``make pnr-hit_full``
+     - 333 s
+   * - ``make pnr-hit_sort``
+     - 77 s
+   * - ``make pnr-mem_full``
+     - 59 s
+   * - ``make pnr-mem_sort``
+     - 77 s
+   * - ``make pnr-ctx``
+     - 127 s
+   * - ``make pnr-setup``
+     - 115 s
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -882,7 +911,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - Equivalence
    * - Context manager, both builds
      - ``make pnr-ctx``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 42,831
      - 64,460
@@ -892,7 +921,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 7.3
      - 0
      - all
-     - equivalent (69 s)
+     - equivalent (18 s)
    * - Key generator, both builds
      - ``make pnr-key``
      - final
@@ -908,7 +937,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (43 s)
    * - Ray setup
      - ``make pnr-setup``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 39,042
      - 54,305
@@ -918,7 +947,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 8.8
      - 0
      - all
-     - equivalent (27 s)
+     - equivalent (15 s)
    * - Instance transformer
      - ``make pnr-inst``
      - final
@@ -934,7 +963,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (177 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 76,262
      - 121,654
@@ -944,10 +973,10 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 7.6
      - 0
      - all
-     - equivalent (68 s)
+     - equivalent (43 s)
    * - Hit unit, sort-only build
      - ``make pnr-hit_sort``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 9,824
      - 13,484
@@ -957,10 +986,10 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 7.8
      - 0
      - all
-     - equivalent (2 s)
+     - equivalent (1 s)
    * - Memory port, full build
      - ``make pnr-mem_full``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 2,973
      - 5,112
@@ -970,10 +999,10 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 9.6
      - 0
      - all
-     - equivalent (2 s)
+     - equivalent (1 s)
    * - Memory port, sort-only build
      - ``make pnr-mem_sort``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 12,023
      - 19,401
@@ -983,7 +1012,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 8.6
      - 0
      - all
-     - equivalent (8 s)
+     - equivalent (4 s)
    * - Node cache
      - ``make pnr-ncache``
      - final
@@ -1012,7 +1041,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (274 s)
    * - Triangle tester
      - ``make pnr-tri``
-     - final
+     - final, commit ``2c23ba0``
      - full
      - 120,870
      - 169,637
@@ -1022,7 +1051,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 7.3
      - 0
      - all
-     - equivalent (118 s)
+     - equivalent (87 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
      - final, commit ``bd34550``
