@@ -1051,17 +1051,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (2,215 s)
    * - Traversal scheduler
      - ``make pnr-sched``
-     - final
+     - final, motion RTL
      - full
-     - 265,295
-     - 398,779
-     - 64,936, 47%
-     - 51.4
+     - 263,087
+     - 397,817
+     - 65,398, 47%
+     - 44.6
      - 0.0
-     - 6.7
+     - 6.2
      - 0
      - all
-     - equivalent (942 s)
+     - equivalent (261 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
 corner, and its routed netlist is proved equal to its RTL. The
@@ -1074,13 +1074,14 @@ ports timed from the tree, from the limit of every feed-through (``sched`` -441.
 every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
 ``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler's row was laid out from the start with ``make pnr-synth-sched`` and ``make pnr-layout-sched``
-on the RTL of ``e8a7e58`` (layout 635 s on four cores), with the figures of its earlier runs to the cell.
-Its proof then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to
-its RTL in 942 s, through the stages of synthesis. The checker held up to 12.1 GB and the machine up to
-13.8 GB in samples every 20 s. Earlier proofs of the routed netlist had shared the machine with layouts and
-proofs of other units and were ended for lack of memory, after which the checker found no partner for
-1,602 registers without the stages and ended with no answer.
+The scheduler's row was laid out from the start on the motion RTL with ``make pnr-synth-sched`` and
+``make pnr-layout-sched`` (layout 1,241 s on four cores, beside other layouts and simulations). Its proof
+then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to its RTL in
+261 s, through the stages of synthesis. The checker held up to 7.4 GB and the machine up to 10.7 GB in
+samples every 20 s. On the RTL before motion blur (``e8a7e58``) the same proof took 942 s and held up to
+12.1 GB. Earlier proofs of the routed netlist had shared the machine with layouts and proofs of other units
+and were ended for lack of memory, after which the checker found no partner for 1,602 registers without the
+stages and ended with no answer.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
