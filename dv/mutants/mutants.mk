@@ -8,10 +8,13 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 900
 # Rows to run, every row when empty
 MUTANT_IDS ?=
-# Results of an earlier make test of the same sources, whose passing runs the baseline skips
+# Results of make test or make coverage of the same sources, whose passing runs the baseline skips.
+# Patterns are expanded when the baseline starts, after the mutants.
 MUTANT_PASSED ?=
 # Proofs of the equivalent rows, each taken while the sources it read are unchanged
 MUTANT_RECORD := dv/mutants/proofs.tsv
+# Killing run of each row in an earlier run, copied from $(MUTANT_OUT)/kills.tsv
+MUTANT_KILLS := dv/mutants/kills.tsv
 
 # One line per test: name, file list, top, parameters (-G NAME=VALUE joined up) and seeds
 mutant_tests = $(foreach test,$(TESTS),$(test)$(TAB)$($(test)_F)$(TAB)$($(test)_TOP)$(TAB)$(strip \
@@ -49,8 +52,8 @@ mutants: mutants-tests
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --tests $(MUTANT_OUT)/tests.tsv \
 	  --out $(MUTANT_OUT) --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  $(if $(strip $(MUTANT_IDS)),--ids $(MUTANT_IDS)) --known $(KNOWN_ISSUES) \
-	  $(if $(strip $(MUTANT_PASSED)),--passed $(MUTANT_PASSED)) --record $(MUTANT_RECORD) \
-	  --elab '$(call sim_elab_cmd,{file_list},{top},{params})' $${checker:+--checker "$$checker"} \
+	  $(if $(strip $(MUTANT_PASSED)),--passed $(foreach file,$(MUTANT_PASSED),'$(file)')) --record $(MUTANT_RECORD) \
+	  --kills $(MUTANT_KILLS) --elab '$(call sim_elab_cmd,{file_list},{top},{params})' $${checker:+--checker "$$checker"} \
 	  $${checker:+--proof-inputs $(MUTANT_EQ_INPUTS) --checker-versions "$$versions"}
 
 # Prove every equivalent row, or those of MUTANT_IDS, and write the passing proofs to the record

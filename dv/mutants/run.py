@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import shutil
@@ -47,6 +48,36 @@ def read_table(path):
             row["runs"].append((name, seeds.split(",")))
         rows.append(row)
     return rows
+
+
+def read_kills(path):
+    """Killing run of each row in an earlier run: id to (test, seed, seconds)."""
+    kills = {}
+    if path and Path(path).is_file():
+        for text in Path(path).read_text().split("\n"):
+            fields = text.split("\t")
+            if text.startswith("#") or len(fields) != 4 or fields[0] == "id":
+                continue
+            kills[fields[0]] = (fields[1], fields[2], fields[3])
+    return kills
+
+
+def write_kills(path, kills):
+    Path(path).write_text(
+        "# Killing run of each mutant row, written by dv/mutants/run.py into build/mutants/kills.tsv\n"
+        "# and copied here. make mutants runs a row's killing run first, and its other runs only if that one\n"
+        "# passes. Rows are started longest first by their seconds.\n"
+        "id\ttest\tseed\tseconds\n"
+        + "".join(f"{name}\t{test}\t{seed}\t{seconds}\n" for name, (test, seed, seconds) in sorted(kills.items())))
+
+
+def ordered_runs(row, kill):
+    """The row's runs, one seed each, with its recorded killing run first where the row still lists it."""
+    runs = [(name, seed) for name, seeds in row["runs"] for seed in seeds]
+    if kill and (kill[0], kill[1]) in runs:
+        runs.remove((kill[0], kill[1]))
+        runs.insert(0, (kill[0], kill[1]))
+    return [(name, [seed]) for name, seed in runs]
 
 
 def read_tests(path):
@@ -122,12 +153,11 @@ def build_check(folder, tests, names, elab, log):
     return None
 
 
-def run_tests(folder, runs, timeout, jobs, log, stop_at_kill=False):
-    """Run tests in folder with make test; returns a list of (test, seed, failure or None). A mutant
-    stops at its first failing run, so its seeds run one at a time."""
+def run_tests(folder, runs, timeout, jobs, log):
+    """Run tests in folder with make test, one at a time in the given order, up to the first failing
+    run; returns a list of (test, seed, failure or None)."""
     results = []
-    batches = [(name, [seed]) for name, seeds in runs for seed in seeds] if stop_at_kill else runs
-    for name, seeds in batches:
+    for name, seeds in runs:
         command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={name}",
                    f"{name}_SEEDS={' '.join(seeds)}", "BUILD=out", f"JOBS={jobs}",
                    f"TEST_TIMEOUT={timeout}"]
@@ -149,9 +179,34 @@ def run_tests(folder, runs, timeout, jobs, log, stop_at_kill=False):
                 results.append((name, match.group(3), failure))
         if found != len(seeds):
             results.append((name, "-", f"error: {found} of {len(seeds)} runs reported by make test"))
-        if stop_at_kill and any(failure for _, _, failure in results):
+        if any(failure for _, _, failure in results):
             break
     return results
+
+
+def run_baseline(folder, runs, timeout, jobs, log):
+    """Run every listed seed of every test in one make test on jobs cores; returns a list of (test,
+    seed, failure or None)."""
+    command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={' '.join(sorted(runs))}",
+               *(f"{name}_SEEDS={' '.join(seeds)}" for name, seeds in sorted(runs.items())),
+               "BUILD=out", f"JOBS={jobs}", f"TEST_TIMEOUT={timeout}"]
+    log.write(f"$ {' '.join(command)}\n")
+    log.flush()
+    total = sum(len(seeds) for seeds in runs.values())
+    try:
+        result = subprocess.run(command, text=True, capture_output=True, env=child_environment(),
+                                timeout=timeout * (total + 1) + 120)
+    except subprocess.TimeoutExpired:
+        return [(name, seed, "timed out in make") for name, seeds in runs.items() for seed in seeds]
+    log.write(result.stdout + result.stderr + "\n")
+    reported = {}
+    for text in result.stdout.split("\n"):
+        match = RUN_LINE.match(text.strip())
+        if match and match.group(2) in runs:
+            reported[(match.group(2), match.group(3))] = (
+                None if match.group(1) == "PASS" else (match.group(4) or "failed"))
+    return [(name, seed, reported.get((name, seed), "error: not reported by make test"))
+            for name, seeds in runs.items() for seed in seeds]
 
 
 def judge(results):
@@ -168,7 +223,7 @@ def judge(results):
     return "survived", "", "", f"{passed} runs passed"
 
 
-def run_mutant(row, tests, options, times):
+def run_mutant(row, tests, options, times, runs):
     """Apply the row to a copy and run its tests; times gets the seconds of the build and the runs."""
     start = time.monotonic()
     folder = Path(options.out) / row["id"]
@@ -192,7 +247,7 @@ def run_mutant(row, tests, options, times):
             return ("build error", failing, "",
                     "the simulator does not build the mutated bench, see mutant.log")
         start = time.monotonic()
-        results = run_tests(folder, row["runs"], options.timeout, 1, log, stop_at_kill=True)
+        results = run_tests(folder, runs, options.timeout, 1, log)
         times["runs"] = time.monotonic() - start
     return judge(results)
 
@@ -210,9 +265,11 @@ def main():
     parser.add_argument("--checker", help="equivalence checker command for the proofs, with {folder}, "
                         "{top} and {sources} in it")
     parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
-    parser.add_argument("--passed", help="results of an earlier make test of the same sources, whose "
-                        "passing runs the baseline does not repeat")
+    parser.add_argument("--passed", nargs="*", default=[], help="results files (or patterns) of earlier "
+                        "make test or make coverage runs of the same sources, whose passing runs the baseline "
+                        "does not repeat")
     parser.add_argument("--record", help="recorded proofs, taken where their key still matches")
+    parser.add_argument("--kills", help="killing runs of an earlier run, each row's run first")
     parser.add_argument("--proof-inputs", nargs="*", default=[],
                         help="files the checker reads beside the sources, part of a proof's key")
     parser.add_argument("--checker-versions", default="", help="versions of the checker's tools")
@@ -250,43 +307,19 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Unmutated baseline, since a kill means nothing where the test already fails. Runs that an
-    # earlier make test of the same sources passed are not repeated.
-    needed = {}
-    for row in rows:
-        for name, seeds in row["runs"]:
-            needed.setdefault(name, set()).update(seeds)
-    if options.passed:
-        passed = {tuple(line.split("\t")[:2]) for line in Path(options.passed).read_text().splitlines()
-                  if line.split("\t")[2:3] == ["PASS"]}
-        for name in list(needed):
-            needed[name] = {seed for seed in needed[name] if (name, seed) not in passed}
-            if not needed[name]:
-                del needed[name]
-        print(f"mutants: {len(passed)} runs passed in {options.passed}, so the baseline repeats "
-              f"only the other runs", flush=True)
-    baseline = out / "baseline"
-    if needed:
-        print(f"mutants: baseline run of {len(needed)} tests on the unmutated copy in {baseline}", flush=True)
-    failing = None
-    results = []
-    if needed:
-        copy_tree(baseline, list(needed))
-        with open(baseline / "baseline.log", "w") as log:
-            failing = build_check(baseline, tests, sorted(needed), options.elab, log)
-            runs = [(name, sorted(seeds, key=lambda seed: (len(seed), seed)))
-                    for name, seeds in sorted(needed.items())]
-            results = [] if failing else run_tests(baseline, runs, options.timeout, options.jobs, log)
-    bad = [(name, seed, failure) for name, seed, failure in results if failure]
-    if failing or bad or (needed and not results):
-        if failing:
-            print(f"mutants: the simulator does not build the unmutated bench of {failing}")
-        for name, seed, failure in bad:
-            print(f"mutants: baseline {name} seed {seed} failed ({failure})")
-        print(f"mutants: the baseline must pass before any mutant is judged, log {baseline / 'baseline.log'}")
-        print("0 passed, 1 failed")
-        return 1
-    print(f"mutants: baseline passed, {len(results)} runs", flush=True)
+    # Proofs on record, taken only where the key of the present sources matches
+    record = prove.read_record(options.record)
+    versions = ""
+    on_record = set()
+    if record and any(row["status"].startswith("equivalent") for row in rows):
+        versions = prove.tool_versions(options.checker_versions)
+        on_record = {row["id"] for row in rows if row["status"].startswith("equivalent")
+                     and record.get(row["id"], ("",))[0] == prove.proof_key(row, options.proof_inputs, versions)}
+        print(f"mutants: {len(record)} proofs on record in {options.record}, {len(on_record)} of them "
+              f"for the present sources", flush=True)
+    kills = read_kills(options.kills)
+    if kills:
+        print(f"mutants: {len(kills)} killing runs on record in {options.kills}, each run first", flush=True)
 
     # Mutants, in parallel
     print(f"mutants: {len(rows)} mutants on {options.jobs} jobs, folders in {out}", flush=True)
@@ -295,26 +328,25 @@ def main():
     durations = {}
     started = time.monotonic()
 
-    # Proofs on record, taken only where the key of the present sources matches
-    record = prove.read_record(options.record)
-    versions = ""
-    if record and any(row["status"].startswith("equivalent") for row in rows):
-        versions = prove.tool_versions(options.checker_versions)
-        print(f"mutants: {len(record)} proofs on record in {options.record}", flush=True)
-
     def work(row):
         begin = time.monotonic()
         times = {"build": 0.0, "runs": 0.0, "proof": 0.0}
         try:
-            outcome = run_mutant(row, tests, options, times)
+            if row["id"] in on_record:
+                # A proof of the same sources settles the row, so its runs are skipped
+                lines = Path(row["file"]).read_text().split("\n")
+                if prove.find_line(lines, row) is None:
+                    outcome = ("line gone", "", "", f"line {row['line']} of {row['file']} no longer reads "
+                               "as in the table")
+                else:
+                    outcome = ("equivalent", "", "", f"proof on record for the same sources "
+                               f"({record[row['id']][1]} s when recorded), runs skipped")
+            else:
+                outcome = run_mutant(row, tests, options, times, ordered_runs(row, kills.get(row["id"])))
             # An equivalent row holds only while its proof passes, a waived one on its reason
             if outcome[0] == "survived" and row["status"].startswith("equivalent"):
-                key = prove.proof_key(row, options.proof_inputs, versions) if record else None
                 proof_start = time.monotonic()
-                if key and record.get(row["id"], ("",))[0] == key:
-                    outcome = ("equivalent", "", "", outcome[3] + ", proof on record for the same "
-                               f"sources ({record[row['id']][1]} s when recorded)")
-                elif prove.prove(row, out / "prove", options.checker):
+                if prove.prove(row, out / "prove", options.checker):
                     outcome = ("equivalent", "", "", outcome[3] + ", proved equivalent")
                 else:
                     outcome = ("survived", "", "", outcome[3] + ", equivalence proof failed")
@@ -334,9 +366,62 @@ def main():
                   f"{times['build']:.0f} s, runs {times['runs']:.0f} s, proof {times['proof']:.0f} s",
                   flush=True)
 
-    # Start the rows that need a proof first, because their proofs take longest
+    # Start the rows that need a proof first, because their proofs take longest, then the longest rows
+    # of the last run
+    def order(row):
+        proof = row["status"].startswith("equivalent") and row["id"] not in on_record
+        seconds = float(kills[row["id"]][2]) if row["id"] in kills else float("inf")
+        return (not proof, row["id"] in on_record, -seconds)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        list(pool.map(work, sorted(rows, key=lambda row: row["status"] == "live")))
+        list(pool.map(work, sorted(rows, key=order)))
+
+    # Rerun each killing run on an unmutated copy, since a kill means nothing where the test already
+    # fails. Runs that an earlier make test of the same sources passed are not repeated.
+    needed = defaultdict(set)
+    for name, seed in {outcome[1:3] for outcome in outcomes.values() if outcome[0] == "killed"}:
+        needed[name].add(seed)
+    # Read the results files only now, because coverage may still be writing its own
+    files = sorted({path for pattern in options.passed for path in glob.glob(pattern)})
+    if files and needed:
+        passed = {tuple(line.split("\t")[:2]) for path in files for line in Path(path).read_text().splitlines()
+                  if line.split("\t")[2:3] == ["PASS"]}
+        killing = sum(len(seeds) for seeds in needed.values())
+        for name in list(needed):
+            needed[name] = {seed for seed in needed[name] if (name, seed) not in passed}
+            if not needed[name]:
+                del needed[name]
+        print(f"mutants: {killing} runs killed mutants, {killing - sum(len(seeds) for seeds in needed.values())} "
+              f"of them passed in {len(files)} results files of the same sources", flush=True)
+    baseline = out / "baseline"
+    if needed:
+        print(f"mutants: baseline of {sum(len(seeds) for seeds in needed.values())} killing runs of "
+              f"{len(needed)} tests on the unmutated copy in {baseline}", flush=True)
+        baseline_start = time.monotonic()
+        copy_tree(baseline, list(needed))
+        with open(baseline / "baseline.log", "w") as log:
+            failing = build_check(baseline, tests, sorted(needed), options.elab, log)
+            runs = {name: sorted(seeds, key=lambda seed: (len(seed), seed)) for name, seeds in needed.items()}
+            results = [] if failing else run_baseline(baseline, runs, options.timeout, options.jobs, log)
+        good = {(name, seed) for name, seed, failure in results if failure is None}
+        if failing:
+            print(f"mutants: the simulator does not build the unmutated bench of {failing}")
+        for name, seed, failure in results:
+            if failure:
+                print(f"mutants: baseline {name} seed {seed} failed ({failure})")
+        for identifier, (result, name, seed, detail) in list(outcomes.items()):
+            if result == "killed" and name in needed and (name, seed) not in good:
+                outcomes[identifier] = ("error", name, seed, f"the unmutated design fails or did not run "
+                                        f"{name} seed {seed} too, log {baseline / 'baseline.log'}")
+        print(f"mutants: baseline {len(good)} of {sum(len(seeds) for seeds in needed.values())} runs passed, "
+              f"{time.monotonic() - baseline_start:.0f} s", flush=True)
+
+    # Killing runs for the next run
+    for identifier, (result, name, seed, detail) in outcomes.items():
+        if result == "killed":
+            kills[identifier] = (name, seed, f"{durations[identifier][1]:.0f}")
+        else:
+            kills.pop(identifier, None)
+    write_kills(out / "kills.tsv", kills)
 
     # Results table
     with open(out / "results.tsv", "w") as stream:
