@@ -9,6 +9,7 @@ SIM_CACHE ?= $(BUILD)/sim-cache
 # Simulation of one seed, with assertions on:
 # $(call sim_cmd,FILE_LIST,TOP,SEED,RANDOM_INIT_MODULES,PLUSARGS)
 sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) --cache $(SIM_CACHE) \
+  $(if $(strip $(TEST_ERROR_LIMIT)),--stop-after-errors $(TEST_ERROR_LIMIT)) \
   $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
 
 # Build of a bench without a run: $(call sim_elab_cmd,FILE_LIST,TOP,PARAMETERS)
