@@ -6,6 +6,8 @@ LINT_OUT := $(BUILD)/lint
 ELAB_OUT := $(BUILD)/elab
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
+# Error at which a run ends, none when empty
+TEST_ERROR_LIMIT ?=
 # Runs (test and seed, one a line) that make coverage runs instead, as written by make coverage-plan
 TEST_COVERED ?=
 PYTHON ?= python3

@@ -155,12 +155,13 @@ def build_check(folder, tests, names, elab, log):
 
 def run_tests(folder, runs, timeout, jobs, log):
     """Run tests in folder with make test, one at a time in the given order, up to the first failing
-    run; returns a list of (test, seed, failure or None)."""
+    run; returns a list of (test, seed, failure or None). Each run ends at its first error, which
+    fails it as every later error would, because a mutant can print millions of them."""
     results = []
     for name, seeds in runs:
         command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={name}",
                    f"{name}_SEEDS={' '.join(seeds)}", "BUILD=out", f"JOBS={jobs}",
-                   f"TEST_TIMEOUT={timeout}"]
+                   f"TEST_TIMEOUT={timeout}", "TEST_ERROR_LIMIT=1"]
         log.write(f"$ {' '.join(command)}\n")
         log.flush()
         try:
@@ -189,7 +190,7 @@ def run_baseline(folder, runs, timeout, jobs, log):
     seed, failure or None)."""
     command = ["make", "--no-print-directory", "-C", str(folder), "test", f"TESTS={' '.join(sorted(runs))}",
                *(f"{name}_SEEDS={' '.join(seeds)}" for name, seeds in sorted(runs.items())),
-               "BUILD=out", f"JOBS={jobs}", f"TEST_TIMEOUT={timeout}"]
+               "BUILD=out", f"JOBS={jobs}", f"TEST_TIMEOUT={timeout}", "TEST_ERROR_LIMIT=1"]
     log.write(f"$ {' '.join(command)}\n")
     log.flush()
     total = sum(len(seeds) for seeds in runs.values())
