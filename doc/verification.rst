@@ -346,15 +346,26 @@ Running the mutants
 
 You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
 simulation, 900 by default, because the bin manager's sort-only bench ran past 300 s on a loaded machine
-in the baseline of ``.ci/run``). The runner first runs the named tests on an unmutated copy, and stops if any of
-them fails, because a failing test proves nothing about a mutant. ``MUTANT_PASSED`` names the results of an
-earlier ``make test`` of the same sources (``build/test/results.tsv``, as ``.ci/run`` sets it), and the
-baseline then repeats only the runs that are not listed there as passed. For each row it then copies the sources,
-checks that the line still reads as the old text, writes the new text and builds every named bench with the
-simulator's elaboration command from the tool include (``sim_elab_cmd``). It runs the tests through ``make
-test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test
-runner. A mutant is killed when a run fails after a clean build, whether a check of the testbench, a bound
-checker or the cycle watchdog fires. A build error, a wall-clock time-out, a line that is gone and a surviving
+in the baseline of ``.ci/run``). For each row the runner copies the sources, checks that the line still reads
+as the old text, writes the new text and builds every named bench with the simulator's elaboration command
+from the tool include (``sim_elab_cmd``). It runs the tests through ``make test`` in the copy, one seed at a
+time, so the simulator command, the pre-steps and the pass criteria are those of the test runner. A mutant is
+killed when a run fails after a clean build, whether a check of the testbench, a bound checker or the cycle
+watchdog fires, and its other runs are then skipped. Every run of the runner ends at its first error
+(``TEST_ERROR_LIMIT=1``), which fails the run as every later error would. Without the limit a killed run of
+``bin_full`` printed up to 7 million errors and took up to 14 times as long as the unmutated run. ``dv/mutants/kills.tsv`` holds the killing run and the
+seconds of every killed row in an earlier run. The runner runs that test and seed first, and then the row's
+other runs in table order only if it passes, so a row keeps the same verdict. It also starts the rows longest
+first by those seconds. Each run writes the new list to ``build/mutants/kills.tsv``, which you copy over the
+committed one after a change that moves the kills.
+
+A kill counts only where the same run passes on the unmutated design. After the mutants the runner therefore
+runs every killing run once more on an unmutated copy, and a row whose killing run fails there too ends as an
+error. ``MUTANT_PASSED`` names the results of an earlier ``make test`` of the same sources
+(``build/test/results.tsv``, as ``.ci/run`` sets it), and the baseline skips the runs listed there as
+passed. It does not take coverage's results, because Verilator draws other random numbers than the
+simulator for the same seed, so the first seeds that ``.ci/run`` leaves to coverage are rerun in the baseline
+where they killed a mutant. A build error, a wall-clock time-out, a line that is gone and a surviving
 mutant that is neither proved equivalent nor waived all fail the target, except a survivor that
 ``dv/known_issues.list`` names by its row, which is counted apart as a known issue. The closing line counts
 killed, equivalent and waived mutants and listed survivors as passed. The results of the last run are in ``build/mutants/results.tsv``.
@@ -362,7 +373,8 @@ You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="
 
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
-runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds.
+runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds. While
+the proof on record holds, the row's test runs are skipped, because the proof decides the row.
 ``dv/mutants/proofs.tsv`` records each passing proof with a SHA-256 key of what the proof reads: the row,
 the unit's sources, the harnesses, the prover scripts, the checker's script and settings, and the versions
 of the provers and the checker. The runner takes a row's proof from there only while the key of the present

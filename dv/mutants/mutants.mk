@@ -8,8 +8,7 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_TIMEOUT ?= 900
 # Rows to run, every row when empty
 MUTANT_IDS ?=
-# Results of make test or make coverage of the same sources, whose passing runs the baseline skips.
-# Patterns are expanded when the baseline starts, after the mutants.
+# Results of an earlier make test of the same sources, whose passing runs the baseline skips
 MUTANT_PASSED ?=
 # Proofs of the equivalent rows, each taken while the sources it read are unchanged
 MUTANT_RECORD := dv/mutants/proofs.tsv

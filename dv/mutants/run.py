@@ -267,8 +267,7 @@ def main():
                         "{top} and {sources} in it")
     parser.add_argument("--known", help="known-issues list; a survivor named there is counted apart")
     parser.add_argument("--passed", nargs="*", default=[], help="results files (or patterns) of earlier "
-                        "make test or make coverage runs of the same sources, whose passing runs the baseline "
-                        "does not repeat")
+                        "make test runs of the same sources, whose passing runs the baseline does not repeat")
     parser.add_argument("--record", help="recorded proofs, taken where their key still matches")
     parser.add_argument("--kills", help="killing runs of an earlier run, each row's run first")
     parser.add_argument("--proof-inputs", nargs="*", default=[],
@@ -381,7 +380,6 @@ def main():
     needed = defaultdict(set)
     for name, seed in {outcome[1:3] for outcome in outcomes.values() if outcome[0] == "killed"}:
         needed[name].add(seed)
-    # Read the results files only now, because coverage may still be writing its own
     files = sorted({path for pattern in options.passed for path in glob.glob(pattern)})
     if files and needed:
         passed = {tuple(line.split("\t")[:2]) for path in files for line in Path(path).read_text().splitlines()

@@ -91,12 +91,16 @@ target would make:
   86 of the 216 runs of `make test`, and Verilator runs them with assertions and coverage on. The
   simulator's four-state run of these seeds is dropped, so an unknown value that only the simulator would
   report goes unseen there. `make test` on its own runs every seed in the simulator.
-- The mutant baseline repeats only the runs that `make test` did not pass, which in CI are the first seeds
-  above wherever a mutant row lists them.
-- Each mutant stops at its first failing run, so the other listed seeds of a killed mutant are not run.
+- Each mutant runs first the test and seed that killed it in the last recorded run (`dv/mutants/kills.tsv`)
+  and stops at its first failing run, so the other listed runs of a killed mutant are not run.
+- Each mutant run ends at its first error, which fails the run as every later error would.
+- The mutant baseline runs after the mutants and reruns on the unmutated design only the runs that killed a
+  mutant, and of those only the runs that `make test` of the same run did not pass. It reruns a killing first
+  seed that CI left to coverage in the simulator, because coverage's Verilator run of the same seed draws
+  other random numbers.
 - An equivalent mutant's proof is taken from `dv/mutants/proofs.tsv` while its key, a SHA-256 of the row,
   the unit's sources and harnesses, the prover scripts, the checker's script and settings and the tools'
-  versions, is unchanged. The proofs of those rows are then not run. A change to any of these inputs
+  versions, is unchanged. The proofs and the test runs of those rows are then not run. A change to any of these inputs
   proves the row again in CI, and `make mutants-record` proves the equivalent rows and rewrites the record.
 
 ## Measured results
