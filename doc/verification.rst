@@ -371,6 +371,14 @@ mutant that is neither proved equivalent nor waived all fail the target, except 
 killed, equivalent and waived mutants and listed survivors as passed. The results of the last run are in ``build/mutants/results.tsv``.
 You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="m055 m057"``.
 
+The whole table (95 rows) took 203 s with ``taskset -c 4,5 make mutants JOBS=2`` on commit ``94db3d3`` of a
+shared machine, with 390 s of CPU time. The rows took 283 s between them (9 s of builds, 267 s of runs) and the
+baseline 61 s for its 23 killing runs. With the skipped runs of proved rows and the baseline of killing runs
+alone, before the error limit and the record of killing runs, the same command took 1,257 s and 2,413 s of
+CPU time, with 1,574 s of the rows' 2,366 s spent in the 17 killing runs
+of ``bin_full`` and 158 s in runs ahead of a row's kill. Every row had the same result and the same killing
+run in both.
+
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
 runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds. While

@@ -103,6 +103,9 @@ target would make:
   versions, is unchanged. The proofs and the test runs of those rows are then not run. A change to any of these inputs
   proves the row again in CI, and `make mutants-record` proves the equivalent rows and rewrites the record.
 
+With these cuts `make mutants` took 203 s on two cores with `JOBS=2` (390 s of CPU time), of which the
+baseline's 23 killing runs took 61 s, outside CI and with no other stage beside it.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -122,7 +125,8 @@ target would make:
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit (commit `438c9ea`, before motion blur) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 proved equivalent, 1 waived (`m103`), no survivor, each row judged by its last run: `.ci/run` of commit `26b94e6` for the units that motion blur left alone, `make mutants MUTANT_IDS=...` on the motion RTL for the units it changed and for `m079`, `m086`, `m097` and `m098` | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor, in one run of the whole table on commit `94db3d3` | `make mutants` |
+| Mutant stage on two cores (`taskset -c 4,5`, `JOBS=2`), a share of the CI run | within 90 minutes for the whole CI run | 203 s wall and 390 s of CPU time (commit `94db3d3`); 1,257 s and 2,413 s with the skipped runs of proved rows and the baseline of killing runs alone, before runs ended at their first error and the killing runs were recorded | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the RTL of commit `5cc42da`, before motion blur; the scheduler's proof ran alone (942 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
 
