@@ -353,8 +353,8 @@ time, so the simulator command, the pre-steps and the pass criteria are those of
 killed when a run fails after a clean build, whether a check of the testbench, a bound checker or the cycle
 watchdog fires, and its other runs are then skipped. Every run of the runner ends at its first error
 (``TEST_ERROR_LIMIT=1``), which fails the run as every later error would. Without the limit a killed run of
-``bin_full`` printed up to 7 million errors and took up to 14 times as long as the unmutated run. ``dv/mutants/kills.tsv`` holds the killing run and the
-seconds of every killed row in an earlier run. The runner runs that test and seed first, and then the row's
+``bin_full`` printed up to 7 million errors and took up to 312 s, against 22 s for the unmutated run.
+``dv/mutants/kills.tsv`` holds the killing run and the seconds of every killed row in an earlier run. The runner runs that test and seed first, and then the row's
 other runs in table order only if it passes, so a row keeps the same verdict. It also starts the rows longest
 first by those seconds. Each run writes the new list to ``build/mutants/kills.tsv``, which you copy over the
 committed one after a change that moves the kills.
@@ -375,9 +375,10 @@ The whole table (95 rows) took 203 s with ``taskset -c 4,5 make mutants JOBS=2``
 shared machine, with 390 s of CPU time. The rows took 283 s between them (9 s of builds, 267 s of runs) and the
 baseline 61 s for its 23 killing runs. With the skipped runs of proved rows and the baseline of killing runs
 alone, before the error limit and the record of killing runs, the same command took 1,257 s and 2,413 s of
-CPU time, with 1,574 s of the rows' 2,366 s spent in the 17 killing runs
-of ``bin_full`` and 158 s in runs ahead of a row's kill. Every row had the same result and the same killing
-run in both.
+CPU time, with 1,574 s of the rows' 2,366 s spent in the 17 killing runs of ``bin_full`` and 158 s in runs
+ahead of a row's kill. Every row had the same result and the same killing run in both. The machine's load
+was about 7 during the faster run and 20 to 30 during the slower one, and other processes could share the
+two cores.
 
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
