@@ -254,17 +254,26 @@ module bhr_bin_sb
           worst_overshoot = age - limit_of(first.ray);
       end
       REASON_ABORT: begin
+        // The intake names the abort level of its own cycle, a picked release a level seen while the
+        // pick was in flight
         logic seen;
         seen = 1'b0;
-        for (int h = 0; h < 4; h++) seen |= abort_history[h][c];
+        if (slot == SLOTS - 1) seen = abort[c];
+        else for (int h = 0; h < 4; h++) seen |= abort_history[h][c];
         if (!seen) fail($sformatf("list %0d released by abort of idle context %0d", l, c));
       end
       REASON_THRESHOLD: begin
         if (n != threshold_of(first.ray)) begin
           fail($sformatf("list %0d released at threshold with %0d rays", l, n));
         end
+        if (abort[c]) begin
+          fail($sformatf("list %0d of aborting context %0d released at threshold", l, c));
+        end
       end
       REASON_CONFLICT: begin
+        if (abort[c]) begin
+          fail($sformatf("list %0d of aborting context %0d released for a conflict", l, c));
+        end
         if (waiting[e][b].size() <= n || int'(waiting[e][b][n].ray.ray.ctx) == c) begin
           fail($sformatf("list %0d released for a conflict without a ray of another context", l));
         end
