@@ -163,10 +163,12 @@ under:
      - Commit pending bit, set in the pulse cycle for the lists whose epoch bit is the context's epoch
        in that cycle
 
-Threshold and conflict releases are made by the intake in its own release slot. Every other release is
-picked: up to ``releases_per_cycle`` lists per cycle, due lists first, then abort, watermark, flush and
-commit. Rays that reached a list before its release go with it. A ray that arrives for a list in the
-cycle the list is released opens a new list.
+Threshold and conflict releases are made by the intake in its own release slot. The intake counts such a
+release under an earlier reason that holds in its own cycle, so a list that it releases in the first
+cycle of its owner's abort is counted under abort. Every other release is picked: up to
+``releases_per_cycle`` lists per cycle, due lists first, then abort, watermark, flush and commit. Rays
+that reached a list before its release go with it. A ray that arrives for a list in the cycle the list
+is released opens a new list.
 
 The opening-order queue holds an entry for every open list, oldest first. A list is appended when it
 opens. When it closes, its entry becomes a hole, found by comparing every entry's list with the lists
@@ -557,6 +559,10 @@ The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_b
        ends
    * - ``random``
      - Every command, short age limits, a low watermark and backpressure together
+   * - ``abort_intake``
+     - The abort of a context rises one cycle later in each of 8 trials against a ray that makes the
+       intake release the context's list, by a conflict and at the threshold. The release in the cycle
+       in which the abort rises must be counted under abort
 
 The checks after each scenario also compare the ``perf_age_release`` and ``perf_packet`` pulses with
 the scoreboard's counts and require ``flush_busy`` to be low.

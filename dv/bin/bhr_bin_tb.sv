@@ -663,6 +663,68 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Count the releases of the intake's slot that are named by an abort in its first cycle
+  localparam int IntakeSlot = releases_per_cycle(BUILD);
+  int                 intake_aborts;
+  logic [NUM_CTX-1:0] abort_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intake_aborts = 0;
+    end else if (u_dut.release_valid[IntakeSlot] &&
+                 u_dut.release_reason[IntakeSlot] == REASON_ABORT &&
+                 !abort_before[u_dut.release_ctx[IntakeSlot]]) begin
+      intake_aborts++;
+    end
+    abort_before <= abort;
+  end
+
+  // Raise the abort of context 0 one cycle later in each trial against a ray that makes the intake
+  // release the context's list, by a conflict and at the threshold. In one trial of each the abort
+  // rises in the cycle of the intake's release, which must then be named by the abort.
+  task automatic test_abort_intake();
+    localparam int BinL = 7;
+    localparam int Trials = 8;
+    begin_test("abort_intake");
+    configure_all(1'b0, 16'hffff);
+    for (int kind = 0; kind < 2; kind++) begin
+      int hits;
+      hits = 0;
+      for (int delay = 0; delay < Trials; delay++) begin
+        int earlier;
+
+        // Open the list of context 0, one ray short of its threshold in the second part
+        for (int i = 0; i < (kind == 0 ? 1 : THRESHOLD_SMALL - 1); i++) send(0, BinL);
+        while (source.size() != 0 || ray_valid) @(posedge clk);
+        repeat (4) @(posedge clk);
+
+        // Send the releasing ray and raise the abort after the delay
+        earlier = intake_aborts;
+        fork
+          send(kind == 0 ? 1 : 0, BinL);
+          begin
+            repeat (delay) @(posedge clk);
+            abort[0] <= 1'b1;
+          end
+        join
+        while (u_sb.held_ctx(0) != 0 || source.size() != 0 || ray_valid) @(posedge clk);
+        abort[0] <= 1'b0;
+        repeat (4) @(posedge clk);
+        if (intake_aborts != earlier) begin
+          hits++;
+          $display("[%0d] abort_intake: %s release in the first cycle of an abort, delay %0d",
+                   cycle, kind == 0 ? "conflict" : "threshold", delay);
+        end
+        drain_all();
+      end
+      expect_that(hits != 0, $sformatf(
+                  "no %s release of the intake in the first cycle of an abort",
+                  kind == 0 ? "conflict" : "threshold"
+                  ));
+    end
+    end_test();
+  endtask
+
   // Push one packet toward the bound on the rays that may pass it. With the drain stopped, lists of
   // bins A and B are released, then the packet of bin P, then lists of A until the store is full,
   // all of which join the group of A ahead of P. The drain then starts on A, the first window of
@@ -1335,6 +1397,7 @@ module bhr_bin_tb
         // Last, so that the random draws of the scenarios before it stay as they were
         if (which == "all" || which == "join_pick") test_join_pick();
         if (which == "all" || which == "relink") test_relink();
+        if (which == "all" || which == "abort_intake") test_abort_intake();
       end
       begin
         wait (cycle >= WATCHDOG_CYCLES);
