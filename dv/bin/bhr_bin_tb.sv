@@ -685,6 +685,7 @@ module bhr_bin_tb
   task automatic test_abort_intake();
     localparam int BinL = 7;
     localparam int Trials = 8;
+    string kinds[2] = '{"conflict", "threshold"};
     begin_test("abort_intake");
     configure_all(1'b0, 16'hffff);
     for (int kind = 0; kind < 2; kind++) begin
@@ -713,14 +714,12 @@ module bhr_bin_tb
         if (intake_aborts != earlier) begin
           hits++;
           $display("[%0d] abort_intake: %s release in the first cycle of an abort, delay %0d",
-                   cycle, kind == 0 ? "conflict" : "threshold", delay);
+                   cycle, kinds[kind], delay);
         end
         drain_all();
       end
       expect_that(hits != 0, $sformatf(
-                  "no %s release of the intake in the first cycle of an abort",
-                  kind == 0 ? "conflict" : "threshold"
-                  ));
+                  "no %s release of the intake in the first cycle of an abort", kinds[kind]));
     end
     end_test();
   endtask
