@@ -849,7 +849,8 @@ Results
 ~~~~~~~
 
 The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
-link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
+link writes (see Arrays), the rows marked with commit ``e912f0c`` on the motion blur RTL of that commit, and
+every other row on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
@@ -860,6 +861,12 @@ missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro
 register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
 sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
 of the run after that, whose layout took 1,465 s.
+
+The motion blur rows ran one at a time from the start with the committed settings, with three cores each
+(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. The instance transformer
+there holds the 256 x 454 stash of each slot's line 0 and the interpolation stages. Its layout took 460 s and
+its proof 155 s. Its worst setup path lies inside a multiplier of the row transform (+573.2 ps), and its
+worst path to a port runs from the record track to ``inst_credit`` (+579.3 ps).
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -921,17 +928,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (27 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 78,748
-     - 114,618
-     - 17,418, 47%
-     - 419.8
+     - 109,686
+     - 158,161
+     - 27,314, 46%
+     - 573.2
      - 0.0
-     - 5.2
+     - 6.5
      - 0
      - all
-     - equivalent (177 s)
+     - equivalent (155 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - final
