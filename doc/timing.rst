@@ -866,7 +866,10 @@ The motion blur rows ran one at a time from the start with the committed setting
 (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. The instance transformer
 there holds the 256 x 454 stash of each slot's line 0 and the interpolation stages. Its layout took 460 s and
 its proof 155 s. Its worst setup path lies inside a multiplier of the row transform (+573.2 ps), and its
-worst path to a port runs from the record track to ``inst_credit`` (+579.3 ps).
+worst path to a port runs from the record track to ``inst_credit`` (+579.3 ps). The box tester's layout took
+527 s. Its proof was held back while the traversal scheduler's proof had the machine and then took 118 s.
+Its worst setup path lies between two stages of a plane's dequantization in the slab test (+554.5 ps), and
+its worst hold path runs from the input queue to a scale register (+15.5 ps).
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -1006,17 +1009,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (65 s)
    * - Box tester
      - ``make pnr-box``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 178,100
-     - 246,626
-     - 34,836, 47%
-     - 567.9
+     - 178,088
+     - 246,651
+     - 34,906, 47%
+     - 554.5
      - 0.0
-     - 12.4
+     - 15.5
      - 0
      - all
-     - equivalent (274 s)
+     - equivalent (118 s)
    * - Triangle tester
      - ``make pnr-tri``
      - final
