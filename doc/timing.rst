@@ -869,7 +869,9 @@ its proof 155 s. Its worst setup path lies inside a multiplier of the row transf
 worst path to a port runs from the record track to ``inst_credit`` (+579.3 ps). The box tester's layout took
 527 s. Its proof was held back while the traversal scheduler's proof had the machine and then took 118 s.
 Its worst setup path lies between two stages of a plane's dequantization in the slab test (+554.5 ps), and
-its worst hold path runs from the input queue to a scale register (+15.5 ps).
+its worst hold path runs from the input queue to a scale register (+15.5 ps). The node cache's layout took
+361 s and its proof 67 s. Its worst setup path runs from ``rst_n`` to ``lookup_ready`` (+296.3 ps), and its
+worst hold path from a bank's output request to the triangle output register (+7.3 ps).
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -996,17 +998,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (8 s)
    * - Node cache
      - ``make pnr-ncache``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 111,605
-     - 175,910
-     - 36,323, 46%
-     - 296.4
+     - 111,699
+     - 179,862
+     - 36,474, 46%
+     - 296.3
      - 0.0
-     - 8.4
+     - 7.3
      - 0
      - all
-     - equivalent (65 s)
+     - equivalent (67 s)
    * - Box tester
      - ``make pnr-box``
      - final, commit ``e912f0c``
