@@ -863,15 +863,22 @@ sort-only build. Its next run stopped in the final report when the machine's dis
 of the run after that, whose layout took 1,465 s.
 
 The motion blur rows ran one at a time from the start with the committed settings, with three cores each
-(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. The instance transformer
-there holds the 256 x 454 stash of each slot's line 0 and the interpolation stages. Its layout took 460 s and
-its proof 155 s. Its worst setup path lies inside a multiplier of the row transform (+573.2 ps), and its
-worst path to a port runs from the record track to ``inst_credit`` (+579.3 ps). The box tester's layout took
-527 s. Its proof was held back while the traversal scheduler's proof had the machine and then took 118 s.
-Its worst setup path lies between two stages of a plane's dequantization in the slab test (+554.5 ps), and
-its worst hold path runs from the input queue to a scale register (+15.5 ps). The node cache's layout took
-361 s and its proof 67 s. Its worst setup path runs from ``rst_n`` to ``lookup_ready`` (+296.3 ps), and its
-worst hold path from a bank's output request to the triangle output register (+7.3 ps).
+(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. In that RTL the
+instance transformer holds the 256 x 454 stash of each slot's line 0 and the interpolation stages.
+
+- Instance transformer: layout 460 s, proof 155 s. The worst setup path lies inside a multiplier of the row
+  transform (+573.2 ps), and the worst path to a port runs from the record track to ``inst_credit``
+  (+579.3 ps). The worst hold path runs between the first two stages of the late delay line (+6.5 ps).
+- Box tester: layout 527 s, proof 118 s. The proof was held back while the traversal scheduler's proof had
+  the machine. The worst setup path lies between two stages of a plane's dequantization in the slab test
+  (+554.5 ps), and the worst hold path runs from the input queue to a scale register (+15.5 ps).
+- Node cache: layout 361 s, proof 67 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
+  (+296.3 ps), and the worst hold path from a bank's output request to the triangle output register
+  (+7.3 ps).
+- Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
+  to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
+  build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
+  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -907,17 +914,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (69 s)
    * - Key generator, both builds
      - ``make pnr-key``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 45,345
-     - 76,377
-     - 10,755, 51%
-     - 93.3
+     - 45,364
+     - 76,199
+     - 10,745, 50%
+     - 91.4
      - 0.0
-     - 4.3
+     - 1.2
      - 0
      - all
-     - equivalent (43 s)
+     - equivalent (36 s)
    * - Ray setup
      - ``make pnr-setup``
      - final
