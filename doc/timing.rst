@@ -870,7 +870,7 @@ instance transformer holds the 256 x 454 stash of each slot's line 0 and the int
   transform (+573.2 ps), and the worst path to a port runs from the record track to ``inst_credit``
   (+579.3 ps). The worst hold path runs between the first two stages of the late delay line (+6.5 ps).
 - Box tester: layout 527 s, proof 118 s. The proof was held back while the traversal scheduler's proof had
-  the machine. The worst setup path lies between two stages of a plane's dequantization in the slab test
+  the machine, and then ran with ``make pnr-eq-box``. The worst setup path lies between two stages of a plane's dequantization in the slab test
   (+554.5 ps), and the worst hold path runs from the input queue to a scale register (+15.5 ps).
 - Node cache: layout 361 s, proof 67 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
   (+296.3 ps), and the worst hold path from a bank's output request to the triangle output register
