@@ -849,7 +849,8 @@ Results
 ~~~~~~~
 
 The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
-link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
+link writes (see Arrays), the rows marked with commit ``e912f0c`` on the motion blur RTL of that commit, and
+every other row on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
@@ -860,6 +861,24 @@ missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro
 register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
 sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
 of the run after that, whose layout took 1,465 s.
+
+The motion blur rows ran one at a time from the start with the committed settings, with three cores each
+(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. In that RTL the
+instance transformer holds the 256 x 454 stash of each slot's line 0 and the interpolation stages.
+
+- Instance transformer: layout 460 s, proof 155 s. The worst setup path lies inside a multiplier of the row
+  transform (+573.2 ps), and the worst path to a port runs from the record track to ``inst_credit``
+  (+579.3 ps). The worst hold path runs between the first two stages of the late delay line (+6.5 ps).
+- Box tester: layout 527 s, proof 118 s. The proof was held back while the traversal scheduler's proof had
+  the machine, and then ran with ``make pnr-eq-box``. The worst setup path lies between two stages of a plane's dequantization in the slab test
+  (+554.5 ps), and the worst hold path runs from the input queue to a scale register (+15.5 ps).
+- Node cache: layout 361 s, proof 67 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
+  (+296.3 ps), and the worst hold path from a bank's output request to the triangle output register
+  (+7.3 ps).
+- Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
+  to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
+  build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
+  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -895,17 +914,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (69 s)
    * - Key generator, both builds
      - ``make pnr-key``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 45,345
-     - 76,377
-     - 10,755, 51%
-     - 93.3
+     - 45,364
+     - 76,199
+     - 10,745, 50%
+     - 91.4
      - 0.0
-     - 4.3
+     - 1.2
      - 0
      - all
-     - equivalent (43 s)
+     - equivalent (36 s)
    * - Ray setup
      - ``make pnr-setup``
      - final
@@ -921,17 +940,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (27 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 78,748
-     - 114,618
-     - 17,418, 47%
-     - 419.8
+     - 109,686
+     - 158,161
+     - 27,314, 46%
+     - 573.2
      - 0.0
-     - 5.2
+     - 6.5
      - 0
      - all
-     - equivalent (177 s)
+     - equivalent (155 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - final
@@ -986,30 +1005,30 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (8 s)
    * - Node cache
      - ``make pnr-ncache``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 111,605
-     - 175,910
-     - 36,323, 46%
-     - 296.4
+     - 111,699
+     - 179,862
+     - 36,474, 46%
+     - 296.3
      - 0.0
-     - 8.4
+     - 7.3
      - 0
      - all
-     - equivalent (65 s)
+     - equivalent (67 s)
    * - Box tester
      - ``make pnr-box``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 178,100
-     - 246,626
-     - 34,836, 47%
-     - 567.9
+     - 178,088
+     - 246,651
+     - 34,906, 47%
+     - 554.5
      - 0.0
-     - 12.4
+     - 15.5
      - 0
      - all
-     - equivalent (274 s)
+     - equivalent (118 s)
    * - Triangle tester
      - ``make pnr-tri``
      - final
