@@ -281,6 +281,54 @@ whether the drain empties the chain in this cycle, which decides between a link 
 and ends in the compare that drops the earlier of two writes to one entry. The full build's estimate has
 its latest path in the hit unit (+2 ps).
 
+Both builds were synthesized again on the motion RTL (commit ``35cddc9``) with ``SYNTH_THREADS=3``, one
+after the other, beside layouts of other units (134 s and 202 s). Their netlists passed ``make gls`` and
+``make gls-reset``.
+
+.. list-table:: Both builds on the motion RTL (commit ``35cddc9``)
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
+   * - Cells
+     - 1,148,771
+     - 668,593
+   * - Registers
+     - 207,422
+     - 80,106
+   * - Macros
+     - 239
+     - 45
+   * - Area
+     - 243,405
+     - 138,538
+   * - Worst slack, synthesis's own
+     - -150
+     - 2
+   * - Estimate, register to register
+     - -1
+     - 2
+   * - Netlist, worst slack
+     - 61
+     - 18
+   * - Netlist, register to register
+     - 93
+     - 18
+   * - Failing endpoints, in all and between registers
+     - 0, 0
+     - 0, 0
+
+Both netlists as written meet the clock. The full build's own figure misses by 150 ps on a path from the
+hit unit's candidate queue to the output ``cand_data``: the queue's read pointer fans out through a tree of
+inverters to 56 loads before the output's select. The same path had 2 ps to spare in the run on commit
+``26b94e6``, whose hit unit RTL is the same, so the difference is synthesis's choice of buffer tree. The hit
+unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
+misses by 1 ps.
+
 In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
 the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
 build on
