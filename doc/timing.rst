@@ -281,6 +281,54 @@ whether the drain empties the chain in this cycle, which decides between a link 
 and ends in the compare that drops the earlier of two writes to one entry. The full build's estimate has
 its latest path in the hit unit (+2 ps).
 
+Both builds were synthesized again on the motion RTL (commit ``35cddc9``) with ``SYNTH_THREADS=3``, one
+after the other, beside layouts of other units (134 s and 202 s). Their netlists passed ``make gls`` and
+``make gls-reset``.
+
+.. list-table:: Both builds on the motion RTL (commit ``35cddc9``)
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
+   * - Cells
+     - 1,148,771
+     - 668,593
+   * - Registers
+     - 207,422
+     - 80,106
+   * - Macros
+     - 239
+     - 45
+   * - Area
+     - 243,405
+     - 138,538
+   * - Worst slack, synthesis's own
+     - -150
+     - 2
+   * - Estimate, register to register
+     - -1
+     - 2
+   * - Netlist, worst slack
+     - 61
+     - 18
+   * - Netlist, register to register
+     - 93
+     - 18
+   * - Failing endpoints, in all and between registers
+     - 0, 0
+     - 0, 0
+
+Both netlists as written meet the clock. The full build's own figure misses by 150 ps on a path from the
+hit unit's candidate queue to the output ``cand_data``: the queue's read pointer fans out through a tree of
+inverters to 56 loads before the output's select. The same path had 2 ps to spare in the run on commit
+``26b94e6``, whose hit unit RTL is the same, so the difference is synthesis's choice of buffer tree. The hit
+unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
+misses by 1 ps.
+
 In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
 the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
 build on
@@ -849,7 +897,8 @@ Results
 ~~~~~~~
 
 The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
-link writes (see Arrays), and every other row first on the RTL of commit ``e8a7e58``, with the
+link writes (see Arrays), the rows marked with commit ``e912f0c`` on the motion blur RTL of that commit, and
+every other row first on the RTL of commit ``e8a7e58``, with the
 constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The rows of the context manager, ray setup,
 triangle tester, hit unit and memory port were then laid out again on the RTL of commit ``2c23ba0``, with
@@ -863,12 +912,30 @@ register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so i
 sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
 of the run after that, whose layout took 1,465 s.
 
+The motion blur rows ran one at a time from the start with the committed settings, with three cores each
+(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. In that RTL the
+instance transformer holds the 256 x 454 stash of each slot's line 0 and the interpolation stages.
+
+- Instance transformer: layout 460 s, proof 155 s. The worst setup path lies inside a multiplier of the row
+  transform (+573.2 ps), and the worst path to a port runs from the record track to ``inst_credit``
+  (+579.3 ps). The worst hold path runs between the first two stages of the late delay line (+6.5 ps).
+- Box tester: layout 527 s, proof 118 s. The proof was held back while the traversal scheduler's proof had
+  the machine, and then ran with ``make pnr-eq-box``. The worst setup path lies between two stages of a plane's dequantization in the slab test
+  (+554.5 ps), and the worst hold path runs from the input queue to a scale register (+15.5 ps).
+- Node cache: layout 361 s, proof 67 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
+  (+296.3 ps), and the worst hold path from a bank's output request to the triangle output register
+  (+7.3 ps).
+- Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
+  to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
+  build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
+  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run.
+
 Motion blur changed the shared package (``rtl/common/bhr_pkg.sv``) but no file of its own in the context
 manager, ray setup, triangle tester, hit unit and memory port, so these seven rows were laid out again
-on the package of the motion RTL (commit ``2c23ba0``). They ran one at a time with three cores each
-(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also ran tests and other layouts. Each
-gave the figures of its earlier run on commit ``e8a7e58`` to the cell and to the 0.1 ps, so only the
-proof times in the table are new. The layouts took the times below.
+on the package of the motion RTL (commit ``2c23ba0``, whose RTL is that of commit ``e912f0c``). They ran
+one at a time with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also
+ran tests and other layouts. Each gave the figures of its earlier run on commit ``e8a7e58`` to the cell
+and to the 0.1 ps, so only the proof times in the table are new. The layouts took the times below.
 
 .. list-table:: Layout times on commit ``2c23ba0``
    :header-rows: 1
@@ -924,17 +991,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (18 s)
    * - Key generator, both builds
      - ``make pnr-key``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 45,345
-     - 76,377
-     - 10,755, 51%
-     - 93.3
+     - 45,364
+     - 76,199
+     - 10,745, 50%
+     - 91.4
      - 0.0
-     - 4.3
+     - 1.2
      - 0
      - all
-     - equivalent (43 s)
+     - equivalent (36 s)
    * - Ray setup
      - ``make pnr-setup``
      - final, commit ``2c23ba0``
@@ -950,17 +1017,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (15 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 78,748
-     - 114,618
-     - 17,418, 47%
-     - 419.8
+     - 109,686
+     - 158,161
+     - 27,314, 46%
+     - 573.2
      - 0.0
-     - 5.2
+     - 6.5
      - 0
      - all
-     - equivalent (177 s)
+     - equivalent (155 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - final, commit ``2c23ba0``
@@ -1015,30 +1082,30 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (4 s)
    * - Node cache
      - ``make pnr-ncache``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 111,605
-     - 175,910
-     - 36,323, 46%
-     - 296.4
+     - 111,699
+     - 179,862
+     - 36,474, 46%
+     - 296.3
      - 0.0
-     - 8.4
+     - 7.3
      - 0
      - all
-     - equivalent (65 s)
+     - equivalent (67 s)
    * - Box tester
      - ``make pnr-box``
-     - final
+     - final, commit ``e912f0c``
      - full
-     - 178,100
-     - 246,626
-     - 34,836, 47%
-     - 567.9
+     - 178,088
+     - 246,651
+     - 34,906, 47%
+     - 554.5
      - 0.0
-     - 12.4
+     - 15.5
      - 0
      - all
-     - equivalent (274 s)
+     - equivalent (118 s)
    * - Triangle tester
      - ``make pnr-tri``
      - final, commit ``2c23ba0``
@@ -1080,17 +1147,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (2,215 s)
    * - Traversal scheduler
      - ``make pnr-sched``
-     - final
+     - final, motion RTL
      - full
-     - 265,295
-     - 398,779
-     - 64,936, 47%
-     - 51.4
+     - 263,087
+     - 397,817
+     - 65,398, 47%
+     - 44.6
      - 0.0
-     - 6.7
+     - 6.2
      - 0
      - all
-     - equivalent (942 s)
+     - equivalent (261 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
 corner, and its routed netlist is proved equal to its RTL. The
@@ -1103,13 +1170,14 @@ ports timed from the tree, from the limit of every feed-through (``sched`` -441.
 every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
 ``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler's row was laid out from the start with ``make pnr-synth-sched`` and ``make pnr-layout-sched``
-on the RTL of ``e8a7e58`` (layout 635 s on four cores), with the figures of its earlier runs to the cell.
-Its proof then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to
-its RTL in 942 s, through the stages of synthesis. The checker held up to 12.1 GB and the machine up to
-13.8 GB in samples every 20 s. Earlier proofs of the routed netlist had shared the machine with layouts and
-proofs of other units and were ended for lack of memory, after which the checker found no partner for
-1,602 registers without the stages and ended with no answer.
+The scheduler's row was laid out from the start on the motion RTL with ``make pnr-synth-sched`` and
+``make pnr-layout-sched`` (layout 1,241 s on four cores, beside other layouts and simulations). Its proof
+then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to its RTL in
+261 s, through the stages of synthesis. The checker held up to 7.4 GB and the machine up to 10.7 GB in
+samples every 20 s. On the RTL before motion blur (``e8a7e58``) the same proof took 942 s and held up to
+12.1 GB. Earlier proofs of the routed netlist had shared the machine with layouts and proofs of other units
+and were ended for lack of memory, after which the checker found no partner for 1,602 registers without the
+stages and ended with no answer.
 
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global

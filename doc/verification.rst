@@ -352,23 +352,44 @@ Running the mutants
 
 You run every row with ``make mutants`` (``JOBS`` mutants at a time, ``MUTANT_TIMEOUT`` seconds for each
 simulation, 900 by default, because the bin manager's sort-only bench ran past 300 s on a loaded machine
-in the baseline of ``.ci/run``). The runner first runs the named tests on an unmutated copy, and stops if any of
-them fails, because a failing test proves nothing about a mutant. ``MUTANT_PASSED`` names the results of an
-earlier ``make test`` of the same sources (``build/test/results.tsv``, as ``.ci/run`` sets it), and the
-baseline then repeats only the runs that are not listed there as passed. For each row it then copies the sources,
-checks that the line still reads as the old text, writes the new text and builds every named bench with the
-simulator's elaboration command from the tool include (``sim_elab_cmd``). It runs the tests through ``make
-test`` in the copy, so the simulator command, the pre-steps and the pass criteria are those of the test
-runner. A mutant is killed when a run fails after a clean build, whether a check of the testbench, a bound
-checker or the cycle watchdog fires. A build error, a wall-clock time-out, a line that is gone and a surviving
+in the baseline of ``.ci/run``). For each row the runner copies the sources, checks that the line still reads
+as the old text, writes the new text and builds every named bench with the simulator's elaboration command
+from the tool include (``sim_elab_cmd``). It runs the tests through ``make test`` in the copy, one seed at a
+time, so the simulator command, the pre-steps and the pass criteria are those of the test runner. A mutant is
+killed when a run fails after a clean build, whether a check of the testbench, a bound checker or the cycle
+watchdog fires, and its other runs are then skipped. Every run of the runner ends at its first error
+(``TEST_ERROR_LIMIT=1``), which fails the run as every later error would. Without the limit a killed run of
+``bin_full`` printed up to 7 million errors and took up to 312 s, against 22 s for the unmutated run.
+``dv/mutants/kills.tsv`` holds the killing run and the seconds of every killed row in an earlier run. The runner runs that test and seed first, and then the row's
+other runs in table order only if it passes, so a row keeps the same verdict. It also starts the rows longest
+first by those seconds. Each run writes the new list to ``build/mutants/kills.tsv``, which you copy over the
+committed one after a change that moves the kills.
+
+A kill counts only where the same run passes on the unmutated design. After the mutants the runner therefore
+runs every killing run once more on an unmutated copy, and a row whose killing run fails there too ends as an
+error. ``MUTANT_PASSED`` names the results of an earlier ``make test`` of the same sources
+(``build/test/results.tsv``, as ``.ci/run`` sets it), and the baseline skips the runs listed there as
+passed. It does not take coverage's results, because Verilator draws other random numbers than the
+simulator for the same seed, so the first seeds that ``.ci/run`` leaves to coverage are rerun in the baseline
+where they killed a mutant. A build error, a wall-clock time-out, a line that is gone and a surviving
 mutant that is neither proved equivalent nor waived all fail the target, except a survivor that
 ``dv/known_issues.list`` names by its row, which is counted apart as a known issue. The closing line counts
 killed, equivalent and waived mutants and listed survivors as passed. The results of the last run are in ``build/mutants/results.tsv``.
 You run chosen rows with ``MUTANT_IDS``, for example ``make mutants MUTANT_IDS="m055 m057"``.
 
+The whole table (95 rows) took 203 s with ``taskset -c 4,5 make mutants JOBS=2`` on commit ``94db3d3`` of a
+shared machine, with 390 s of CPU time. The rows took 283 s between them (9 s of builds, 267 s of runs) and the
+baseline 61 s for its 23 killing runs. With the skipped runs of proved rows and the baseline of killing runs
+alone, before the error limit and the record of killing runs, the same command took 1,257 s and 2,413 s of
+CPU time, with 1,574 s of the rows' 2,366 s spent in the 17 killing runs of ``bin_full`` and 158 s in runs
+ahead of a row's kill. Every row had the same result and the same killing run in both. The machine's load
+was about 7 during the faster run and 20 to 30 during the slower one, and other processes could share the
+two cores.
+
 A surviving mutant gets a new check in its unit's testbench where a test can tell it from the design. Where
 no test can, because the mutant is equivalent, its status becomes ``equivalent:`` with the reason, and the
-runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds.
+runner proves it (``dv/mutants/prove.py``) on every run in which the proof on record no longer holds. While
+the proof on record holds, the row's test runs are skipped, because the proof decides the row.
 ``dv/mutants/proofs.tsv`` records each passing proof with a SHA-256 key of what the proof reads: the row,
 the unit's sources, the harnesses, the prover scripts, the checker's script and settings, and the versions
 of the provers and the checker. The runner takes a row's proof from there only while the key of the present
