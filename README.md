@@ -109,13 +109,14 @@ baseline's 23 killing runs took 61 s, outside CI and with no other stage beside 
 ## Measured results
 
 A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of
-later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit `e8a7e58`, the registered link writes of
-the release chains with `bd34550`, and motion blur with `2c83b90`, whose RTL is the present one.
+later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
+`e8a7e58`, the registered link writes of the release chains with `bd34550`, and motion blur with `2c83b90`.
+The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no RTL file.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.9%; the same rays presorted by the model's bin: 15.1% (RTL of `e8a7e58`) | `make perf` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (present RTL; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
 | The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% (RTL of `cdb5df8`) | `make perf PERF_WORKLOAD=thumbnail` |
@@ -131,26 +132,26 @@ the release chains with `bd34550`, and motion blur with `2c83b90`, whose RTL is 
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `26b94e6`, before motion blur) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor, in one run of the whole table on commit `94db3d3` | `make mutants` |
 | Mutant stage on two cores (`taskset -c 4,5`, `JOBS=2`), a share of the CI run | within 90 minutes for the whole CI run | 203 s wall and 390 s of CPU time (commit `94db3d3`); 1,257 s and 2,413 s with the skipped runs of proved rows and the baseline of killing runs alone, before runs ended at their first error and the killing runs were recorded | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the RTL of commit `5cc42da`, before motion blur; the scheduler's proof ran alone (942 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14 on the present RTL, and the sort-only bin manager on the RTL of `bd34550`, whose bin manager and the package types it uses are the same; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On commit
-`26b94e6` the full build has 1,117,499 cells, 201,986 registers and 221 macros in 233,713 um2, and the
-sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both meet 400 MHz by
-synthesis's own figure and its layout estimate (2 ps to spare). The sort-only netlist as written meets it
-too (18 ps), and the full build's misses by 125 ps at eight registers (see Known issues). Both netlists
-pass one short top-level test each and leave reset with every control output known (`make gls`,
-`make gls-reset`), which refuse a netlist whose RTL hash differs from the tree's.
+whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
+RTL the full build has 1,148,771 cells, 207,422 registers and 239 macros in 243,405 um2, and the sort-only
+build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both netlists as written meet 400 MHz
+(61 ps and 18 ps to spare). The sort-only build meets it by synthesis's own figure too (2 ps), and the full
+build misses it there by 150 ps on one output path (see Known issues). Both netlists pass one short
+top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`), which
+refuse a netlist whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. On the RTL of commit `5cc42da` every unit routes clean,
-meets setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its
-RTL (`doc/timing.rst`, Layout). The scheduler's proof needs about 12 GB and must run with nothing heavy
-beside it (`make pnr-eq-sched` reruns it on an existing layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`), from the start with the committed settings. The layout reads a corrected
+tree, and proves each routed netlist equal to its RTL. On the present RTL every unit routes clean, meets
+setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its RTL
+(`doc/timing.rst`, Layout), but for the sort-only bin manager, laid out on commit `bd34550`. The scheduler's proof held up to 7.4 GB on this RTL and 12.1 GB on the RTL
+before motion blur, so run it with nothing heavy beside it (`make pnr-eq-sched` reruns it on an existing
+layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`), from the start with the committed settings. The layout reads a corrected
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
-router. Motion blur, added after the release, changes the key generator, the scheduler, the node cache, the
-box tester and the instance transformer, which were not laid out again on it.
+router.
 
 Release 1.0 is not declared. Commit `5cc42da` meets every other criterion of the release: every unit
 passes `make pnr-<unit>` on its RTL (the scheduler and both bin managers were laid out again on it, and the
