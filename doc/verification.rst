@@ -1885,6 +1885,10 @@ the model's bin in windows of 1,024 read 15.1% fewer (39,670). That is the cut t
 store's window, and the design comes within 0.2 points of it. The three runs read the same 5,631 distinct
 lines, 12.1% of the bypassed reads.
 
+That run used the RTL of commit ``e8a7e58``. On the present RTL, with the release chains' link writes
+registered and motion blur added, the same run gives 14.7% (39,791 against 46,671), and the presorted rays
+again 15.1% (39,641).
+
 .. list-table::
    :header-rows: 1
 

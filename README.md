@@ -166,9 +166,10 @@ run of `.ci/run` on that commit remains before the release can be declared.
 
 - Sorting does not reach its target. On the centre 64 x 64 pixels of a 1,920 x 1,080 frame of the team
   scene, with the driver's setting for bounce rays chosen on two tuning regions of the same frame (hash mask
-  0x01F000: octant and face, threshold 16), sorting reads 14.9% fewer node lines than bypass (`make perf`).
-  The same rays presorted by the model's bin in windows of 1,024 read 15.1% fewer, which is the cut that the
-  key allows in the store's window, and the design comes within 0.2 points of it. No key tried on
+  0x01F000: octant and face, threshold 16), sorting reads 14.7% fewer node lines than bypass on the present
+  RTL (`make perf`; 14.9% before the registered link writes and motion blur). The same rays presorted by the
+  model's bin in windows of 1,024 read 15.1% fewer, which is the cut that the key allows in the store's
+  window, and the design comes within 0.4 points of it. No key tried on
   the tuning regions allowed 30% on both: the best presorted cuts were 34.2% and 20.7%, and origin bits over
   the scene's bounds or the hit points' bounds lowered the cut (`doc/verification.rst`, Choosing the
   setting). The earlier setting (hash mask 0x1FF000) gave -4.3%. The whole-frame thumbnail gave -10.6% and
