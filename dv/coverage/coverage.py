@@ -4,9 +4,12 @@
 import argparse
 import os
 import re
+import resource
 import shlex
+import shutil
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -144,19 +147,28 @@ def plan(options):
     rules = [f"# Coverage builds and runs, written by {SCRIPT}", "",
              f"all: {' '.join(f'run-{name}' for name in order)}", "",
              f".PHONY: all {' '.join(f'run-{name}' for name in order)}", ""]
+
+    # Compile the Verilator runtime once, for an empty module translated with the same flags, and copy
+    # its objects into every model, because each model would otherwise compile the same runtime again
+    runtime = out / "obj" / "runtime"
+    runtime.parent.mkdir(parents=True, exist_ok=True)
+    (out / "obj" / "runtime.mk").write_text("runtime-objects: $(VK_GLOBAL_OBJS)\n")
+    empty = out / "obj" / "coverage_runtime.sv"
+    empty.write_text("module coverage_runtime;\n  initial #1 $finish;\nendmodule\n")
+    rules += [f"{runtime}/built: {SCRIPT}",
+              "\t@echo 'coverage: building the Verilator runtime'",
+              f"\t@rm -rf {runtime} && mkdir -p {runtime} {logs}",
+              f"\t@{shlex.join(['verilator', *VERILATOR_FLAGS])} {empty} --Mdir {runtime}"
+              f" > {logs}/runtime.log 2>&1 || {{ tail -n 20 {logs}/runtime.log; exit 1; }}",
+              f"\t@$(MAKE) --no-print-directory -C {runtime} -f Vcoverage_runtime.mk"
+              f" -f ../runtime.mk runtime-objects >> {logs}/runtime.log 2>&1"
+              f" || {{ tail -n 20 {logs}/runtime.log; exit 1; }}",
+              "\t@touch $@", ""]
     for build in builds.values():
-        folder, name = out / "obj" / build["name"], build["name"]
-        rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT}",
-                  f"\t@echo 'coverage: building {name}'",
-                  f"\t@rm -rf {folder} && mkdir -p {folder} {logs} && date +%s > {folder}/started",
-                  f"\t@{shlex.join(build['command'])} --Mdir {folder} > {logs}/build_{name}.log 2>&1"
-                  f" || {{ tail -n 20 {logs}/build_{name}.log; exit 1; }}",
-                  f"\t@$(PYTHON) {SCRIPT} settings {folder} {build['top']}",
-                  f"\t@$(MAKE) --no-print-directory -C {folder} -f V{build['top']}.mk -f coverage_settings.mk"
-                  f" default > {logs}/compile_{name}.log 2>&1"
-                  f" || {{ tail -n 20 {logs}/compile_{name}.log; exit 1; }}",
-                  "\t@touch $@",
-                  f"\t@echo \"coverage: built {name} in $$(($$(date +%s) - $$(cat {folder}/started))) s\"", ""]
+        folder = out / "obj" / build["name"]
+        rules += [f"{folder}/built: {' '.join(build['inputs'])} {SCRIPT} {runtime}/built",
+                  f"\t+@$(PYTHON) {SCRIPT} build --make '$(MAKE)' --logs {logs} --runtime {runtime} {folder}"
+                  f" {build['top']} {shlex.join(build['command'])}", ""]
     (out / "runs").mkdir(parents=True, exist_ok=True)
     for name in order:
         build, manifest, _ = runs[name]
@@ -173,12 +185,43 @@ def plan(options):
     return 0
 
 
-def settings(options):
+def build(options):
+    """Translate one model, compile it with the shared runtime, and report the CPU time of each step."""
+    folder, name, logs = Path(options.folder), Path(options.folder).name, Path(options.logs)
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    logs.mkdir(parents=True, exist_ok=True)
+    print(f"coverage: building {name}", flush=True)
+    start, times = time.time(), []
+    steps = [("translation", [*options.command, "--Mdir", str(folder)], logs / f"build_{name}.log"),
+             ("compile", [*shlex.split(options.make), "--no-print-directory", "-C", str(folder),
+                          "-f", f"V{options.top}.mk", "-f", "coverage_settings.mk", "default"],
+              logs / f"compile_{name}.log")]
+    for step, command, log in steps:
+        if step == "compile":
+            for objects in Path(options.runtime).glob("verilated*.o"):
+                shutil.copy(objects, folder)
+            write_settings(folder, options.top)
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
+        with open(log, "w") as output:
+            status = subprocess.run(command, stdout=output, stderr=subprocess.STDOUT).returncode
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        times.append(f"{step} {after.ru_utime - before.ru_utime:.0f} s user "
+                     f"{after.ru_stime - before.ru_stime:.0f} s system")
+        if status:
+            print("".join(log.read_text(errors="replace").splitlines(True)[-20:]), end="")
+            print(f"coverage: building {name} failed, log {log}")
+            return 1
+    (folder / "built").touch()
+    print(f"coverage: built {name} in {time.time() - start:.0f} s, {', '.join(times)}")
+    return 0
+
+
+def write_settings(folder, top):
     """Compile the evaluation at -O1, and a file with a function too long for that at -O0, with the
     plain header because the precompiled one is built at -O1. The code run once at the start, which
     registers every coverage point, compiles at -O0, because at the default -Os it took most of the
     compile time of the largest models and optimizing it saves no run time."""
-    folder = Path(options.folder)
     lines = ["OPT_FAST = -O1", "OPT_SLOW = -O0"]
     for source in sorted(folder.glob("*.cpp")):
         if source.stat().st_size < 4_000_000:
@@ -193,7 +236,7 @@ def settings(options):
                 length = 0
         if longest > LONG_FUNCTION:
             lines += [f"{source.stem}.o: OPT_FAST = -O0",
-                      f"{source.stem}.o: VK_PCH_I_FAST = -include V{options.top}__pch.h"]
+                      f"{source.stem}.o: VK_PCH_I_FAST = -include V{top}__pch.h"]
             print(f"coverage: {source.name} has a function of {longest} lines and compiles at -O0")
     (folder / "coverage_settings.mk").write_text("\n".join(lines) + "\n")
     return 0
@@ -489,16 +532,20 @@ def main():
     step.add_argument("--manifest", required=True)
     step.add_argument("--out", required=True)
     step.add_argument("--skip", default="")
-    step = steps.add_parser("settings")
+    step = steps.add_parser("build")
+    step.add_argument("--make", required=True)
+    step.add_argument("--logs", required=True)
+    step.add_argument("--runtime", required=True)
     step.add_argument("folder")
     step.add_argument("top")
+    step.add_argument("command", nargs=argparse.REMAINDER)
     step = steps.add_parser("report")
     step.add_argument("--out", required=True)
     step.add_argument("--known", required=True)
     step.add_argument("--exclusions", required=True)
     step.add_argument("--enforce", action="store_true")
     options = parser.parse_args()
-    return {"plan": plan, "settings": settings, "report": report}[options.step](options)
+    return {"plan": plan, "build": build, "report": report}[options.step](options)
 
 
 if __name__ == "__main__":
