@@ -25,10 +25,13 @@ SCRIPT = "dv/coverage/coverage.py"
 MODULE = re.compile(r"^\s*module\s+\w+", re.M)
 
 # The DFG optimizer folds the sort-only age matrix (256 lists) into one expression that gcc needs
-# 14 GB to compile, so it is off and long functions are split
+# 14 GB to compile, so it is off and long functions are split. The C++ files are five times the
+# default size, because every compile loads the precompiled header first, which takes 0.6 s of CPU
+# for the full build's top model.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-fno-dfg", "--output-split-cfuncs", "1000",
+    "--output-split", "100000",
 ]
 LONG_FUNCTION = 50000
 
