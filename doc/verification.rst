@@ -3165,6 +3165,15 @@ built again only when one of its sources, file lists or cover checkers is newer 
 coverage`` on unchanged sources only runs the tests. ``coverage.py report`` then merges and measures the data
 of the passing runs with ``verilator_coverage``.
 
+Every model links one copy of the Verilator runtime. Before the first build, an empty module is translated
+with the flags of the models and its runtime objects are compiled in ``build/coverage/obj/runtime``. Each
+build copies them in before its own compile, which otherwise compiles the same runtime again for every
+model. A model's evaluation code compiles at ``-O1`` and its start-up code, which registers the coverage
+points and runs once, at ``-O0``. The C++ files are five times Verilator's default size (``--output-split
+100000``), because every compile first loads the model's precompiled header, which is 138 MB for the full
+build's top-level model. Each build prints the CPU time, user and system, of its translation and of its
+compile, so the cost of every model can be read from the output of ``make coverage``.
+
 The data of the passing runs is merged per shipped build. A test whose parameters or file list select the
 sort-only build counts toward that build, one that selects the full build counts toward the full build,
 and every other test counts toward both. Each build is then measured over the design files of its file

@@ -185,15 +185,33 @@ run of `.ci/run` on that commit remains before the release can be declared.
   86 left to coverage) and `make mutants` 2,037 s (88 rows), all beside the coverage builds. By then, about
   50 minutes into the run, coverage had built one of its 30 models (`sort_basic`'s, in 1,898 s), and the
   run was stopped when the machine's disk filled with the outputs of other runs. At that pace the coverage
-  builds alone take far longer than 90 minutes on two cores. Cutting them (fewer models, other compiler
-  settings) was not measured.
-- The Verilator coverage models are the largest part of CI. The full build's top-level model took 598 s
-  of user time and 81 s of system time to build on one core at a machine load of about 13 (365 compiles,
-  430 s in the evaluation code at `-O1` and 211 s in the start-up code at `-O0`). At a load of 55 to 65,
-  its runs took these user times against the simulator's runs of the same seed: `full_scene` 10 s against
-  15 s, `full_commit` 33 s against 21 s, `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s
-  against 44 s. Whether `-O0` for the evaluation code of the unit models, or fewer and larger C++ files,
-  would shorten coverage was not measured.
+  builds alone take far longer than 90 minutes on two cores. The builds were cut since (next item), and
+  `.ci/run` has not been timed with these cuts.
+- The Verilator coverage models are the largest part of CI. `make coverage` builds 30 models for its 90
+  runs, one for each bench, file list and parameter set, and the tests of a bench share its model. The
+  largest is the full build's top-level model (`full_scene`'s, shared by 25 tests). The figures below are
+  CPU times, user and system, of the rules of `make coverage` run one model at a time with `JOBS=2` at a
+  machine load of 10 to 35.
+
+  | Step of the `full_scene` model | Before | After |
+  | --- | --- | --- |
+  | Translation | 144 s, 369 C++ files of 267 MB | 116 s, 142 files |
+  | Compile, all at `-O0` | 704 s (376 compiles) | 559 s (149 compiles) |
+  | Verilator runtime (`-Os`) | 21 s in each of the 30 models | 21 s once |
+
+  Every compile first loads the model's precompiled header (138 MB), which takes about 0.6 s, so the C++
+  files are now five times the default size (`--output-split 100000`). Twenty of the start-up files took
+  31 s compiled one by one and 21 s as one file. The runtime objects are compiled once for an empty module
+  and copied into each model. `-O0` for the evaluation code saves no compile time on this model (704 s
+  against 598 s of user and 81 s of system time at the shipped `-O1`, measured earlier at a load of 13),
+  and its `full_scene` run took 93 s at `-O0` against 10 s of user time at `-O1`, so the evaluation code
+  stays at `-O1`. At a load of 55 to 65, the runs of this model at `-O1` took these user times against the
+  simulator's runs of the same seed: `full_scene` 10 s against 15 s, `full_commit` 33 s against 21 s,
+  `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s against 44 s. One testbench process, the
+  test selection of `tb_top` with every test task inlined, is a single function of 41 MB that takes 119 s
+  and 4.4 GB to compile at `-O0`. A model that keeps those tasks as calls was not tried. The unit models
+  cost about 30 s each (`bhr_fifo` 29 s with the shared runtime, and 25 s at `-O0` throughout with a run
+  three times slower).
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
