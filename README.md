@@ -210,8 +210,13 @@ run of `.ci/run` on that commit remains before the release can be declared.
   `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s against 44 s. One testbench process, the
   test selection of `tb_top` with every test task inlined, is a single function of 41 MB that takes 119 s
   and 4.4 GB to compile at `-O0`. A model that keeps those tasks as calls was not tried. The unit models
-  cost about 30 s each (`bhr_fifo` 29 s with the shared runtime, and 25 s at `-O0` throughout with a run
-  three times slower).
+  cost about 30 s each at the default file size (`bhr_fifo` 29 s with the shared runtime, and 25 s at `-O0`
+  throughout with a run three times slower). With the larger files, Verilator writes a small model as one
+  file that compiles without a precompiled header, and `bhr_fifo` took 7 s. In a whole `make coverage`
+  under `taskset -c 6,7` with `JOBS=2`, the 30 builds took 2,464 s of CPU time (332 s of translation and
+  2,132 s of compile), and the shared runtime 21 s. The largest were `full_scene`'s (131 s and 587 s),
+  `sort_basic`'s (62 s and 331 s), `bin_sort`'s (30 s and 193 s) and `bin_full`'s (24 s and 154 s). The
+  CPU time of its runs and its coverage figures were not yet recorded here.
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
