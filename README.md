@@ -216,7 +216,11 @@ run of `.ci/run` on that commit remains before the release can be declared.
   under `taskset -c 6,7` with `JOBS=2`, the 30 builds took 2,464 s of CPU time (332 s of translation and
   2,132 s of compile), and the shared runtime 21 s. The largest were `full_scene`'s (131 s and 587 s),
   `sort_basic`'s (62 s and 331 s), `bin_sort`'s (30 s and 193 s) and `bin_full`'s (24 s and 154 s). The
-  CPU time of the runs and the coverage figures of that run are not recorded in this item.
+  whole target took 3,214 s of user and 208 s of system time and 1,759 s of wall time at a machine load of
+  4 to 12, so its 90 runs, plan and report took about 940 s. It measured lines 99.4% and branches 98.9%
+  with 96 of 99 cover points on the full build, and 99.6%, 99.5% and 47 of 47 on the sort-only build. It
+  failed only through `bin_full`, whose run failed, so that its three bin manager cover points
+  (`bin_watermark`, `bin_conflict`, `bin_packet_stall`) went unhit.
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
