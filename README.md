@@ -219,8 +219,9 @@ run of `.ci/run` on that commit remains before the release can be declared.
   whole target took 3,214 s of user and 208 s of system time and 1,759 s of wall time at a machine load of
   4 to 12, so its 90 runs, plan and report took about 940 s. It measured lines 99.4% and branches 98.9%
   with 96 of 99 cover points on the full build, and 99.6%, 99.5% and 47 of 47 on the sort-only build. It
-  failed only through `bin_full`, whose run failed, so that its three bin manager cover points
-  (`bin_watermark`, `bin_conflict`, `bin_packet_stall`) went unhit.
+  failed through the run of `bin_full`, which failed and wrote no data, and through three cover points of
+  the full build's bin manager with no hit (`bin_watermark`, `bin_conflict`, `bin_packet_stall`). Whether
+  that run would hit them was not checked.
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
