@@ -199,15 +199,43 @@ run of `.ci/run` on that commit remains before the release can be declared.
   86 left to coverage) and `make mutants` 2,037 s (88 rows), all beside the coverage builds. By then, about
   50 minutes into the run, coverage had built one of its 30 models (`sort_basic`'s, in 1,898 s), and the
   run was stopped when the machine's disk filled with the outputs of other runs. At that pace the coverage
-  builds alone take far longer than 90 minutes on two cores. Cutting them (fewer models, other compiler
-  settings) was not measured.
-- The Verilator coverage models are the largest part of CI. The full build's top-level model took 598 s
-  of user time and 81 s of system time to build on one core at a machine load of about 13 (365 compiles,
-  430 s in the evaluation code at `-O1` and 211 s in the start-up code at `-O0`). At a load of 55 to 65,
-  its runs took these user times against the simulator's runs of the same seed: `full_scene` 10 s against
-  15 s, `full_commit` 33 s against 21 s, `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s
-  against 44 s. Whether `-O0` for the evaluation code of the unit models, or fewer and larger C++ files,
-  would shorten coverage was not measured.
+  builds alone take far longer than 90 minutes on two cores. The builds were cut since (next item), and
+  `.ci/run` has not been timed with these cuts.
+- The Verilator coverage models are the largest part of CI. `make coverage` builds 30 models for its 90
+  runs, one for each bench, file list and parameter set, and the tests of a bench share its model. The
+  largest is the full build's top-level model (`full_scene`'s, shared by 25 tests). The figures below are
+  CPU times, user and system, of the rules of `make coverage` run one model at a time with `JOBS=2` at a
+  machine load of 10 to 35.
+
+  | Step of the `full_scene` model | Before | After |
+  | --- | --- | --- |
+  | Translation | 144 s, 369 C++ files of 267 MB | 116 s, 142 files |
+  | Compile, all at `-O0` | 704 s (376 compiles) | 559 s (149 compiles) |
+  | Verilator runtime (`-Os`) | 21 s in each of the 30 models | 21 s once |
+
+  Every compile first loads the model's precompiled header (138 MB), which takes about 0.6 s, so the C++
+  files are now five times the default size (`--output-split 100000`). Twenty of the start-up files took
+  31 s compiled one by one and 21 s as one file. The runtime objects are compiled once for an empty module
+  and copied into each model. `-O0` for the evaluation code saves no compile time on this model (704 s
+  against 598 s of user and 81 s of system time at the shipped `-O1`, measured earlier at a load of 13),
+  and its `full_scene` run took 93 s at `-O0` against 10 s of user time at `-O1`, so the evaluation code
+  stays at `-O1`. At a load of 55 to 65, the runs of this model at `-O1` took these user times against the
+  simulator's runs of the same seed: `full_scene` 10 s against 15 s, `full_commit` 33 s against 21 s,
+  `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s against 44 s. One testbench process, the
+  test selection of `tb_top` with every test task inlined, is a single function of 41 MB that takes 119 s
+  and 4.4 GB to compile at `-O0`. A model that keeps those tasks as calls was not tried. The unit models
+  cost about 30 s each at the default file size (`bhr_fifo` 29 s with the shared runtime, and 25 s at `-O0`
+  throughout with a run three times slower). With the larger files, Verilator writes a small model as one
+  file that compiles without a precompiled header, and `bhr_fifo` took 7 s. In a whole `make coverage`
+  under `taskset -c 6,7` with `JOBS=2`, the 30 builds took 2,464 s of CPU time (332 s of translation and
+  2,132 s of compile), and the shared runtime 21 s. The largest were `full_scene`'s (131 s and 587 s),
+  `sort_basic`'s (62 s and 331 s), `bin_sort`'s (30 s and 193 s) and `bin_full`'s (24 s and 154 s). The
+  whole target took 3,214 s of user and 208 s of system time and 1,759 s of wall time at a machine load of
+  4 to 12, so its 90 runs, plan and report took about 940 s. It measured lines 99.4% and branches 98.9%
+  with 96 of 99 cover points on the full build, and 99.6%, 99.5% and 47 of 47 on the sort-only build. It
+  failed through the run of `bin_full`, which failed and wrote no data, and through three cover points of
+  the full build's bin manager with no hit (`bin_watermark`, `bin_conflict`, `bin_packet_stall`). Whether
+  that run would hit them was not checked.
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
