@@ -848,18 +848,19 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The two rows of the bin manager were laid out on commit ``bd34550``, whose release chains register their
-link writes (see Arrays), and every other row on the RTL of commit ``e8a7e58``, with the
-constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
+The full build's row of the bin manager was laid out on commit ``e912f0c``, whose release chains register
+their link writes (see Arrays) as on commit ``bd34550`` and whose shared package carries the fields of
+motion blur, the sort-only row on commit ``bd34550``, and every other row on the RTL of commit
+``e8a7e58``, with the constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
 a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
 margin do nothing in the other units. Both bin manager rows ran from the start with the committed
-settings, together, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that
-also ran the continuous integration. The full build's bin manager first ran without the macro margin and
+settings, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also ran
+other layouts and tests. The full build's layout took 707 s and gave the figures of its run on commit
+``bd34550`` to the cell. On that commit it had first run without the macro margin and
 missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the intake
 register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
-sort-only build. Its next run stopped in the final report when the machine's disk was full, and the row is
-of the run after that, whose layout took 1,465 s.
+sort-only build.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -1025,7 +1026,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (118 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
-     - final, commit ``bd34550``
+     - final, commit ``e912f0c``
      - full
      - 235,460
      - 307,612
@@ -1035,7 +1036,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 6.8
      - 0
      - all
-     - equivalent (223 s)
+     - equivalent (133 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
      - final, commit ``bd34550``
