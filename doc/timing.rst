@@ -848,19 +848,19 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The full build's row of the bin manager was laid out on commit ``e912f0c``, whose release chains register
-their link writes (see Arrays) as on commit ``bd34550`` and whose shared package carries the fields of
-motion blur, the sort-only row on commit ``bd34550``, and every other row on the RTL of commit
-``e8a7e58``, with the constraints described under Unit budgets, two or three cores each (``PNR_CORES``), three or four layouts at
-a time on a machine that also ran the continuous integration. The hold repair margins of ``box`` and
+The two rows of the bin manager were laid out on commit ``e912f0c``, whose release chains register their
+link writes (see Arrays) as on commit ``bd34550`` and whose shared package carries the fields of motion
+blur, and every other row on the RTL of commit ``e8a7e58``, with the constraints described under Unit
+budgets, two or three cores each (``PNR_CORES``), three or four layouts at a time on a machine that also
+ran the continuous integration. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
 margin do nothing in the other units. Both bin manager rows ran from the start with the committed
-settings, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also ran
-other layouts and tests. The full build's layout took 707 s and gave the figures of its run on commit
-``bd34550`` to the cell. On that commit it had first run without the macro margin and
-missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the intake
-register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin of the
-sort-only build.
+settings, one after the other, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a
+machine that also ran other layouts and tests. Each gave the figures of its run on commit ``bd34550`` to
+the cell. The full build's layout took 707 s. On commit ``bd34550`` it had first run without the macro
+margin and missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the
+intake register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin
+of the sort-only build.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
@@ -1039,7 +1039,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (133 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - final, commit ``bd34550``
+     - final, commit ``e912f0c``
      - half store (``DEPTH=1024``)
      - 448,171
      - 558,699
@@ -1049,7 +1049,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 7.8
      - 0
      - all
-     - equivalent (2,215 s)
+     - equivalent (687 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - final
@@ -1088,9 +1088,9 @@ releases a cycle). At full size (439,908 cells after synthesis, before the waiti
 placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
 beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. The full
 store was not tried again with the registered link writes, because the machine had no room for it, so
-whether it now fits placement is not known. On commit ``bd34550`` the layout took 2,197 s. Its worst setup
-path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and its worst hold path runs between flops
-of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
+whether it now fits placement is not known. On commit ``e912f0c`` the layout took 902 s (2,197 s on
+commit ``bd34550``). Its worst setup path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and
+its worst hold path runs between flops of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
 ``head_count[10]`` (+52.9 ps) and a path between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
 took 13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library
 asks 50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins
