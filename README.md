@@ -132,7 +132,7 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `26b94e6`, before motion blur) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor, in one run of the whole table on commit `94db3d3` | `make mutants` |
 | Mutant stage on two cores (`taskset -c 4,5`, `JOBS=2`), a share of the CI run | within 90 minutes for the whole CI run | 203 s wall and 390 s of CPU time (commit `94db3d3`); 1,257 s and 2,413 s with the skipped runs of proved rows and the baseline of killing runs alone, before runs ended at their first error and the killing runs were recorded | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 13 of 14 on the present RTL, and the sort-only bin manager on the RTL of `bd34550`, whose bin manager and the package types it uses are the same; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
@@ -147,7 +147,7 @@ refuse a netlist whose RTL hash differs from the tree's.
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. On the present RTL every unit routes clean, meets
 setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its RTL
-(`doc/timing.rst`, Layout), but for the sort-only bin manager, laid out on commit `bd34550`. The scheduler's proof held up to 7.4 GB on this RTL and 12.1 GB on the RTL
+(`doc/timing.rst`, Layout). The scheduler's proof held up to 7.4 GB on this RTL and 12.1 GB on the RTL
 before motion blur, so run it with nothing heavy beside it (`make pnr-eq-sched` reruns it on an existing
 layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`), from the start with the committed settings. The layout reads a corrected
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
