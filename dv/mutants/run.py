@@ -408,7 +408,7 @@ def main():
             if failure:
                 print(f"mutants: baseline {name} seed {seed} failed ({failure})")
         for identifier, (result, name, seed, detail) in list(outcomes.items()):
-            if result == "killed" and name in needed and (name, seed) not in good:
+            if result == "killed" and seed in needed.get(name, ()) and (name, seed) not in good:
                 outcomes[identifier] = ("error", name, seed, f"the unmutated design fails or did not run "
                                         f"{name} seed {seed} too, log {baseline / 'baseline.log'}")
         print(f"mutants: baseline {len(good)} of {sum(len(seeds) for seeds in needed.values())} runs passed, "
