@@ -115,7 +115,7 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 79.7% (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 84.0% on the present RTL (Verilator's run of seed 1 in `.ci/run` of commit `08ec434`, whose random draws differ from the simulator's); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (present RTL; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
@@ -128,12 +128,12 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles (RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=ncache_perf` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 82 of 82 / 46 of 46 test-plan cover points hit (commit `438c9ea`, before motion blur) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `26b94e6`, before motion blur) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor, in one run of the whole table on commit `94db3d3` | `make mutants` |
-| Mutant stage on two cores (`taskset -c 4,5`, `JOBS=2`), a share of the CI run | within 90 minutes for the whole CI run | 203 s wall and 390 s of CPU time (commit `94db3d3`); 1,257 s and 2,413 s with the skipped runs of proved rows and the baseline of killing runs alone, before runs ended at their first error and the killing runs were recorded | `make mutants` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 99 of 99 / 47 of 47 test-plan cover points hit (`.ci/run` of commit `08ec434`) | `make coverage` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`) | `make mutants` |
+| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`) | within 90 minutes | not measured whole; one of 30 coverage models built after about 50 minutes (commit `26b94e6`, see Known issues); 116 minutes in the earlier order (commit `f1875bc`) | `.ci/run` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,262 s (38 minutes), 299 passed, 0 failed (commit `08ec434`): `make formal` 138 s, then `make lint elab` 239 s, `make test` 511 s and `make mutants` 235 s beside `make coverage`, which ended 2,115 s after it started | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
@@ -153,14 +153,11 @@ layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`),
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
 router.
 
-Release 1.0 is not declared. Commit `5cc42da` meets every other criterion of the release: every unit
-passes `make pnr-<unit>` on its RTL (the scheduler and both bin managers were laid out again on it, and the
-other eleven units keep their runs on the same RTL, constraints and settings), and `make synth-full`,
-`make synth-sort`, `make gls` and `make gls-reset` pass on its RTL (commit `26b94e6`, the same RTL).
-`.ci/run` on a clean clone of its parent `438c9ea` passed formal, lint, elab, test and coverage (291
-passed, 0 failed, 1,869 s on six cores) but failed at the mutant baseline, whose run of `bin_sort` went
-past the 300 s limit on a machine at a load of about 40. Commit `5cc42da` raises that limit to 900 s. One
-run of `.ci/run` on that commit remains before the release can be declared.
+Release 1.0 is commit `08ec434`. On its RTL, which is that of commit `e912f0c`, every unit passes
+`make pnr-<unit>`, and `make synth-full`, `make synth-sort`, `make gls` and `make gls-reset` pass (run on
+commit `35cddc9`, whose RTL, synthesis scripts and constraints are the same). `.ci/run` passed on a clean
+clone of it on two cores (299 passed, 0 failed). The release misses the sorting target and the triangle
+tester's depth (see Known issues).
 
 ## Known issues
 
@@ -189,53 +186,14 @@ run of `.ci/run` on that commit remains before the release can be declared.
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- `.ci/run` is not shown to keep within 90 minutes on two cores, and is likely to exceed it. On a clean
-  clone of commit `f1875bc` under `taskset -c 0,1`, with an empty HOME and the flow's settings, it took
-  6,970 s (116 minutes, 377 passed, 0 failed) in the order of that commit. The present order (`make formal`
-  alone, then `make coverage` beside `make lint elab`, `make test` and `make mutants`, with the first seeds
-  left to coverage and the mutant proofs taken from the record) ran on a clean clone of commit `26b94e6`
-  under `taskset -c 0,1`, with an empty HOME, while every other process of the machine was kept on its other
-  six cores: `make formal` 182 s (30 passed), `make lint elab` 312 s, `make test` 430 s (130 runs passed,
-  86 left to coverage) and `make mutants` 2,037 s (88 rows), all beside the coverage builds. By then, about
-  50 minutes into the run, coverage had built one of its 30 models (`sort_basic`'s, in 1,898 s), and the
-  run was stopped when the machine's disk filled with the outputs of other runs. At that pace the coverage
-  builds alone take far longer than 90 minutes on two cores. The builds were cut since (next item), and
-  `.ci/run` has not been timed with these cuts.
-- The Verilator coverage models are the largest part of CI. `make coverage` builds 30 models for its 90
-  runs, one for each bench, file list and parameter set, and the tests of a bench share its model. The
-  largest is the full build's top-level model (`full_scene`'s, shared by 25 tests). The figures below are
-  CPU times, user and system, of the rules of `make coverage` run one model at a time with `JOBS=2` at a
-  machine load of 10 to 35.
-
-  | Step of the `full_scene` model | Before | After |
-  | --- | --- | --- |
-  | Translation | 144 s, 369 C++ files of 267 MB | 116 s, 142 files |
-  | Compile, all at `-O0` | 704 s (376 compiles) | 559 s (149 compiles) |
-  | Verilator runtime (`-Os`) | 21 s in each of the 30 models | 21 s once |
-
-  Every compile first loads the model's precompiled header (138 MB), which takes about 0.6 s, so the C++
-  files are now five times the default size (`--output-split 100000`). Twenty of the start-up files took
-  31 s compiled one by one and 21 s as one file. The runtime objects are compiled once for an empty module
-  and copied into each model. `-O0` for the evaluation code saves no compile time on this model (704 s
-  against 598 s of user and 81 s of system time at the shipped `-O1`, measured earlier at a load of 13),
-  and its `full_scene` run took 93 s at `-O0` against 10 s of user time at `-O1`, so the evaluation code
-  stays at `-O1`. At a load of 55 to 65, the runs of this model at `-O1` took these user times against the
-  simulator's runs of the same seed: `full_scene` 10 s against 15 s, `full_commit` 33 s against 21 s,
-  `full_perf_sort` 41 s against 22 s and `full_perf_box` 115 s against 44 s. One testbench process, the
-  test selection of `tb_top` with every test task inlined, is a single function of 41 MB that takes 119 s
-  and 4.4 GB to compile at `-O0`. A model that keeps those tasks as calls was not tried. The unit models
-  cost about 30 s each at the default file size (`bhr_fifo` 29 s with the shared runtime, and 25 s at `-O0`
-  throughout with a run three times slower). With the larger files, Verilator writes a small model as one
-  file that compiles without a precompiled header, and `bhr_fifo` took 7 s. In a whole `make coverage`
-  under `taskset -c 6,7` with `JOBS=2`, the 30 builds took 2,464 s of CPU time (332 s of translation and
-  2,132 s of compile), and the shared runtime 21 s. The largest were `full_scene`'s (131 s and 587 s),
-  `sort_basic`'s (62 s and 331 s), `bin_sort`'s (30 s and 193 s) and `bin_full`'s (24 s and 154 s). The
-  whole target took 3,214 s of user and 208 s of system time and 1,759 s of wall time at a machine load of
-  4 to 12, so its 90 runs, plan and report took about 940 s. It measured lines 99.4% and branches 98.9%
-  with 96 of 99 cover points on the full build, and 99.6%, 99.5% and 47 of 47 on the sort-only build. It
-  failed through the run of `bin_full`, which failed and wrote no data, and through three cover points of
-  the full build's bin manager with no hit (`bin_watermark`, `bin_conflict`, `bin_packet_stall`). Whether
-  that run would hit them was not checked.
+- The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` ended
+  35 minutes after the first stage, while the other stages had ended after 16. Its 30 models took 2,464 s
+  of CPU time to build in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
+  being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
+  selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
+  4.4 GB to compile, so two such compiles at once can run a small machine short of memory. `-O0` for the
+  evaluation code saves no compile time there and slows its runs ninefold (`doc/verification.rst`,
+  Coverage).
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
   can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
@@ -245,20 +203,16 @@ run of `.ci/run` on that commit remains before the release can be declared.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
   placement once ran out of the machine's memory while other layouts ran beside it. Whether the full store
   now fits placement was not tried.
-- The full build's netlist as written (`make synth-full`, commit `26b94e6`) misses 400 MHz by 125 ps at
-  eight registers: four shift registers of one slab stage of the box tester, whose RTL is unchanged and
-  whose path met in earlier runs, and four write-valid registers of the release chains (48 ps at most), on a
-  path from a chain's head through the drain's empty test, the link decision and the comparison of the
-  registered write entries. The sort-only netlist meets it with 18 ps to spare, and the release chains alone
-  (`make synth-bin_chain_full`, `make synth-bin_chain_sort`) with 178 ps and 191 ps. Registering the link
-  writes took the chains' miss from 301 ps to 48 ps in the full build. Neither build has been laid out whole.
-- Motion blur changes the key generator, the scheduler, the node cache, the box tester and the instance
-  transformer, and none of them has been laid out again on it, so `make pnr-inst` and `make pnr-sched` have
-  not been run on the motion RTL. `make synth-sched` and `make synth-inst` meet 400 MHz between registers on
-  their netlists as written (124 ps and 324 ps to spare). The instance transformer now answers 43 cycles
-  after its pop for every record, ten more than before, three more than the architecture's estimate,
-  because the time-0 products wait for sub(1, t). The line and branch coverage of the motion RTL was not
-  measured before this commit; `.ci/run` measures it and enforces 90%.
+- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 150 ps on one output
+  path, from the hit unit's candidate queue to `cand_data`, whose read pointer drives 56 loads through a
+  tree of inverters. The same path had 2 ps to spare on the same hit unit RTL in an earlier run, the netlist
+  as written meets the clock with 61 ps to spare, and the hit unit's layout meets its port budgets
+  (`doc/timing.rst`). Neither build has been laid out whole.
+- The key generator's layout meets hold at the fast corner with 1.2 ps to spare (4.3 ps before motion
+  blur). Detailed routing took the 10 ps left by hold repair down to 1.2 ps, so a small change could make it
+  negative.
+- The instance transformer answers 43 cycles after its pop for every record, ten more than before motion
+  blur and three more than the architecture's estimate, because the time-0 products wait for sub(1, t).
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
   the filler never reaches the row that is read, but the mutant differs in a register, and the equivalence
   checker gave no answer within its 600 s on a loaded machine.
@@ -269,8 +223,7 @@ run of `.ci/run` on that commit remains before the release can be declared.
   line 1 held, ABORTED is required of every ray that must read line 1 in every traversal order and of every
   ray accepted while the context stayed busy. A ray that a closer hit lets skip the record may return its
   model result. A commit between the two steps must leave one read of line 1 before it and at least one
-  after it, never two open at once. That second read follows the node cache document, because the interface
-  specification does not say whether a ray after a commit joins an older read
+  after it, never two open at once, as the interface specification's ordering rules require
   (`doc/verification.rst`, Tests).
 - The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
   100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
