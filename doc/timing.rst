@@ -1180,9 +1180,13 @@ stages and ended with no answer.
 The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
 releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
 placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
-beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. The full
-store was not tried again with the registered link writes, because the machine had no room for it, so
-whether it now fits placement is not known. On commit ``e912f0c`` the layout took 902 s (2,197 s on
+beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. On the
+present RTL the full store fits placement: with nothing else heavy on the machine,
+``make pnr-synth-bin_sort bin_sort_PNR_PARAMS=`` gave 608,856 cells (its estimate misses the clock by
+53 ps), and ``make pnr-layout-bin_sort bin_sort_PNR_PARAMS= PNR_CORES=6 PNR_FLOW_TARGET=place`` ran
+global and detailed placement in 208 s, to a final overflow of 0.0997 at 42% utilization, with the
+machine at 6.1 GB and the placer at 4.5 GB at most. The clock tree, routing and proof of the full store
+were not run. On commit ``e912f0c`` the layout took 902 s (2,197 s on
 commit ``bd34550``). Its worst setup path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and
 its worst hold path runs between flops of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
 ``head_count[10]`` (+52.9 ps) and a path between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
@@ -1291,7 +1295,7 @@ synthesis left and does not check that it matches the present RTL.
 What was not run
 ----------------
 
-- Layout of either build, and of the sort-only bin manager at full size.
+- Layout of either build, and of the sort-only bin manager at full size beyond placement.
 - Equivalence of the synthesized netlists of the whole builds with their RTL.
 - Netlist simulation with timing (SDF), and of more than one short test per build.
 - Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.
