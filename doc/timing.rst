@@ -1185,7 +1185,7 @@ present RTL the full store fits placement: with nothing else heavy on the machin
 ``make pnr-synth-bin_sort bin_sort_PNR_PARAMS=`` gave 608,856 cells (its estimate misses the clock by
 53 ps), and ``make pnr-layout-bin_sort bin_sort_PNR_PARAMS= PNR_CORES=6 PNR_FLOW_TARGET=place`` ran
 global and detailed placement in 208 s, to a final overflow of 0.0997 at 42% utilization, with the
-machine at 6.1 GB and the placer at 4.5 GB at most. The clock tree, routing and proof of the full store
+machine at up to 6.1 GB in samples every 20 s and the placer at 5.8 GB at most. The clock tree, routing and proof of the full store
 were not run. On commit ``e912f0c`` the layout took 902 s (2,197 s on
 commit ``bd34550``). Its worst setup path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and
 its worst hold path runs between flops of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to

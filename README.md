@@ -202,7 +202,7 @@ tester's depth (see Known issues).
   `make mutants-record` is run and its record committed.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
   placement once ran out of the machine's memory while other layouts ran beside it. On the present RTL the
-  full store fits placement (global and detailed placement in 208 s, the machine at 6.1 GB), but its clock
+  full store fits placement (global and detailed placement in 208 s, the placer at 5.8 GB at most), but its clock
   tree, routing and proof were not run (`doc/timing.rst`, Layout).
 - Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 150 ps on one output
   path, from the hit unit's candidate queue to `cand_data`, whose read pointer drives 56 loads through a
