@@ -431,6 +431,17 @@ module bhr_bin_tb
     while (u_sb.reason_count[REASON_THRESHOLD] == released_before) @(posedge clk);
   endtask
 
+  // Send one ray to a list and release the list by a flush once the ray is in
+  task automatic release_by_flush(int c, int b);
+    int flushes;
+    send(c, b);
+    while (source.size() != 0 || ray_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    flushes = u_sb.reason_count[REASON_FLUSH];
+    pulse_flush(c);
+    while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+  endtask
+
   function automatic void expect_bins(string what, int expected[$]);
     string seen;
     seen = "";
@@ -508,7 +519,6 @@ module bhr_bin_tb
     localparam int BinB = 11;
     localparam int Trials = 26;
     logic [2:0] covered;
-    int         flushes;
     int         offset;
     begin_test("join_pick");
     covered = '0;
@@ -517,12 +527,7 @@ module bhr_bin_tb
       // Release one ray of A by a flush, then a full list of B, with the drain stopped
       drain_on <= 1'b0;
       packet_bins.delete();
-      send(0, BinA);
-      while (source.size() != 0 || ray_valid) @(posedge clk);
-      repeat (4) @(posedge clk);
-      flushes = u_sb.reason_count[REASON_FLUSH];
-      pulse_flush(0);
-      while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+      release_by_flush(0, BinA);
       release_full(0, BinB);
       repeat (4) @(posedge clk);
 
@@ -594,17 +599,11 @@ module bhr_bin_tb
     localparam int BinX = 2;
     localparam int BinL = 6;
     localparam int Trials = 16;
-    int flushes;
     begin_test("relink");
     for (int delay = 0; delay < Trials; delay++) begin
       // Stop the drain and release a packet of X ahead
       drain_on <= 1'b0;
-      send(0, BinX);
-      while (source.size() != 0 || ray_valid) @(posedge clk);
-      repeat (4) @(posedge clk);
-      flushes = u_sb.reason_count[REASON_FLUSH];
-      pulse_flush(0);
-      while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+      release_by_flush(0, BinX);
 
       // Open L, then flush it while rays of contexts 0 and 1 arrive for it
       send(0, BinL);
@@ -630,12 +629,7 @@ module bhr_bin_tb
     for (int delay = 0; delay < Trials / 2; delay++) begin
       for (int start = 0; start < Trials; start++) begin
         drain_on <= 1'b0;
-        send(0, BinL);
-        while (source.size() != 0 || ray_valid) @(posedge clk);
-        repeat (4) @(posedge clk);
-        flushes = u_sb.reason_count[REASON_FLUSH];
-        pulse_flush(0);
-        while (u_sb.reason_count[REASON_FLUSH] == flushes) @(posedge clk);
+        release_by_flush(0, BinL);
         send(0, BinL);
         while (source.size() != 0 || ray_valid) @(posedge clk);
         repeat (4) @(posedge clk);
