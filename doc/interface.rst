@@ -283,7 +283,7 @@ Result format
      - Barycentric weights of vertices 1 and 2 (FP32)
    * - 127:96
      - ``prim_id``
-     - Primitive index from the triangle record, or the procedural primitive index
+     - Primitive index from the triangle record or the quantized line, or the procedural primitive index
    * - 159:128
      - ``inst_id``
      - Instance index from the instance record, 0xFFFFFFFF for a hit outside any instance
@@ -441,10 +441,14 @@ origin, with one power-of-two scale per axis.
    * - 5
      - MOTION_INSTANCE
      - count + 1 consecutive motion instance records of two lines each
+   * - 6
+     - QTRIANGLE
+     - count + 1 triangles in consecutive quantized triangle lines, four to a line
 
 A node is built correctly when, for every non-empty child, ``lo`` is not greater than ``hi`` on every axis and
-every dequantized plane is exact (see Box test). Kinds 6 and 7 are treated as EMPTY, and so are INSTANCE and
-MOTION_INSTANCE children in a node of a BLAS, because instances do not nest (see Traversal).
+every dequantized plane is exact (see Box test). Kind 7 is treated as EMPTY, and so are INSTANCE and
+MOTION_INSTANCE children in a node of a BLAS, because instances do not nest (see Traversal). A QTRIANGLE
+child is tested and visited exactly as a TRIANGLE child, in a TLAS node and in a BLAS node.
 
 Triangle record
 ~~~~~~~~~~~~~~~
@@ -467,6 +471,49 @@ Triangle record
    * - 41 to 63
      - reserved
      -
+
+Quantized triangle line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A QTRIANGLE child names count + 1 triangles, one to eight. Triangle *i* of the child is triangle *i* mod 4 of
+the line at line pointer + *i* / 4, so a child of more than four triangles takes two consecutive lines, and
+only the last line may hold fewer than four triangles that the child names. Each line holds a palette of six
+vertices, stored as unsigned 16-bit offsets on a power-of-two grid from an FP32 origin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0 to 11
+     - ``org``
+     - Origin x, y, z (FP32)
+   * - 12, 13, 14
+     - ``exp_x``, ``exp_y``, ``exp_z``
+     - Scale exponents, signed 8-bit; the scale of axis *a* is 2^``exp_a``
+   * - 15
+     - ``opaque``
+     - Bit *j* is the OPAQUE flag of triangle *j* of the line; bits 7:4 reserved
+   * - 16 to 19
+     - ``prim_base``
+     - Triangle *j* of the line has primitive index ``prim_base`` + *j*, modulo 2^32
+   * - 20 + 6 *k* to 25 + 6 *k*
+     - ``vtx[k]``
+     - Vertex *k* (0 to 5): offsets x, y, z, unsigned 16-bit each
+   * - 56 to 60 (bits 35:0 of bytes 56 to 60)
+     - ``idx[j]``
+     - Triangle *j* (0 to 3) takes its vertices ``v0``, ``v1``, ``v2`` from bits 9 *j* + 2 : 9 *j*,
+       9 *j* + 5 : 9 *j* + 3 and 9 *j* + 8 : 9 *j* + 6 of that field
+   * - 60 (bits 7:4), 61 to 63
+     - reserved
+     -
+
+A triangle that names vertex 6 or 7 in any of its three indices is a miss. It still takes its step and its
+triangle test. Vertex *k* of the line is (``deq(org_x, vtx[k].x, exp_x)``, ``deq(org_y, vtx[k].y, exp_y)``,
+``deq(org_z, vtx[k].z, exp_z)``), with ``deq`` given under Dequantization, and the dequantized triangle is
+tested exactly as a triangle record with those vertices, its OPAQUE bit and its primitive index. The block
+ignores the reserved bits, which you should write as zero.
 
 Instance record
 ~~~~~~~~~~~~~~~
@@ -1056,6 +1103,17 @@ unbounded the other way. A zero direction component gives an infinite reciprocal
 everything or nothing, and a zero times infinity on a plane counts as inside. A denormal component whose
 reciprocal overflows is bracketed by the largest finite value and infinity.
 
+Dequantization
+~~~~~~~~~~~~~~
+
+A component of a quantized vertex is ``deq(o, q, e) = add(o, mul(q, 2^e))``, where ``q`` is the unsigned
+16-bit offset converted to FP32 exactly and ``2^e`` is the exact power of two for the signed exponent ``e``
+(-128 to 127, so 2^-127 and 2^-128 are denormals). Both operations round to nearest even and follow the
+rules above for every input: the product overflows to +infinity, a product below the normal range is a
+rounded denormal, and an origin that is an infinity or a NaN gives what ``add`` gives. A leaf is built
+correctly when neither the product nor the sum rounds, and then a vertex shared by two lines that lie on one
+grid per axis, with their origins on that grid, has the same FP32 value in both.
+
 Triangle test
 ~~~~~~~~~~~~~
 
@@ -1083,7 +1141,8 @@ both outside instances.
 
 A triangle is opaque if the ray has FORCE_OPAQUE; otherwise non-opaque if the ray has FORCE_NON_OPAQUE;
 otherwise opaque if the instance has FORCE_OPAQUE; otherwise non-opaque if the instance has FORCE_NON_OPAQUE;
-otherwise as its OPAQUE flag says.
+otherwise as its OPAQUE flag says (bit 0 of ``flags`` for a triangle record, bit *j* of ``opaque`` for
+triangle *j* of a quantized line).
 
 Instance transform
 ~~~~~~~~~~~~~~~~~~
@@ -1141,7 +1200,8 @@ A ray starts at the TLAS root of its (context, epoch) bank with level 0. A box n
 nearest first, and the others are pushed on the ray's stack. In a node of a BLAS an INSTANCE or
 MOTION_INSTANCE child is EMPTY whatever its box. It is neither visited nor pushed, takes no stack entry and
 causes no memory access, and the other hit children of the node are visited and pushed as if it were absent.
-A triangle leaf tests its records one after the other. An instance leaf transforms the ray into each instance
+A triangle leaf tests its records one after the other, and a quantized triangle leaf tests its triangles one
+after the other, each as its own step with its own read of its line. An instance leaf transforms the ray into each instance
 in turn and traverses its BLAS from the root with level 1. A motion instance leaf does the same with each
 motion record in turn. A procedural leaf becomes a candidate. When the stack is empty, or the ray ends, the
 ray returns HIT with its closest hit or MISS. A stack entry whose entry distance is above the closest ``t`` is
@@ -1254,6 +1314,12 @@ Ordering and meeting points
    * - Line 0 and line 1 of a motion record, for one ray
      - Line 1 is read only after the answer to line 0, and never when the mask failed. Another ray's read of
        either line may come in between, and the node cache may answer from a line it holds.
+   * - Steps of one ray on one quantized triangle line
+     - Each step looks the line up on its own, in triangle order. The node cache usually answers the later
+       steps from the line that the first step fetched, but an eviction, or a commit of the ray's context, in
+       between makes a later step read the line again, so a line takes one to four reads for one ray. An
+       error on any read of either line of the leaf ends the ray with FAULT, whatever the earlier steps hit,
+       and records a FILL fault with the address of the line that failed.
    * - A spill and a later refill of one slot
      - The refill read is issued only after every earlier spill write of the slot has its response.
    * - Commit and a ray of the context in one cycle

@@ -242,6 +242,7 @@ module bhr_ncache_tb;
                 level: want.level,
                 kind: want.kind,
                 inst_line: want.inst_line,
+                tri_pick: '0,
                 line: want.line
             };
           end else begin

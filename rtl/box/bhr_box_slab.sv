@@ -99,7 +99,7 @@ module bhr_box_slab
         plane_scaled[c][2][1] <= scale_plane(scale_node.planes[c].hi_z, scale_node.exp_z, 1'b1);
         plane_fwd.meta.live[c] <= scale_node.child[c].kind inside {CHILD_BOX, CHILD_TRI,
                                                                   CHILD_INST, CHILD_PROC,
-                                                                  CHILD_MINST};
+                                                                  CHILD_MINST, CHILD_QTRI};
       end
       for (int c = 0; c < CHILDREN; c++) begin
         plane_org[c] <= scale_node.org;

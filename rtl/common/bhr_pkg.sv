@@ -225,7 +225,8 @@ package bhr_pkg;
     CHILD_TRI   = 3'd2,
     CHILD_INST  = 3'd3,
     CHILD_PROC  = 3'd4,
-    CHILD_MINST = 3'd5
+    CHILD_MINST = 3'd5,
+    CHILD_QTRI  = 3'd6
   } child_kind_e;
 
   localparam int CHILDREN = 4;
@@ -269,6 +270,39 @@ package bhr_pkg;
     vec3_t        v1;
     vec3_t        v0;
   } tri_rec_t;
+
+  // Quantized triangle line: four triangles over six vertices, each vertex component an unsigned
+  // offset scaled by 2^exp from the line's origin
+  localparam int QTRI_PER_LINE = 4;
+  localparam int QTRI_INDEX_W = 2;
+  localparam int QTRI_VERTICES = 6;
+  localparam int QTRI_VERTEX_W = 3;
+  localparam int QTRI_OFFSET_W = 16;
+
+  typedef struct packed {
+    logic [QTRI_OFFSET_W-1:0] z;
+    logic [QTRI_OFFSET_W-1:0] y;
+    logic [QTRI_OFFSET_W-1:0] x;
+  } qvertex_t;
+
+  // An index of 6 or 7 makes the triangle a miss
+  typedef struct packed {
+    logic [QTRI_VERTEX_W-1:0] v2;
+    logic [QTRI_VERTEX_W-1:0] v1;
+    logic [QTRI_VERTEX_W-1:0] v0;
+  } qtri_index_t;
+
+  typedef struct packed {
+    logic [27:0]                       rsvd;
+    qtri_index_t [QTRI_PER_LINE-1:0]   index;
+    qvertex_t [QTRI_VERTICES-1:0]      vertex;
+    logic [31:0]                       prim_base;
+    logic [7:0]                        opaque;
+    logic signed [7:0]                 exp_z;
+    logic signed [7:0]                 exp_y;
+    logic signed [7:0]                 exp_x;
+    vec3_t                             org;
+  } qtri_line_t;
 
   // Instance record, one 64-byte line
   localparam int INST_FLAG_CULL_DISABLE = 0;
@@ -413,13 +447,21 @@ package bhr_pkg;
     INST_LINE_MOTION1 = 2'd2
   } inst_line_e;
 
-  // The record line matters to instance steps only and is INST_LINE_STATIC on the others
+  // Triangle of a triangle step's line: an FP32 record, or triangle index of a quantized line
+  typedef struct packed {
+    logic                    quant;
+    logic [QTRI_INDEX_W-1:0] index;
+  } tri_pick_t;
+
+  // The record line matters to instance steps only and is INST_LINE_STATIC on the others, and the
+  // triangle pick matters to triangle steps only and is zero on the others
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [CTX_W-1:0]  ctx;
     logic              level;
     step_kind_e        kind;
     inst_line_e        inst_line;
+    tri_pick_t         tri_pick;
     line_ptr_t         line;
   } lookup_req_t;
 
@@ -435,9 +477,11 @@ package bhr_pkg;
     box_node_t         node;
   } box_in_t;
 
+  // A quantized line arrives in the bits of rec, with the pick naming its triangle
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              level;
+    tri_pick_t         pick;
     tri_rec_t          rec;
   } tri_in_t;
 

@@ -115,6 +115,7 @@ module bhr_ncache
     assign new_request[bank].level = lookup_data[bank].level;
     assign new_request[bank].kind = lookup_data[bank].kind;
     assign new_request[bank].inst_line = lookup_data[bank].inst_line;
+    assign new_request[bank].tri_pick = lookup_data[bank].tri_pick;
     assign new_request[bank].line = lookup_data[bank].line;
   end
 
@@ -485,6 +486,7 @@ module bhr_ncache
     if (to_tri != '0) begin
       tri_out.data.slot  <= out_request[tri_bank].slot;
       tri_out.data.level <= out_request[tri_bank].level;
+      tri_out.data.pick  <= out_request[tri_bank].tri_pick;
       tri_out.data.rec   <= tri_rec_t'(out_line[tri_bank]);
     end
     if (to_inst != '0) begin

@@ -300,6 +300,7 @@ module bhr_ncache_mshr
     assign written.level = accept_request[bank].level;
     assign written.kind  = accept_request[bank].kind;
     assign written.inst_line = accept_request[bank].inst_line;
+    assign written.tri_pick = accept_request[bank].tri_pick;
     assign written.line  = accept_request[bank].line;
 
     bhr_ram_1r1w #(
@@ -321,6 +322,7 @@ module bhr_ncache_mshr
     assign replay_head[bank].level = stored[bank].level;
     assign replay_head[bank].kind  = stored[bank].kind;
     assign replay_head[bank].inst_line = stored[bank].inst_line;
+    assign replay_head[bank].tri_pick = stored[bank].tri_pick;
     assign replay_head[bank].line  = stored[bank].line;
   end
 

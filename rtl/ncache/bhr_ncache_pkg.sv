@@ -48,6 +48,7 @@ package bhr_ncache_pkg;
     logic              level;
     step_kind_e        kind;
     inst_line_e        inst_line;
+    tri_pick_t         tri_pick;
     line_ptr_t         line;
   } request_t;
 
@@ -57,6 +58,7 @@ package bhr_ncache_pkg;
     logic             level;
     step_kind_e       kind;
     inst_line_e       inst_line;
+    tri_pick_t        tri_pick;
     line_ptr_t        line;
   } stored_t;
 

@@ -152,6 +152,7 @@ module bhr_sched_issue
           level: state[slot[b]].step.level,
           kind: step_kind_of(state[slot[b]].step.work),
           inst_line: inst_line_of(state[slot[b]].step.work),
+          tri_pick: '0,
           line: state[slot[b]].step.line
       };
     end
