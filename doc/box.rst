@@ -158,8 +158,8 @@ Results
 
 ``box_res_t`` holds the slot and level of the node, ``num_hit`` (0 to 4), and the hit children with
 their entry distances in places 0 to ``num_hit`` - 1. The places behind them are zero. Children of
-kind EMPTY and of kinds 6 and 7 are never hit. The tester decides by the kind alone and tests children of
-the other five kinds at both levels, so an INSTANCE or MOTION_INSTANCE child of a BLAS node is reported
+kind EMPTY and of kind 7 are never hit. The tester decides by the kind alone and tests children of the
+other six kinds at both levels, a QTRIANGLE child exactly as a TRIANGLE child, so an INSTANCE or MOTION_INSTANCE child of a BLAS node is reported
 as hit when its box is, and takes its place in the entry order. The scheduler drops such a child before it
 chooses the nearest child, which makes it EMPTY at the block's ports (see the Traversal scheduler
 document).

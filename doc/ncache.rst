@@ -20,13 +20,15 @@ Ports
      - Description
    * - ``lookup[2]``
      - ``bhr_vr_if.dst`` of ``lookup_req_t``
-     - One lookup port per bank, with the slot, context, level, kind, record line and line. A request on
-       port *b* must have ``line[0]`` = *b*.
+     - One lookup port per bank, with the slot, context, level, kind, record line, triangle pick and line.
+       A request on port *b* must have ``line[0]`` = *b*.
    * - ``box_out``, ``tri_out``, ``inst_out``
      - ``bhr_credit_if.src``
      - Lines to the testers, chosen by the request's ``kind``, with 16 credits each. ``inst_out`` also
        carries the request's record line (``inst_line``), which tells the instance transformer whether the
-       line is a static record or line 0 or 1 of a motion record
+       line is a static record or line 0 or 1 of a motion record. ``tri_out`` carries the request's triangle
+       pick (``tri_pick``), which tells the triangle tester whether the line is an FP32 record or a quantized
+       line, and which of its four triangles to test
    * - ``fill_fault``
      - ``bhr_pipe_if.src`` of ``fill_fault_t``
      - A waiting ray whose line read failed, with the read's response (SLVERR or DECERR), one per cycle
@@ -85,7 +87,7 @@ Storage
    * - Stored requests
      - 2 x 256 entries
      - 1R1W RAM
-     - Context, level, kind, record line and line of each slot's lookup, read for its replay
+     - Context, level, kind, record line, triangle pick and line of each slot's lookup, read for its replay
    * - Replay lists
      - one per bank
      - flops, reset
