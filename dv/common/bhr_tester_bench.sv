@@ -38,6 +38,10 @@ module bhr_tester_bench
   int         longest_run = 0;
   int         busy_cycles = 0;
 
+  // A testbench sets this to send every record as soon as its waits and a credit allow, and to take
+  // every credit back at once
+  logic       steady = 1'b0;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -71,16 +75,24 @@ module bhr_tester_bench
   // Keep the ray writes up to the next record with the given tag, false at the end of the file
   function automatic logic next_item(int fd, string item_tag);
     string tag;
+    if (next_any_item(fd, tag)) begin
+      if (tag != item_tag) begin
+        $fatal(1, "unknown record %s", tag);
+      end
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Keep the ray writes up to the next record of any other tag, false at the end of the file
+  function automatic logic next_any_item(int fd, output string tag);
     while (next_record(
         fd, tag
     )) begin
-      if (tag == "W") begin
-        writes.push_back(read_ray_write(fd));
-      end else if (tag == item_tag) begin
+      if (tag != "W") begin
         return 1'b1;
-      end else begin
-        $fatal(1, "unknown record %s", tag);
       end
+      writes.push_back(read_ray_write(fd));
     end
     return 1'b0;
   endfunction
@@ -129,7 +141,10 @@ module bhr_tester_bench
     if (perf_event) begin
       perf_events++;
     end
-    return_credits(credit, cycle, credit_due, credits);
+    if (steady && credit) begin
+      credit_due.push_back(cycle);
+    end
+    return_credits(credit && !steady, cycle, credit_due, credits);
     change_pace(phase, phase_left);
     setup_valid[0] <= 1'b0;
     setup_valid[1] <= 1'b0;
@@ -144,7 +159,11 @@ module bhr_tester_bench
 
   // Send the next record with a credit, once the writes and results it waits for are in
   function automatic logic may_send(item_head_t head);
-    return credits > 0 && landed >= head.wait_wr && results >= head.wait_res && gate(phase);
+    return credits > 0 && waits_met(head) && gate(steady ? 0 : phase);
+  endfunction
+
+  function automatic logic waits_met(item_head_t head);
+    return landed >= head.wait_wr && results >= head.wait_res;
   endfunction
 
   function automatic void note_sent(item_head_t head);

@@ -4,9 +4,19 @@ module bhr_tri_tb;
   import bhr_ray_tb_pkg::*;
 
   localparam int QUEUE_DEPTH = 16;
+  localparam int LINE_WORDS = 16;
+
+  // The node cache takes a returned credit into its count a cycle later, issues with it in that
+  // cycle and delivers the line four cycles after issue. The bench sends a cycle after it sees a
+  // credit, so the credits are held back four cycles to give the same loop.
+  localparam int CACHE_CREDIT_DELAY = 4;
+
+  // Shortest run of records with their waits met that is sent at the steady pace
+  localparam int RATE_BURST = 2 * QUEUE_DEPTH;
 
   typedef struct {
     item_head_t head;
+    tri_pick_t  pick;
     tri_rec_t   rec;
     tri_res_t   expected;
     int         group;
@@ -53,6 +63,18 @@ module bhr_tri_tb;
   test_rec_t tests[$];
   int group_hits[int];
   int mesh_misses;
+  int quant_tests = 0;
+  logic [CACHE_CREDIT_DELAY-1:0] credit_delay;
+
+  // Rate of the steady bursts
+  int steady_until = 0;
+  int steady_bursts = 0;
+  int steady_cycles = 0;
+  int steady_sent = 0;
+  int longest_burst = 0;
+  int burst_run = 0;
+  int pop_run = 0;
+  int longest_pop_run = 0;
 
   task automatic read_test(int fd);
     test_rec_t rec;
@@ -88,6 +110,7 @@ module bhr_tri_tb;
     rec.rec.v2              = {vertex[8], vertex[7], vertex[6]};
     rec.rec.prim_id         = prim_id;
     rec.rec.flags           = flags[7:0];
+    rec.pick                = '0;
     rec.expected            = '0;
     rec.expected.slot       = SLOT_W'(rec.head.slot);
     rec.expected.hit        = hit[0];
@@ -100,6 +123,76 @@ module bhr_tri_tb;
     rec.expected.v          = v;
     tests.push_back(rec);
   endtask
+
+  task automatic read_quant_test(int fd);
+    test_rec_t rec;
+    logic [31:0] word[LINE_WORDS];
+    logic [31:0] index, prim_id, hit, opaque, front, t, u, v, inst_id;
+    int code;
+    rec.head = read_item_head(fd);
+    for (int i = 0; i < LINE_WORDS; i++) begin
+      code = $fscanf(fd, "%h", word[i]);
+    end
+    code = $fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h %h",
+        index,
+        prim_id,
+        hit,
+        opaque,
+        front,
+        t,
+        u,
+        v,
+        inst_id,
+        rec.group
+    );
+    if (code != 10) begin
+      $fatal(1, "short quantized triangle record");
+    end
+    if (index > 3) begin
+      $fatal(1, "quantized triangle index %0d out of range", index);
+    end
+
+    // Word k holds bytes 4k to 4k + 3 of the line
+    for (int i = 0; i < LINE_WORDS; i++) begin
+      rec.rec[32*i+:32] = word[i];
+    end
+    rec.pick.quant          = 1'b1;
+    rec.pick.index          = index[QTRI_INDEX_W-1:0];
+    rec.expected            = '0;
+    rec.expected.slot       = SLOT_W'(rec.head.slot);
+    rec.expected.hit        = hit[0];
+    rec.expected.opaque     = opaque[0];
+    rec.expected.front_face = front[0];
+    rec.expected.prim_id    = prim_id;
+    rec.expected.inst_id    = inst_id;
+    rec.expected.t          = t;
+    rec.expected.u          = u;
+    rec.expected.v          = v;
+    tests.push_back(rec);
+    quant_tests++;
+  endtask
+
+  // Start a steady burst when the next records have their waits met already, and extend it over every
+  // following record whose waits are met
+  function automatic void find_burst();
+    int last;
+    if (u_bench.sent < steady_until || u_bench.sent + RATE_BURST > tests.size()) begin
+      return;
+    end
+    for (int i = u_bench.sent; i < u_bench.sent + RATE_BURST; i++) begin
+      if (!u_bench.waits_met(tests[i].head)) begin
+        return;
+      end
+    end
+    last = u_bench.sent + RATE_BURST;
+    while (last < tests.size() && u_bench.waits_met(tests[last].head)) begin
+      last++;
+    end
+    steady_until = last;
+    steady_bursts++;
+  endfunction
 
   task automatic check_result(tri_res_t actual);
     test_rec_t rec;
@@ -124,21 +217,42 @@ module bhr_tri_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       tri_in.valid <= 1'b0;
+      credit_delay <= '0;
     end else begin
+      logic sending;
       u_bench.observe(tri_in.valid);
       if (result.valid && u_bench.result_expected()) begin
         check_result(result.data);
       end
-      u_bench.drive(tri_in.credit, evt.perf_tri_test);
+      credit_delay <= {credit_delay[CACHE_CREDIT_DELAY-2:0], tri_in.credit};
+      u_bench.drive(credit_delay[CACHE_CREDIT_DELAY-1], evt.perf_tri_test);
+
+      // Measure the longest run of pops
+      pop_run = evt.perf_tri_test ? pop_run + 1 : 0;
+      longest_pop_run = (pop_run > longest_pop_run) ? pop_run : longest_pop_run;
+
+      // Pick the pace
+      find_burst();
+      u_bench.steady = u_bench.sent < steady_until;
 
       // Send the next triangle
       tri_in.valid <= 1'b0;
-      if (u_bench.sent < tests.size() && u_bench.may_send(tests[u_bench.sent].head)) begin
+      sending = u_bench.sent < tests.size() && u_bench.may_send(tests[u_bench.sent].head);
+      if (u_bench.steady) begin
+        steady_cycles++;
+        steady_sent += int'(sending);
+        burst_run = sending ? burst_run + 1 : 0;
+        longest_burst = (burst_run > longest_burst) ? burst_run : longest_burst;
+      end else begin
+        burst_run = 0;
+      end
+      if (sending) begin
         test_rec_t rec;
         tri_in_t   data;
         rec        = tests[u_bench.sent];
         data.slot  = SLOT_W'(rec.head.slot);
         data.level = rec.head.level[0];
+        data.pick  = rec.pick;
         data.rec   = rec.rec;
         tri_in.valid <= 1'b1;
         tri_in.data  <= data;
@@ -152,16 +266,26 @@ module bhr_tri_tb;
 
   initial begin
     string path;
+    string tag;
     int    fd;
+    int    rate_failures;
     mesh_misses = 0;
     fd = u_bench.open_plusarg(path);
-    while (u_bench.next_item(
-        fd, "T"
+    while (u_bench.next_any_item(
+        fd, tag
     )) begin
-      read_test(fd);
+      if (tag == "T") begin
+        read_test(fd);
+      end else if (tag == "Q") begin
+        read_quant_test(fd);
+      end else begin
+        $fatal(1, "unknown record %s", tag);
+      end
     end
     $fclose(fd);
     u_bench.loaded(tests.size(), path);
+    $display("bhr_tri_tb: %0d FP32 records and %0d quantized triangles", tests.size() - quant_tests,
+             quant_tests);
 
     // Allow every test and write a full pass through the pipeline
     u_bench.run_items(u_dut.LATENCY * (tests.size() + u_bench.writes.size()) + 2000);
@@ -170,6 +294,19 @@ module bhr_tri_tb;
         mesh_misses++;
         $error("ray %0d through a closed mesh hit none of its triangles", group);
       end
+    end
+
+    // Every cycle of a steady burst must send a triangle, or the credits do not cover the loop
+    rate_failures = 0;
+    $display("bhr_tri_tb: rate %0d triangles in %0d cycles of %0d steady bursts, longest %0d, longest run of pops %0d",
+             steady_sent, steady_cycles, steady_bursts, longest_burst, longest_pop_run);
+    if (steady_bursts == 0 || longest_burst < RATE_BURST) begin
+      $error("no steady burst of %0d triangles to measure the rate on", RATE_BURST);
+      rate_failures++;
+    end else if (steady_sent < steady_cycles || longest_pop_run < longest_burst) begin
+      $error("tester took %0d triangles in %0d cycles of steady bursts, below one a cycle",
+             steady_sent, steady_cycles);
+      rate_failures++;
     end
     u_bench.report($sformatf(
                    "%0d tests, %0d hits, %0d cycles, %0d result mismatches, %0d setup mismatches, %0d of %0d closed-mesh rays hit nothing",
@@ -180,7 +317,7 @@ module bhr_tri_tb;
                    u_bench.setup_errors,
                    mesh_misses,
                    group_hits.num()
-                   ), mesh_misses);
+                   ), mesh_misses + rate_failures);
     $finish;
   end
 

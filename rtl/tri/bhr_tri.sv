@@ -16,6 +16,7 @@ module bhr_tri
   localparam int TESTER_QUEUE_DEPTH = 16;
 
   localparam int LATENCY = TRI_LAT;
+  localparam int DECODE_LAT = 2 + FP_ADD_LAT;
 
   // The depth numerator runs beside the determinant and its reciprocal and waits for them
   localparam int DEPTH_WAIT = FP_RCP_LAT - FP_MUL_LAT;
@@ -85,16 +86,25 @@ module bhr_tri
   logic         [QUEUE_COUNT_W-1:0] queue_count;
   logic         [QUEUE_COUNT_W-1:0] queue_free;
   logic                             pop;
+  vec3_t        [              2:0] decoded_vertex;
 
-  // Drop the fields that no stage reads
-  assign in_valid        = tri_in.valid;
-  assign in_data.slot    = tri_in.data.slot;
-  assign in_data.level   = tri_in.data.level;
-  assign in_data.opaque  = tri_in.data.rec.flags[TRI_FLAG_OPAQUE];
-  assign in_data.prim_id = tri_in.data.rec.prim_id;
-  assign in_data.v2      = tri_in.data.rec.v2;
-  assign in_data.v1      = tri_in.data.rec.v1;
-  assign in_data.v0      = tri_in.data.rec.v0;
+  // Pick and dequantize the triangle, keeping only the fields that the tester reads
+  bhr_tri_decode u_decode (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (tri_in.valid),
+      .in_data    (tri_in.data),
+      .out_valid  (in_valid),
+      .out_slot   (in_data.slot),
+      .out_level  (in_data.level),
+      .out_opaque (in_data.opaque),
+      .out_prim_id(in_data.prim_id),
+      .out_vertex (decoded_vertex)
+  );
+
+  assign in_data.v0 = decoded_vertex[0];
+  assign in_data.v1 = decoded_vertex[1];
+  assign in_data.v2 = decoded_vertex[2];
 
   bhr_fifo #(
       .T    (queue_entry_t),
