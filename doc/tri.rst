@@ -3,8 +3,11 @@ Triangle tester
 
 The triangle tester (``bhr_tri``) runs one watertight ray-triangle test per cycle. It follows the
 Triangle test of the interface specification operation by operation, with the ray's shear constants
-and round to nearest even throughout, so its results match a reference model bit for bit. The pipeline
-never stalls. A triangle taken from the input queue leaves exactly 39 cycles later.
+and round to nearest even throughout, so its results match a reference model bit for bit. It takes
+FP32 triangle records and quantized triangle lines alike. A decode in front of its input queue picks the
+triangle of a quantized line and dequantizes its vertices, so the queue and the test see FP32 vertices
+only. The pipeline never stalls. A line reaches the queue exactly 5 cycles after it arrives, and a triangle
+taken from the queue leaves exactly 39 cycles later.
 
 Ports
 -----
@@ -17,7 +20,8 @@ Ports
      - Description
    * - ``tri_in``
      - ``bhr_credit_if.dst`` of ``tri_in_t``
-     - Triangle records from the node cache, with the slot and level of the ray
+     - Triangle lines from the node cache, with the slot and level of the ray and the pick (``quant`` and
+       the triangle ``index``)
    * - ``world_ray_wr``
      - ``bhr_pipe_if.dst`` of ``ray_setup_wr_t``
      - Triangle rays of world space, from the ray setup of the scheduler
@@ -40,11 +44,56 @@ Ports
 
 The input queue, credits and ray RAMs work as in the box tester (see Box tester, Flow control and Ray
 RAMs), except that ``hold`` skips a pop. The queue and the credits in front of it absorb the missed pop.
-The queue holds only the fields of a record that the tester reads (slot, level, vertices, ``prim_id``
-and the OPAQUE flag), 330 bits an entry, and drops the reserved bits and the other flags at its input.
+The queue holds only the fields of a triangle that the tester reads (slot, level, vertices, ``prim_id``
+and the OPAQUE flag), 330 bits an entry. The decode drops the reserved bits and the other flags.
 The RAMs hold ``tri_ray_t``: origin, ``tmin``, ``kx``, ``ky``, ``kz``, the shear constants,
 the ray flags and the instance index and flags. A world ray carries the instance index 0xFFFFFFFF and
 no instance flags.
+
+Pick and dequantization
+-----------------------
+
+The decode (``bhr_tri_decode``) sits between ``tri_in`` and the queue and takes one line a cycle. Every
+line, FP32 or quantized, passes the same five stages, so lines reach the queue in their order of arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Pick triangle ``index`` of a quantized line: its three vertex indices, the nine 16-bit offsets of
+       those vertices, its OPAQUE bit and ``prim_base`` + ``index``. An FP32 record keeps its vertices,
+       ``prim_id`` and bit 0 of ``flags``
+   * - 2
+     - Convert each offset to FP32 and scale it by 2^``exp`` of its axis
+   * - 3 to 5
+     - Add the origin of the axis (9 adders, round to nearest even)
+
+The scaled offset ``q`` x 2^``e`` has at most 16 significant bits, so it is exact whenever it lies below
+2^128. It is built from the leading-zero count of ``q`` and the sum of the exponents, with no rounding.
+Above that it is +infinity, which is what rounding to nearest even gives. Only ``e`` = -128 and -127 can
+give a denormal, and because its ulp (2^-149) divides 2^-128, the denormal is exact too. An offset of 0
+gives +0.
+
+An FP32 record goes through the same adders with -0 as the addend. ``add(x, -0)`` is ``x`` for every
+``x`` but a NaN, +0 and -0 included, and a NaN vertex stays a NaN, so the record is tested as it arrived.
+Using the adders avoids a second 288-bit delay line of three stages beside them.
+
+A triangle that names vertex 6 or 7 gets a NaN origin on every axis instead of ``org``, so all nine of its
+vertex components are NaNs. By the Triangle test of the interface specification such a triangle is
+always a miss, because ``t`` is a NaN and fails ``tmin <= t <= tc``, and the tester returns it as any
+other miss, with ``prim_base`` + ``index`` as its ``prim_id``. The miss is carried in the vertices
+themselves, so the queue entry needs no extra bit.
+
+The opacity flags and the cull and facing flags of the ray and the instance are applied after the queue,
+so they act on a quantized triangle exactly as on an FP32 record.
+
+The decode adds five cycles to the credit loop between the node cache and the queue. A credit that the
+tester returns with a pop in cycle *c* is counted by the cache in cycle *c* + 1, where a lookup can take it
+at issue. The line leaves the cache toward the tester in cycle *c* + 5, enters the queue in *c* + 10, and
+can be popped in *c* + 11. One credit therefore serves a line every 11 cycles, and 16 credits keep the
+tester busy every cycle with 5 to spare. The loop was 6 cycles before the decode was added.
 
 Pipeline
 --------
@@ -124,13 +173,17 @@ Checks
 The checker shared with the box tester (``bhr_tester_chk``) asserts its credit and queue rules, a
 result exactly 39 cycles after each pop and no read of a slot while it is written. The triangle
 checker (``bhr_tri_chk``) asserts known result fields, cleared fields on a miss and a defined distance
-on a hit.
+on a hit. For the decode it asserts a known pick on every line, a queue entry exactly 5 cycles after
+each line and none in the first 5 cycles after reset, known vertices in every entry, NaNs in all nine
+components of a triangle that names vertex 6 or 7, and at most 16 lines in the decode and the queue
+together.
 
 Tests
 -----
 
 ``make test TESTS=tri`` generates vectors with ``dv/tri/gen_tri_vectors.py`` and runs them in the
-testbench ``bhr_tri_tb``. The script models the Reciprocal, Ray setup and Triangle test sections of
+testbench ``bhr_tri_tb``. The testbench sends FP32 records (``T`` lines) with a zero pick and quantized
+triangles (``Q`` lines) with ``quant`` set and the line's triangle index. The script models the Reciprocal, Ray setup and Triangle test sections of
 the specification on the Berkeley SoftFloat library (softfloatpy), and the testbench compares every
 ray setup and every result bit for bit. The vectors hold:
 
@@ -142,3 +195,9 @@ ray setup and every result bit for bit. The vectors hold:
   FP32 once) with rays from inside and outside aimed at shared vertices and edges, where the
   testbench fails if a ray hits none of the mesh's triangles;
 - random rays and triangles.
+
+The testbench holds each returned credit four cycles before it may send again, which gives the same
+11-cycle loop as the node cache. Where at least 32 records in a row have their waits met, it sends them
+at the steady pace, as soon as a credit allows and with every credit taken back at once, and it fails
+unless every cycle of such a burst sends a triangle and the tester pops as long a run. It also fails if
+the vectors hold no such burst.

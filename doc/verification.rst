@@ -3570,6 +3570,42 @@ by name with its reason.
      - A back-facing triangle is hit
      - Full
      - ``bhr_tri_cover.sv``
+   * - ``tri_quant_after_fp32``
+     - A quantized triangle line reaches the triangle tester in the cycle after an FP32 record
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_fp32_after_quant``
+     - An FP32 record reaches the triangle tester in the cycle after a quantized triangle line
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_index0``
+     - Triangle 0 of a quantized line is picked
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_index1``
+     - Triangle 1 of a quantized line is picked
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_index2``
+     - Triangle 2 of a quantized line is picked
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_index3``
+     - Triangle 3 of a quantized line is picked
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_forced_miss``
+     - A quantized triangle names vertex 6 or 7
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_overflow``
+     - A scaled offset overflows to +infinity
+     - Full
+     - ``bhr_tri_cover.sv``
+   * - ``tri_quant_denormal``
+     - A scaled offset is a denormal
+     - Full
+     - ``bhr_tri_cover.sv``
    * - ``inst_enter``
      - A ray enters an instance
      - Full
