@@ -11,8 +11,11 @@ module bhr_tri_tb;
   // credit, so the credits are held back four cycles to give the same loop.
   localparam int CACHE_CREDIT_DELAY = 4;
 
-  // Shortest run of records with their waits met that is sent at the steady pace
+  // Shortest and longest run of records with their waits met that is sent at the steady pace, and the
+  // records sent at the random pace after each, so that both paces take their share of the vectors
   localparam int RATE_BURST = 2 * QUEUE_DEPTH;
+  localparam int RATE_BURST_MAX = 8 * RATE_BURST;
+  localparam int PACED_GAP = 16 * RATE_BURST;
 
   typedef struct {
     item_head_t head;
@@ -68,6 +71,7 @@ module bhr_tri_tb;
 
   // Rate of the steady bursts
   int steady_until = 0;
+  int paced_until = 0;
   int steady_bursts = 0;
   int steady_cycles = 0;
   int steady_sent = 0;
@@ -174,11 +178,11 @@ module bhr_tri_tb;
     quant_tests++;
   endtask
 
-  // Start a steady burst when the next records have their waits met already, and extend it over every
-  // following record whose waits are met
+  // Start a steady burst when the next records have their waits met already, and extend it over the
+  // following records whose waits are met
   function automatic void find_burst();
     int last;
-    if (u_bench.sent < steady_until || u_bench.sent + RATE_BURST > tests.size()) begin
+    if (u_bench.sent < paced_until || u_bench.sent + RATE_BURST > tests.size()) begin
       return;
     end
     for (int i = u_bench.sent; i < u_bench.sent + RATE_BURST; i++) begin
@@ -187,10 +191,12 @@ module bhr_tri_tb;
       end
     end
     last = u_bench.sent + RATE_BURST;
-    while (last < tests.size() && u_bench.waits_met(tests[last].head)) begin
+    while (last < tests.size() && last < u_bench.sent + RATE_BURST_MAX &&
+           u_bench.waits_met(tests[last].head)) begin
       last++;
     end
     steady_until = last;
+    paced_until = last + PACED_GAP;
     steady_bursts++;
   endfunction
 
