@@ -33,6 +33,7 @@ KIND_TRI = 2
 KIND_INST = 3
 KIND_PROC = 4
 KIND_MINST = 5
+KIND_QTRI = 6
 
 LIVE_KINDS = (KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC, KIND_MINST)
 
@@ -459,3 +460,122 @@ def tri_test(tri, ray, tc):
         "det": det,
         "edges": edges,
     }
+
+
+# Dequantization of quantized triangle lines, in exact arithmetic
+
+
+QTRI_PER_LINE = 4
+QTRI_VERTICES = 6
+QTRI_MISS_INDEX = 6
+
+
+def pow2(exp):
+    """FP32 pattern of 2^exp, exp from -149 to 127."""
+    if exp >= -126:
+        return (exp + 127) << 23
+    return 1 << (exp + 149)
+
+
+def fraction_to_f32(value):
+    """Round an exact value with a power-of-two denominator to FP32, to nearest even."""
+    if value == 0:
+        return POS_ZERO
+    mag = abs(value)
+    assert mag.denominator & (mag.denominator - 1) == 0
+    return round_rne(value < 0, mag.numerator, 1 - mag.denominator.bit_length())[0]
+
+
+def deq(org, q, exp):
+    """add(org, mul(q, 2^exp)) rounded to nearest even, for any origin and exp of -128 to 127."""
+    product = fraction_to_f32(Fraction(q) * Fraction(2) ** exp)
+    if is_nan(org):
+        return QNAN
+    if is_inf(product):
+        return QNAN if org == NEG_INF else POS_INF
+    if is_inf(org):
+        return org
+    total = bits_to_fraction(org) + bits_to_fraction(product)
+    if total == 0:
+        return NEG_ZERO if org == NEG_ZERO and product == NEG_ZERO else POS_ZERO
+    return fraction_to_f32(total)
+
+
+def deq_softfloat(org, q, exp):
+    """The same through softfloat, for the cross-check."""
+    return add(org, mul(int_to_f32(q), pow2(exp)))
+
+
+def deq_exact(org, q, exp):
+    """True when neither the product nor the sum rounds."""
+    if not is_finite(org):
+        return False
+    value = bits_to_fraction(org) + Fraction(q) * Fraction(2) ** exp
+    result = deq(org, q, exp)
+    return is_finite(result) and bits_to_fraction(result) == value
+
+
+# Quantized triangle line, 16 little-endian words
+
+
+def qtri_encode(line):
+    """Words of a line dict: org, exp, opaque, prim_base, vtx, idx and reserved noise."""
+    data = bytearray(64)
+    for axis in range(3):
+        data[4 * axis:4 * axis + 4] = line["org"][axis].to_bytes(4, "little")
+        data[12 + axis] = line["exp"][axis] & 0xFF
+    data[15] = (line["opaque"] & 0xF) | ((line.get("noise_opaque", 0) & 0xF) << 4)
+    data[16:20] = line["prim_base"].to_bytes(4, "little")
+    for k in range(QTRI_VERTICES):
+        for axis in range(3):
+            base = 20 + 6 * k + 2 * axis
+            data[base:base + 2] = line["vtx"][k][axis].to_bytes(2, "little")
+    idx = 0
+    for j in range(QTRI_PER_LINE):
+        for corner in range(3):
+            idx |= (line["idx"][j][corner] & 7) << (9 * j + 3 * corner)
+    idx |= (line.get("noise_tail", 0) & ((1 << 28) - 1)) << 36
+    data[56:64] = idx.to_bytes(8, "little")
+    return [int.from_bytes(data[4 * k:4 * k + 4], "little") for k in range(16)]
+
+
+def qtri_decode(words):
+    data = b"".join(w.to_bytes(4, "little") for w in words)
+
+    def signed8(b):
+        return b - 256 if b & 0x80 else b
+
+    idx = int.from_bytes(data[56:64], "little")
+    return {
+        "org": [int.from_bytes(data[4 * a:4 * a + 4], "little") for a in range(3)],
+        "exp": [signed8(data[12 + a]) for a in range(3)],
+        "opaque": data[15] & 0xF,
+        "prim_base": int.from_bytes(data[16:20], "little"),
+        "vtx": [[int.from_bytes(data[20 + 6 * k + 2 * a:22 + 6 * k + 2 * a], "little")
+                 for a in range(3)] for k in range(QTRI_VERTICES)],
+        "idx": [[(idx >> (9 * j + 3 * c)) & 7 for c in range(3)] for j in range(QTRI_PER_LINE)],
+    }
+
+
+def qtri_vertex(line, k):
+    return [deq(line["org"][a], line["vtx"][k][a], line["exp"][a]) for a in range(3)]
+
+
+def qtri_triangle(line, j):
+    """Triangle j of a decoded line, with no vertices when an index is 6 or 7."""
+    prim_id = (line["prim_base"] + j) & 0xFFFFFFFF
+    flags = (line["opaque"] >> j) & 1
+    corners = line["idx"][j]
+    if any(k >= QTRI_MISS_INDEX for k in corners):
+        return {"v": None, "prim_id": prim_id, "flags": flags}
+    return {"v": [qtri_vertex(line, k) for k in corners], "prim_id": prim_id, "flags": flags}
+
+
+def qtri_test(words, j, ray, tc):
+    """Result of the triangle step that picks triangle j of a quantized line."""
+    tri = qtri_triangle(qtri_decode(words), j)
+    if tri["v"] is None:
+        return {"hit": False, "opaque": False, "front": False, "t": 0, "u": 0, "v": 0,
+                "prim_id": tri["prim_id"], "inst_id": ray["inst_id"], "det": None,
+                "edges": None}
+    return tri_test(tri, ray, tc)
