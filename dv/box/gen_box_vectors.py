@@ -55,6 +55,8 @@ class BoxCase:
         self.stream.lines.append(hex_line(fields))
         self.stats["nodes"] += 1
         self.stats["hits"] += num_hit
+        self.stats["qtri_hits"] += sum(node["kind"][child] == rm.KIND_QTRI for child, _ in hits)
+        self.stats["kind7"] += node["kind"].count(7)
 
 
 def make_node(rng, org, exp, planes, kinds=None):
@@ -153,13 +155,19 @@ def aimed_node(rng, ray_in, spread):
     return make_node(rng, org, exps, planes, random_kinds(rng))
 
 
+# Kinds drawn for random children. QTRIANGLE stays with the rare kinds, so that a seed draws the
+# same nodes as before it was live.
+DRAWN_KINDS = (rm.KIND_BOX, rm.KIND_TRI, rm.KIND_INST, rm.KIND_PROC, rm.KIND_MINST)
+RARE_KINDS = (rm.KIND_EMPTY, rm.KIND_QTRI, 7)
+
+
 def random_kinds(rng):
     kinds = []
     for _ in range(4):
         if rng.random() < 0.85:
-            kinds.append(rng.choice(rm.LIVE_KINDS))
+            kinds.append(rng.choice(DRAWN_KINDS))
         else:
-            kinds.append(rng.choice([rm.KIND_EMPTY, 6, 7]))
+            kinds.append(rng.choice(RARE_KINDS))
     return kinds
 
 
@@ -422,6 +430,36 @@ def nesting_cases(rng):
     return [(ray, node, f32(20.0)) for node in nodes]
 
 
+def quantized_kind_cases(rng):
+    """QTRIANGLE and kind 7 children beside the other kinds, each node also with TRIANGLE."""
+    one = f32(1.0)
+    ray = {"org": [f32(-1.0), f32(3.0), f32(3.0)], "direction": [one, f32(0.125), f32(-0.0625)],
+           "tmin": rm.POS_ZERO}
+    spread = [[(4, 9), (1, 6), (1, 6)], [(2, 5), (2, 5), (2, 5)], [(3, 8), (2, 5), (1, 5)],
+              [(1, 7), (0, 6), (0, 6)]]
+    tied = [[(2, 5), (2, 5), (2, 5)]] * 4
+    apart = [[(2, 5), (2, 5), (2, 5)], [(0, 1), (9, 12), (0, 1)], [(6, 8), (2, 5), (2, 5)],
+             [(1, 3), (2, 5), (2, 5)]]
+    qtri, tri = rm.KIND_QTRI, rm.KIND_TRI
+    layouts = [
+        (spread, [qtri, 7, tri, qtri]),
+        (spread, [7, qtri, rm.KIND_EMPTY, qtri]),
+        (tied, [qtri, qtri, qtri, qtri]),
+        (tied, [7, qtri, 7, qtri]),
+        (tied, [7, 7, 7, 7]),
+        (apart, [qtri, qtri, 7, qtri]),
+        (apart, [qtri, rm.KIND_BOX, qtri, rm.KIND_INST]),
+        (spread, [rm.KIND_MINST, qtri, rm.KIND_PROC, 7]),
+    ]
+    cases = []
+    for planes, kinds in layouts:
+        node = make_node(rng, [rm.POS_ZERO] * 3, [0, 0, 0], planes, kinds)
+        twin = dict(node, kind=[tri if k == qtri else k for k in kinds])
+        for tc in (f32(20.0), f32(3.5), rm.POS_INF):
+            cases.append((ray, node, twin, tc))
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -432,7 +470,8 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
     stream = Stream()
-    stats = {"nodes": 0, "hits": 0, "f64_checked": 0, "f64_fail": 0}
+    stats = {"nodes": 0, "hits": 0, "f64_checked": 0, "f64_fail": 0, "qtri_hits": 0,
+             "kind7": 0}
     box = BoxCase(stream, stats)
 
     if args.limits:
@@ -466,6 +505,31 @@ def main():
         progress(f"{nested_hits} instance children hit at level 1")
         if nested_hits < 6:
             progress("the nesting cases lost their instance hits at level 1")
+            return 1
+
+    # Give QTRIANGLE and kind 7 children a ray at both levels, beside a twin node with TRIANGLE
+    quant_hits = [0, 0]
+    for ray_in, node, twin, tc in ([] if args.limits else
+                                    quantized_kind_cases(random.Random(args.seed + 2))):
+        for level in range(LEVELS):
+            slot = stream.new_slot()
+            ray = stream.write(level, slot, ray_in)
+            box.emit(level, slot, ray, node, tc, True)
+            box.emit(level, slot, ray, twin, tc, True)
+            _, hits, _ = rm.box_test(node, ray, tc)
+            _, twin_hits, _ = rm.box_test(twin, ray, tc)
+            if hits != twin_hits:
+                progress("the reference tests a QTRIANGLE child unlike a TRIANGLE child")
+                return 1
+            if any(node["kind"][child] == 7 for child, _ in hits):
+                progress("the reference hits a child of kind 7")
+                return 1
+            quant_hits[level] += sum(node["kind"][child] == rm.KIND_QTRI for child, _ in hits)
+    if not args.limits:
+        progress(f"{quant_hits[0]} QTRIANGLE children hit at level 0 and {quant_hits[1]} at "
+                 f"level 1")
+        if min(quant_hits) < 10:
+            progress("the QTRIANGLE cases lost their hits")
             return 1
 
     for index in range(args.nodes):
@@ -502,6 +566,7 @@ def main():
     with open(args.out, "w") as out:
         out.write("\n".join(stream.lines) + "\n")
     progress(f"{stats['nodes']} nodes, {stats['hits']} child hits, {stream.writes} ray writes")
+    progress(f"{stats['qtri_hits']} QTRIANGLE children hit, {stats['kind7']} children of kind 7")
     progress(f"float64 check on {stats['f64_checked']} nodes, {stats['f64_fail']} culled hits")
     if stats["f64_fail"]:
         progress("the reference culls children that float64 hits; the testbench reports them")
