@@ -12,6 +12,7 @@ module bhr_ncache_tb;
     line_ptr_t        line;
     step_kind_e       kind;
     inst_line_e       inst_line;
+    tri_pick_t        tri_pick;
     logic             level;
     logic [CTX_W-1:0] ctx;
   } want_t;
@@ -21,6 +22,7 @@ module bhr_ncache_tb;
     line_ptr_t        line;
     step_kind_e       kind;
     inst_line_e       inst_line;
+    tri_pick_t        tri_pick;
     logic             level;
     logic [CTX_W-1:0] ctx;
     longint           issued;
@@ -113,6 +115,7 @@ module bhr_ncache_tb;
   slot_rec_t                   slots            [  NUM_SLOTS];
   int                          free_slots       [          $];
   longint                      inst_lines       [          3];
+  longint                      tri_picks        [          8];
   int                          outstanding;
   longint                      answered;
   longint                      faults;
@@ -226,6 +229,7 @@ module bhr_ncache_tb;
           slots[slot].line   = lookup_data[bank].line;
           slots[slot].kind   = lookup_data[bank].kind;
           slots[slot].inst_line = lookup_data[bank].inst_line;
+          slots[slot].tri_pick = lookup_data[bank].tri_pick;
           slots[slot].level  = lookup_data[bank].level;
           slots[slot].ctx    = lookup_data[bank].ctx;
           slots[slot].issued = cycle;
@@ -242,7 +246,7 @@ module bhr_ncache_tb;
                 level: want.level,
                 kind: want.kind,
                 inst_line: want.inst_line,
-                tri_pick: '0,
+                tri_pick: want.tri_pick,
                 line: want.line
             };
           end else begin
@@ -271,7 +275,7 @@ module bhr_ncache_tb;
 
   // Check an answer against the slot's request and the memory
   task automatic take_answer(int tester, int slot, logic level, line_t data,
-                            inst_line_e inst_line = INST_LINE_STATIC);
+                            inst_line_e inst_line = INST_LINE_STATIC, tri_pick_t tri_pick = '0);
     step_kind_e expected_kind;
     logic matched;
     int oldest;
@@ -292,6 +296,11 @@ module bhr_ncache_tb;
                      inst_line));
     end
     if (tester == 2) inst_lines[slots[slot].inst_line]++;
+    if (tester == 1 && tri_pick != slots[slot].tri_pick) begin
+      fail($sformatf("slot %0d triangle pick %h answered as %h", slot, slots[slot].tri_pick,
+                     tri_pick));
+    end
+    if (tester == 1) tri_picks[slots[slot].tri_pick]++;
     oldest  = oldest_version(slot);
     matched = 1'b0;
     for (int line_version = oldest; line_version <= version_of(slots[slot].line); line_version++) begin
@@ -318,7 +327,8 @@ module bhr_ncache_tb;
       if (box_in.valid)
         take_answer(0, int'(box_in.data.slot), box_in.data.level, line_t'(box_in.data.node));
       if (tri_in.valid)
-        take_answer(1, int'(tri_in.data.slot), tri_in.data.level, line_t'(tri_in.data.rec));
+        take_answer(1, int'(tri_in.data.slot), tri_in.data.level, line_t'(tri_in.data.rec),
+                    INST_LINE_STATIC, tri_in.data.pick);
       if (inst_in.valid) begin
         take_answer(2, int'(inst_in.data.slot), 1'b0, line_t'(inst_in.data.rec), inst_in.data.line);
       end
@@ -458,9 +468,22 @@ module bhr_ncache_tb;
   task automatic want(int bank, line_ptr_t line, step_kind_e kind = STEP_BOX, logic level = 1'b0,
                       int ctx = 0);
     if (line[0] != 1'(bank)) $fatal(1, "line %h does not belong to bank %0d", line, bank);
-    wants[bank].push_back('{line: line, kind: kind, inst_line: record_line_of(kind), level: level,
-                            ctx: CTX_W'(ctx)});
+    wants[bank].push_back('{line: line, kind: kind, inst_line: record_line_of(kind),
+                            tri_pick: tri_pick_of(kind), level: level, ctx: CTX_W'(ctx)});
   endtask
+
+  // Triangle steps carry a random pick, the others none
+  function automatic tri_pick_t tri_pick_of(step_kind_e kind);
+    if (kind != STEP_TRI) return '0;
+    return tri_pick_t'($urandom_range(7));
+  endfunction
+
+  function automatic logic every_pick_seen();
+    foreach (tri_picks[pick]) begin
+      if (tri_picks[pick] == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Instance steps name one of the three record lines, the others the static one
   function automatic inst_line_e record_line_of(step_kind_e kind);
@@ -663,6 +686,39 @@ module bhr_ncache_tb;
       end
     end
     pop_percent[0] = 100;
+  endtask
+
+  // Triangle steps of one line merge on its miss and replay through a slow triangle tester, each
+  // with its own pick
+  task automatic test_tri_pick();
+    $display("tri_pick: 16 triangle steps on a missing line in each bank, a slow triangle tester");
+    pop_percent[1] = 15;
+    for (int round = 0; round < 6; round++) begin
+      latency_min = 100;
+      latency_max = 100;
+      for (int index = 0; index < 16; index++) begin
+        want(0, make_line(0, 50 + round, 550), STEP_TRI, 1'(index));
+        want(1, make_line(1, 50 + round, 550), index % 3 == 0 ? STEP_BOX : STEP_TRI);
+      end
+      wait_idle();
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (fetch_count(make_line(bank, 50 + round, 550)) != 1) begin
+          fail($sformatf("round %0d bank %0d: line fetched %0d times", round, bank,
+                         fetch_count(make_line(bank, 50 + round, 550))));
+        end
+      end
+    end
+    $display("tri_pick: the same lines read again as hits, beside new misses");
+    latency_min = 60;
+    latency_max = 200;
+    for (int index = 0; index < 400; index++) begin
+      int bank;
+      bank = index % 2;
+      if (index % 10 == 0) want(bank, make_line(bank, 60 + index % 4, 600 + index), STEP_TRI);
+      else want(bank, make_line(bank, 50 + index % 6, 550), random_kind());
+    end
+    wait_idle(60000);
+    pop_percent[1] = 100;
   endtask
 
   // Memory is rewritten, then committed, and must be read fresh. Rays in flight at a commit may
@@ -1225,6 +1281,7 @@ module bhr_ncache_tb;
       "install_window": test_install_window();
       "fill_hit_set": test_fill_hit_set();
       "siblings": test_siblings();
+      "tri_pick": test_tri_pick();
       "commit": test_commit();
       "slverr": test_slverr();
       "fault_window": test_fault_window();
@@ -1251,6 +1308,12 @@ module bhr_ncache_tb;
              inst_lines[0], inst_lines[1], inst_lines[2]);
     if (test_name == "random" && (inst_lines[1] == 0 || inst_lines[2] == 0)) begin
       fail("no motion record line reached the instance transformer");
+    end
+    $display("bhr_ncache_tb: triangle answers by pick %0d %0d %0d %0d FP32, %0d %0d %0d %0d %s",
+             tri_picks[0], tri_picks[1], tri_picks[2], tri_picks[3], tri_picks[4], tri_picks[5],
+             tri_picks[6], tri_picks[7], "quantized");
+    if ((test_name == "random" || test_name == "tri_pick") && !every_pick_seen()) begin
+      fail("a triangle pick never reached the triangle tester");
     end
     if (errors == 0) begin
       $display("bhr_ncache_tb: PASS");
