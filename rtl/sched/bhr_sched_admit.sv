@@ -193,7 +193,8 @@ module bhr_sched_admit
           line: cfg.bank[beat_ctx][pkt.data.epoch].tlas_root,
           rest: '0,
           level: 1'b0,
-          work: WORK_BOX
+          work: WORK_BOX,
+          index: '0
       };
     end
   end

@@ -268,7 +268,8 @@ module bhr_sched_box
           line: gather.cursor.line,
           rest: gather.cursor.rest,
           level: 1'b0,
-          work: gather.cursor.motion ? WORK_MOTION0 : WORK_INST
+          work: gather.cursor.motion ? WORK_MOTION0 : WORK_INST,
+          index: '0
       };
     end else if (found) begin
       decide.depth    = found_index;

@@ -40,10 +40,14 @@ module bhr_sched_chk
     input logic        [       DEPTH_W-1:0]                    box_depth,
     input logic                                                box_set_groups,
     input logic        [       GROUP_W-1:0]                    box_groups,
+    input logic                                                box_set_step,
+    input logic        [  QTRI_INDEX_W-1:0]                    box_step_index,
     input logic                                                leaf_write_valid,
     input logic        [        SLOT_W-1:0]                    leaf_write_slot,
     input logic                                                leaf_set_depth,
     input logic        [       DEPTH_W-1:0]                    leaf_depth,
+    input logic                                                leaf_set_step,
+    input step_t                                               leaf_step,
     input logic                                                refill_write_valid,
     input logic        [        SLOT_W-1:0]                    refill_write_slot,
     input logic                                                refill_set_depth,
@@ -168,9 +172,9 @@ module bhr_sched_chk
           expect_b    = PHASE_QUEUED;
           expect_c    = PHASE_QUEUED;
           case (state[head[ready_queue]].step.work)
-            WORK_BOX: to_phase = PHASE_WAIT_BOX;
-            WORK_TRI: to_phase = PHASE_WAIT_TRI;
-            default:  to_phase = PHASE_WAIT_INST;
+            WORK_BOX:            to_phase = PHASE_WAIT_BOX;
+            WORK_TRI, WORK_QTRI: to_phase = PHASE_WAIT_TRI;
+            default:             to_phase = PHASE_WAIT_INST;
           endcase
           if (happens && queued_in[slot] != ready_queue) begin
             owner_error = 1'b1;
@@ -640,6 +644,78 @@ module bhr_sched_chk
                 lookup_data[b].inst_line);
   end
 
+  // Triangle picks: zero except on quantized steps, which carry the slot's triangle index
+  for (genvar b = 0; b < 2; b++) begin : g_lookup_pick
+    a_pick_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[b] && (lookup_data[b].kind != STEP_TRI ||
+        state[lookup_data[b].slot].step.work == WORK_TRI) |-> lookup_data[b].tri_pick == '0)
+    else $error("bank %0d lookup of kind %0d for slot %0d with triangle pick %b", b,
+                lookup_data[b].kind, lookup_data[b].slot, lookup_data[b].tri_pick);
+
+    a_pick_quant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[b] && state[lookup_data[b].slot].step.work == WORK_QTRI |->
+        lookup_data[b].kind == STEP_TRI && lookup_data[b].tri_pick.quant &&
+        lookup_data[b].tri_pick.index == state[lookup_data[b].slot].step.index)
+    else $error("bank %0d quantized step of slot %0d sent with kind %0d and pick %b", b,
+                lookup_data[b].slot, lookup_data[b].kind, lookup_data[b].tri_pick);
+  end
+
+  // The triangles of a quantized line are looked up in order, each right after the one before
+  tri_pick_t                 last_pick [NUM_SLOTS];
+  line_ptr_t                 last_line [NUM_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (admit_valid) last_pick[admit_slot] <= '0;
+    for (int b = 0; b < 2; b++) begin
+      if (lookup_valid[b] && lookup_ready[b]) begin
+        last_pick[lookup_data[b].slot] <= lookup_data[b].tri_pick;
+        last_line[lookup_data[b].slot] <= lookup_data[b].line;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_qtri_order
+    a_qtri_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[b] && lookup_ready[b] && lookup_data[b].tri_pick.quant &&
+        lookup_data[b].tri_pick.index != '0 |->
+        last_pick[lookup_data[b].slot].quant &&
+        last_pick[lookup_data[b].slot].index == lookup_data[b].tri_pick.index - 1'b1 &&
+        last_line[lookup_data[b].slot] == lookup_data[b].line)
+    else $error("triangle %0d of line %h looked up by slot %0d after triangle %0d of line %h",
+                lookup_data[b].tri_pick.index, lookup_data[b].line, lookup_data[b].slot,
+                last_pick[lookup_data[b].slot].index, last_line[lookup_data[b].slot]);
+  end
+
+  // A quantized leaf goes on one triangle at a time and takes the next line after triangle 3
+  a_qtri_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_write_valid && leaf_set_step && !leaf_set_depth && leaf_step.work == WORK_QTRI |->
+      state[leaf_write_slot].step.work == WORK_QTRI &&
+      state[leaf_write_slot].step.rest != '0 &&
+      leaf_step.rest == state[leaf_write_slot].step.rest - 1'b1 &&
+      leaf_step.index == state[leaf_write_slot].step.index + 1'b1 &&
+      leaf_step.line == state[leaf_write_slot].step.line +
+      LINE_PTR_W'(state[leaf_write_slot].step.index == '1) &&
+      leaf_step.level == state[leaf_write_slot].step.level)
+  else $error("slot %0d goes from triangle %0d of line %h to triangle %0d of line %h",
+              leaf_write_slot, state[leaf_write_slot].step.index, state[leaf_write_slot].step.line,
+              leaf_step.index, leaf_step.line);
+
+  // Every step that starts a leaf, or is no quantized step, has index 0
+  a_box_step_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      box_write_valid && box_set_step |-> box_step_index == '0)
+  else $error("box lane sets a step of index %0d for slot %0d", box_step_index, box_write_slot);
+
+  a_leaf_step_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_write_valid && leaf_set_step && (leaf_set_depth || leaf_step.work != WORK_QTRI) |->
+      leaf_step.index == '0)
+  else $error("leaf lane sets a step of index %0d for slot %0d", leaf_step.index, leaf_write_slot);
+
   a_inst_result_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       inst_valid |-> state[inst_slot].step.work inside {WORK_INST, WORK_MOTION0, WORK_MOTION1})
@@ -771,10 +847,14 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .box_depth         (box_write.depth),
     .box_set_groups    (box_write.set_groups),
     .box_groups        (box_write.groups),
+    .box_set_step      (box_write.set_step),
+    .box_step_index    (box_write.step.index),
     .leaf_write_valid  (leaf_write.valid),
     .leaf_write_slot   (leaf_write.slot),
     .leaf_set_depth    (leaf_write.set_depth),
     .leaf_depth        (leaf_write.depth),
+    .leaf_set_step     (leaf_write.set_step),
+    .leaf_step         (leaf_write.step),
     .refill_write_valid(refill_write.valid),
     .refill_write_slot (refill_write.slot),
     .refill_set_depth  (refill_write.set_depth),

@@ -152,7 +152,7 @@ module bhr_sched_issue
           level: state[slot[b]].step.level,
           kind: step_kind_of(state[slot[b]].step.work),
           inst_line: inst_line_of(state[slot[b]].step.work),
-          tri_pick: '0,
+          tri_pick: tri_pick_of(state[slot[b]].step.work, state[slot[b]].step.index),
           line: state[slot[b]].step.line
       };
     end

@@ -217,7 +217,8 @@ module bhr_sched_leaf
           if (gather.event_arg[0]) begin
             decide.end_ray = 1'b1;
             decide.status  = ST_HIT;
-          end else if (gather.step.work == WORK_TRI && gather.step.rest != '0) begin
+          end else if (gather.step.work inside {WORK_TRI, WORK_QTRI} &&
+                       gather.step.rest != '0) begin
             decide.set_step = 1'b1;
             decide.step     = next_record;
           end else begin
@@ -238,7 +239,13 @@ module bhr_sched_leaf
                 rest: next_record.rest
             };
             decide.set_step = 1'b1;
-            decide.step = '{line: gather.note.blas_root, rest: '0, level: 1'b1, work: WORK_BOX};
+            decide.step = '{
+                line: gather.note.blas_root,
+                rest: '0,
+                level: 1'b1,
+                work: WORK_BOX,
+                index: '0
+            };
           end else if (gather.step.rest != '0) begin
             decide.set_step = 1'b1;
             decide.step     = next_record;

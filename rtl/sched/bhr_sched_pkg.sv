@@ -16,22 +16,26 @@ package bhr_sched_pkg;
   typedef stack_entry_t [STACK_DEPTH-1:0] stack_row_t;
   typedef stack_entry_t [SPILL_GROUP-1:0] spill_group_t;
 
-  // What a slot does next. A motion record takes two steps, one for each of its lines.
+  // What a slot does next. A motion record takes two steps, one for each of its lines, and a
+  // quantized triangle leaf one step for each triangle.
   typedef enum logic [2:0] {
     WORK_BOX     = 3'd0,
     WORK_TRI     = 3'd1,
     WORK_INST    = 3'd2,
     WORK_PROC    = 3'd3,
     WORK_MOTION0 = 3'd4,
-    WORK_MOTION1 = 3'd5
+    WORK_MOTION1 = 3'd5,
+    WORK_QTRI    = 3'd6
   } work_e;
 
-  // A step: the line to fetch, the records left after it in its leaf, and the level
+  // A step: the line to fetch, the records left after it in its leaf, the level, and the triangle
+  // of the line for a quantized step (zero on every other step)
   typedef struct packed {
-    line_ptr_t          line;
-    logic [COUNT_W-1:0] rest;
-    logic               level;
-    work_e              work;
+    line_ptr_t               line;
+    logic [COUNT_W-1:0]      rest;
+    logic                    level;
+    work_e                   work;
+    logic [QTRI_INDEX_W-1:0] index;
   } step_t;
 
   // Instance records left to visit after the BLAS of an entered instance
@@ -192,6 +196,7 @@ package bhr_sched_pkg;
       CHILD_INST:  return WORK_INST;
       CHILD_PROC:  return WORK_PROC;
       CHILD_MINST: return WORK_MOTION0;
+      CHILD_QTRI:  return WORK_QTRI;
       default:     return WORK_BOX;
     endcase
   endfunction
@@ -199,7 +204,7 @@ package bhr_sched_pkg;
   // Kind and record line of the lookup that a step makes
   function automatic step_kind_e step_kind_of(work_e work);
     case (work)
-      WORK_TRI:                              return STEP_TRI;
+      WORK_TRI, WORK_QTRI:                   return STEP_TRI;
       WORK_INST, WORK_MOTION0, WORK_MOTION1: return STEP_INST;
       default:                               return STEP_BOX;
     endcase
@@ -213,12 +218,27 @@ package bhr_sched_pkg;
     endcase
   endfunction
 
-  // The next record of a leaf: a line on, or two from line 0 of a motion record
+  function automatic tri_pick_t tri_pick_of(work_e work, logic [QTRI_INDEX_W-1:0] index);
+    tri_pick_t pick;
+    pick.quant = work == WORK_QTRI;
+    pick.index = pick.quant ? index : '0;
+    return pick;
+  endfunction
+
+  // The next record of a leaf: a line on, or two from line 0 of a motion record. A quantized leaf
+  // moves to the next triangle and takes the next line after triangle 3.
   function automatic step_t next_record_of(step_t step);
     step_t next;
     next      = step;
-    next.line = step.line + ((step.work == WORK_MOTION0) ? LINE_PTR_W'(2) : LINE_PTR_W'(1));
     next.rest = step.rest - 1'b1;
+    case (step.work)
+      WORK_MOTION0: next.line = step.line + LINE_PTR_W'(2);
+      WORK_QTRI: begin
+        next.line  = step.line + LINE_PTR_W'(step.index == '1);
+        next.index = step.index + 1'b1;
+      end
+      default: next.line = step.line + LINE_PTR_W'(1);
+    endcase
     if (step.work == WORK_MOTION1) next.work = WORK_MOTION0;
     return next;
   endfunction
@@ -229,6 +249,7 @@ package bhr_sched_pkg;
     step.rest  = child.count_m1;
     step.level = level;
     step.work  = work_of(child.kind);
+    step.index = '0;
     return step;
   endfunction
 
