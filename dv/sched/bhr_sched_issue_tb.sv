@@ -122,8 +122,96 @@ module bhr_sched_issue_tb;
     end
   endfunction
 
+  // Each step becomes the request that the interface specification gives for it: a triangle step
+  // names its triangle only on a quantized line, and only a motion record names a record line
+  function automatic lookup_req_t expected_request(logic [SLOT_W-1:0] slot, slot_state_t slot_state);
+    lookup_req_t request;
+    request       = '0;
+    request.slot  = slot;
+    request.ctx   = slot_state.ctx;
+    request.level = slot_state.step.level;
+    request.line  = slot_state.step.line;
+    case (slot_state.step.work)
+      WORK_BOX: request.kind = STEP_BOX;
+      WORK_TRI: request.kind = STEP_TRI;
+      WORK_QTRI: begin
+        request.kind           = STEP_TRI;
+        request.tri_pick.quant = 1'b1;
+        request.tri_pick.index = slot_state.step.index;
+      end
+      WORK_MOTION0: begin
+        request.kind      = STEP_INST;
+        request.inst_line = INST_LINE_MOTION0;
+      end
+      WORK_MOTION1: begin
+        request.kind      = STEP_INST;
+        request.inst_line = INST_LINE_MOTION1;
+      end
+      default: request.kind = STEP_INST;
+    endcase
+    return request;
+  endfunction
+
+  // A random step of a queue's kind on a line of the queue's bank
+  function automatic slot_state_t random_state(int queue);
+    slot_state_t slot_state;
+    work_e       leaf_work[5] = '{WORK_TRI, WORK_QTRI, WORK_INST, WORK_MOTION0, WORK_MOTION1};
+    slot_state            = '0;
+    slot_state.busy       = 1'b1;
+    slot_state.ctx        = CTX_W'($urandom());
+    slot_state.step.level = 1'($urandom());
+    slot_state.step.rest  = COUNT_W'($urandom());
+    slot_state.step.line  = LINE_PTR_W'({$urandom(), $urandom()});
+    slot_state.step.line[0] = 1'(BANK_OF[queue]);
+    slot_state.step.work  = (queue < 2) ? WORK_BOX : leaf_work[$urandom_range(4)];
+    if (slot_state.step.work == WORK_QTRI) slot_state.step.index = QTRI_INDEX_W'($urandom());
+    return slot_state;
+  endfunction
+
+  // Check every lookup against the request of the step that was popped for its bank
+  lookup_req_t expected_lookup[2][$];
+  logic        [1:0] lookup_valid;
+  lookup_req_t       lookup_data[2];
+  int          lookups_checked = 0;
+  int          picks_checked[4] = '{0, 0, 0, 0};
+
+  assign lookup_valid   = {lookup[1].valid, lookup[0].valid};
+  assign lookup_data[0] = lookup[0].data;
+  assign lookup_data[1] = lookup[1].data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_lookup[0].delete();
+      expected_lookup[1].delete();
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (lookup_valid[b] && lookup_ready[b]) begin
+          if (expected_lookup[b].size() == 0) begin
+            error($sformatf("bank %0d lookup without a pop", b));
+          end else begin
+            lookup_req_t expected;
+            expected = expected_lookup[b].pop_front();
+            if (lookup_data[b] != expected) begin
+              error($sformatf("bank %0d lookup %p, expected %p", b, lookup_data[b], expected));
+            end
+            lookups_checked++;
+            if (expected.tri_pick.quant) picks_checked[expected.tri_pick.index]++;
+          end
+        end
+      end
+      for (int q = 0; q < READY_QUEUES; q++) begin
+        if (pop[q]) expected_lookup[BANK_OF[q]].push_back(expected_request(head[q], state[head[q]]));
+      end
+    end
+  end
+
   // Keep box 0, leaf 0 and leaf 1 filled in the starving phase, and fill the queues at random after it
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLOTS; s++) state[s] <= '0;
+    end else if (random_phase) begin
+      for (int q = 0; q < READY_QUEUES; q++) state[16*q+1] <= random_state(q);
+    end
     for (int q = 0; q < READY_QUEUES; q++) begin
       int next;
       next = length[q] - int'(pop[q]);
@@ -137,7 +225,6 @@ module bhr_sched_issue_tb;
   end
 
   initial begin
-    for (int s = 0; s < NUM_SLOTS; s++) state[s] = '0;
     for (int q = 0; q < READY_QUEUES; q++) begin
       ready_lost[q] = 0;
       worst_lost[q] = 0;
@@ -167,7 +254,14 @@ module bhr_sched_issue_tb;
              worst_lost[0], worst_lost[1], worst_lost[2], worst_lost[3], ISSUE_PASS_MAX + 1);
     $display("sched_issue: %0d cycles with pairings of unequal steps, %0d with one pairing due",
              unequal_pairings, due_pairings);
+    $display("sched_issue: %0d lookups checked, quantized steps at index 0 to 3: %0d %0d %0d %0d",
+             lookups_checked, picks_checked[0], picks_checked[1], picks_checked[2],
+             picks_checked[3]);
     if (issued == 0) error("no step issued");
+    if (picks_checked[0] == 0 || picks_checked[1] == 0 || picks_checked[2] == 0 ||
+        picks_checked[3] == 0) begin
+      error("quantized steps were not issued at every index");
+    end
     if (unequal_pairings == 0 || due_pairings == 0) error("the pairing checks saw no case");
     if (errors != 0) $error("sched_issue: %0d errors", errors);
     else $display("sched_issue: PASS");

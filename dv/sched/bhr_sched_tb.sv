@@ -156,6 +156,17 @@ module bhr_sched_tb;
   int            motion_aborted;
   int            motion_faults    [        2];
 
+  // Quantized leaves: lookups per level, index and leaf size, and the cases the tests must meet
+  bit            qleaf_hit        [NUM_SLOTS];
+  int            qtri_level       [        2];
+  int            qtri_index       [        4];
+  int            qtri_count       [        9];
+  int            qtri_bank_change;
+  int            qtri_terminated;
+  int            qtri_faults;
+  int            qtri_fault_after_hit;
+  int            qtri_aborted;
+
   function automatic void report(input string message);
     errors++;
     if (errors <= SHOW_ERRORS) $display("cycle %0d: ERROR %s", cycle, message);
@@ -252,6 +263,9 @@ module bhr_sched_tb;
     logic        level;
     logic [31:0] inst_id;
     bit          fault;
+    int          index;
+    int          leaf_step;
+    int          rest;
   } response_t;
 
   response_t box_queue  [$];
@@ -433,6 +447,7 @@ module bhr_sched_tb;
         slot_held[s]   = 1;
         freed[s]       = 0;
         has_hit[s]     = 0;
+        qleaf_hit[s]   = 0;
         groups_mem[s]  = 0;
         slot_ctx[s]    = rays[id].ctx;
         closest_t[s] <= rays[id].tmax;
@@ -453,7 +468,7 @@ module bhr_sched_tb;
           op_kind_e  asked;
           s     = int'(request.slot);
           id    = slot_ray[s];
-          asked = op_of_request(request.kind, request.inst_line);
+          asked = op_of_request(request.kind, request.inst_line, request.tri_pick);
           lookups++;
           if (since_kind[s] >= 0 && cycle - since_cycle[s] < fastest[since_kind[s]]) begin
             fastest[since_kind[s]] = cycle - since_cycle[s];
@@ -465,6 +480,18 @@ module bhr_sched_tb;
           end
           if (request.line[0] != 1'(b))
             report($sformatf("line %h looked up in bank %0d", request.line, b));
+          if ((request.kind != STEP_TRI || !request.tri_pick.quant) && request.tri_pick != '0) begin
+            report($sformatf(
+                   "slot %0d looks up line %h of kind %0d with triangle pick %b",
+                   s,
+                   request.line,
+                   request.kind,
+                   request.tri_pick
+                   ));
+          end
+          response.index     = int'(request.tri_pick.index);
+          response.leaf_step = 0;
+          response.rest      = 0;
           if (id < 0) begin
             report($sformatf("lookup for idle slot %0d", s));
           end else begin
@@ -488,18 +515,32 @@ module bhr_sched_tb;
                        request.ctx
                        ));
               end
-              if (asked != op.kind || request.line != op.line || request.level != op.level) begin
+              if (asked != op.kind || request.line != op.line || request.level != op.level ||
+                  (asked == OP_QTRI && int'(request.tri_pick.index) != op.index)) begin
                 report($sformatf(
-                       "ray %0d step %0d: kind %0d line %h level %0d, expected %0d %h %0d",
+                       "ray %0d step %0d: kind %0d line %h index %0d level %0d, expected %0d %h %0d %0d",
                        id,
                        op_done[id],
                        asked,
                        request.line,
+                       request.tri_pick.index,
                        request.level,
                        op.kind,
                        op.line,
+                       op.index,
                        op.level
                        ));
+              end else if (asked == OP_QTRI) begin
+                // Count what the quantized steps met, from the model's place in the leaf
+                response.leaf_step = op.leaf_step;
+                response.rest      = op.rest;
+                qtri_level[op.level]++;
+                qtri_index[op.index]++;
+                if (op.leaf_step == 0) begin
+                  qleaf_hit[s] = 0;
+                  qtri_count[op.leaf_step+op.rest+1]++;
+                end
+                if (op.leaf_step == 4) qtri_bank_change++;
               end
             end
             op_done[id]++;
@@ -573,6 +614,9 @@ module bhr_sched_tb;
         response.level   = 1'b0;
         response.inst_id = proc_req.data.inst_id;
         response.fault   = 0;
+        response.index   = 0;
+        response.leaf_step = 0;
+        response.rest    = 0;
         leaf_queue.push_back(response);
       end
 
@@ -609,6 +653,14 @@ module bhr_sched_tb;
                 expects[id].ops[op_done[id]].kind == OP_MOTION1) begin
               motion_aborted++;
             end
+
+            // And the rays that it ended between two triangles of one quantized leaf
+            if (op_done[id] > 0 && op_done[id] < expects[id].ops.size() &&
+                expects[id].ops[op_done[id]-1].kind == OP_QTRI &&
+                expects[id].ops[op_done[id]].kind == OP_QTRI &&
+                expects[id].ops[op_done[id]].leaf_step != 0) begin
+              qtri_aborted++;
+            end
           end
           if (normal && spill_fault_at[id] >= 0 && cycle > spill_fault_at[id] + STEP_SLACK) begin
             report($sformatf(
@@ -640,7 +692,8 @@ module bhr_sched_tb;
           end
         end
         free_queue.push_back('{due: cycle + $urandom_range(1, 25), slot: s, kind: OP_BOX,
-                             line: '0, level: 0, inst_id: '0, fault: 0});
+                             line: '0, level: 0, inst_id: '0, fault: 0, index: 0, leaf_step: 0,
+                             rest: 0});
       end
 
       // Fault records
@@ -874,8 +927,15 @@ module bhr_sched_tb;
         hit_flag  = has_hit[s];
         terminate = 0;
         if (response.kind == OP_TRI) begin
-          if (tri_hit(rays[id], response.line, t)) begin
+          if (tri_hit(rays[id], response.line, -1, t)) begin
             terminate = accept_hit(rays[id], t, 1'b0, closest, hit_flag);
+          end
+        end else if (response.kind == OP_QTRI) begin
+          // The triangle that the lookup named, as the triangle tester would pick it
+          if (tri_hit(rays[id], response.line, response.index, t)) begin
+            if (!fp_lt(t, rays[id].tmin) && !fp_lt(closest, t)) qleaf_hit[s] = 1;
+            terminate = accept_hit(rays[id], t, 1'b0, closest, hit_flag);
+            if (terminate && response.rest > 0) qtri_terminated++;
           end
         end else begin
           int verdict;
@@ -909,6 +969,10 @@ module bhr_sched_tb;
         fill_faults++;
         if (response.kind == OP_MOTION0) motion_faults[0]++;
         if (response.kind == OP_MOTION1) motion_faults[1]++;
+        if (response.kind == OP_QTRI) begin
+          qtri_faults++;
+          if (response.leaf_step >= 4 && qleaf_hit[response.slot]) qtri_fault_after_hit++;
+        end
         resp = $urandom_range(1) ? AXI_DECERR : AXI_SLVERR;
         if (resp == AXI_DECERR) fill_decerrs++;
         expect_fault(rays[slot_ray[response.slot]].ctx, FAULT_FILL, resp, {response.line, 6'd0});
@@ -1309,6 +1373,17 @@ module bhr_sched_tb;
              blas_static, motion_aborted);
     $display("sched: %0d fill faults on line 0 and %0d on line 1 of a motion record",
              motion_faults[0], motion_faults[1]);
+    $display("sched: quantized steps %0d in the TLAS and %0d in a BLAS, %0d %0d %0d %0d at index 0 to 3",
+             qtri_level[0], qtri_level[1], qtri_index[0], qtri_index[1], qtri_index[2],
+             qtri_index[3]);
+    $display("sched: quantized leaves of 1 to 8 triangles started %0d %0d %0d %0d %0d %0d %0d %0d",
+             qtri_count[1], qtri_count[2], qtri_count[3], qtri_count[4], qtri_count[5],
+             qtri_count[6], qtri_count[7], qtri_count[8]);
+    $display("sched: %0d quantized steps changed line and bank, %0d rays ended mid-leaf on a first hit",
+             qtri_bank_change, qtri_terminated);
+    $display("sched: %0d fill faults on quantized steps, %0d on a second line after a hit on the first",
+             qtri_faults, qtri_fault_after_hit);
+    $display("sched: %0d rays aborted between two triangles of a quantized leaf", qtri_aborted);
     $display(
         "sched: fastest next lookup %0d cycles after a box result, %0d after a leaf done, %0d after a packet beat",
         fastest[0], fastest[1], fastest[2]);
@@ -1341,6 +1416,20 @@ module bhr_sched_tb;
       report("no fill fault on either line of a motion record");
     end
     if (test_name == "abort" && aborted == 0) report("no ray was aborted");
+    if (qtri_level[0] == 0 || qtri_level[1] == 0 || qtri_index[0] == 0 || qtri_index[1] == 0 ||
+        qtri_index[2] == 0 || qtri_index[3] == 0 || qtri_bank_change == 0) begin
+      report("quantized steps were not met at both levels, every index and across two lines");
+    end
+    for (int count = 1; count <= 8; count++) begin
+      if (qtri_count[count] == 0) report($sformatf("no quantized leaf of %0d triangles", count));
+    end
+    if (qtri_terminated == 0) report("no ray ended on a first hit inside a quantized leaf");
+    if (test_name == "errors" && qtri_fault_after_hit == 0) begin
+      report("no fill fault on the second line of a quantized leaf after a hit on its first");
+    end
+    if (test_name == "abort" && qtri_aborted == 0) begin
+      report("no ray was aborted between two triangles of a quantized leaf");
+    end
     if (reset_test) begin
       $display("sched: %0d rays lost to the reset, %0d finished after it", lost_rays,
                rays_after_reset);

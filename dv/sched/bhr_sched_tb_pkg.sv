@@ -4,7 +4,8 @@ package bhr_sched_tb_pkg;
 
   localparam int MAX_RAYS = 8192;
 
-  // Scene: box nodes, triangle records, instance records, lines whose fill fails
+  // Scene: box nodes, triangle records, quantized triangle lines, instance records, lines whose fill
+  // fails
 
   typedef struct {child_ref_t child[CHILDREN];} node_t;
 
@@ -16,6 +17,7 @@ package bhr_sched_tb_pkg;
   node_t box_nodes[line_ptr_t];
   inst_t inst_recs[line_ptr_t];
   bit tri_recs[line_ptr_t];
+  bit qtri_lines[line_ptr_t];
   bit bad_lines[line_ptr_t];
   line_ptr_t next_line;
   line_ptr_t tlas_root;
@@ -36,21 +38,27 @@ package bhr_sched_tb_pkg;
   } tb_ray_t;
 
   // One thing the scheduler asks for: a lookup of a line, or a procedural candidate. A motion
-  // record is looked up as its line 0 and, when the mask passes, its line 1.
+  // record is looked up as its line 0 and, when the mask passes, its line 1. Triangle i of a
+  // quantized leaf is looked up as triangle i mod 4 of line pointer + i / 4.
   typedef enum int {
     OP_BOX     = 0,
     OP_TRI     = 1,
     OP_INST    = 2,
     OP_PROC    = 3,
     OP_MOTION0 = 4,
-    OP_MOTION1 = 5
+    OP_MOTION1 = 5,
+    OP_QTRI    = 6
   } op_kind_e;
 
+  // For a triangle of a leaf, its place in the leaf and the triangles after it
   typedef struct {
     op_kind_e    kind;
     line_ptr_t   line;
     logic        level;
     logic [31:0] inst_id;
+    int          index;
+    int          leaf_step;
+    int          rest;
   } op_t;
 
   typedef struct {
@@ -120,6 +128,14 @@ package bhr_sched_tb_pkg;
     return ref_of(CHILD_TRI, first, count);
   endfunction
 
+  // Four triangles to a line, in consecutive lines
+  function automatic child_ref_t qtri_leaf(int count);
+    line_ptr_t first;
+    first = next_line;
+    for (int i = 0; i < (count + 3) / 4; i++) qtri_lines[new_line()] = 1;
+    return ref_of(CHILD_QTRI, first, count);
+  endfunction
+
   function automatic child_ref_t proc_leaf(int prim);
     return ref_of(CHILD_PROC, line_ptr_t'(prim), 1);
   endfunction
@@ -137,9 +153,43 @@ package bhr_sched_tb_pkg;
     end
     node.child[1]   = tri_leaf(1 + (levels + variant) % 3);
     node.child[2]   = (levels % 4 == 1) ? proc_leaf(1000 * variant + levels) : tri_leaf(1);
-    node.child[3]   = ((levels + variant) % 5 == 0) ? ref_of(CHILD_EMPTY, '0, 1) : tri_leaf(2);
+    if ((levels + variant) % 5 == 0) begin
+      node.child[3] = ref_of(CHILD_EMPTY, '0, 1);
+    end else if ((levels + variant) % 3 == 0) begin
+      node.child[3] = qtri_leaf(1 + (levels + 2 * variant) % 8);
+    end else begin
+      node.child[3] = tri_leaf(2);
+    end
     box_nodes[line] = node;
     return line;
+  endfunction
+
+  // A node of quantized leaves of first to first + 3 triangles
+  function automatic line_ptr_t qtri_node(int first);
+    line_ptr_t line;
+    node_t     node;
+    line = new_line();
+    for (int c = 0; c < CHILDREN; c++) node.child[c] = qtri_leaf(first + c);
+    box_nodes[line] = node;
+    return line;
+  endfunction
+
+  // Quantized leaves of one to eight triangles beside an FP32 leaf and a procedural leaf
+  function automatic line_ptr_t qtri_tree(int prim);
+    line_ptr_t line;
+    node_t     node;
+    line = new_line();
+    node.child[0] = ref_of(CHILD_BOX, qtri_node(1), 1);
+    node.child[1] = ref_of(CHILD_BOX, qtri_node(5), 1);
+    node.child[2] = tri_leaf(2);
+    node.child[3] = proc_leaf(prim);
+    box_nodes[line] = node;
+    return line;
+  endfunction
+
+  // Second line of the leaf of first + child triangles in the second node of a quantized tree
+  function automatic line_ptr_t qtri_second_line(line_ptr_t tree, int child);
+    return box_nodes[box_nodes[tree].child[1].ptr].child[child].ptr + 1;
   endfunction
 
   function automatic child_ref_t inst_leaf(line_ptr_t roots[$], int first_id);
@@ -169,15 +219,16 @@ package bhr_sched_tb_pkg;
       CHILD_TRI:   return OP_TRI;
       CHILD_INST:  return OP_INST;
       CHILD_MINST: return OP_MOTION0;
+      CHILD_QTRI:  return OP_QTRI;
       default:     return OP_PROC;
     endcase
   endfunction
 
   // Lookup that a request of the scheduler names
-  function automatic op_kind_e op_of_request(step_kind_e kind, inst_line_e line);
+  function automatic op_kind_e op_of_request(step_kind_e kind, inst_line_e line, tri_pick_t pick);
     case (kind)
       STEP_BOX: return OP_BOX;
-      STEP_TRI: return OP_TRI;
+      STEP_TRI: return pick.quant ? OP_QTRI : OP_TRI;
       default:
       case (line)
         INST_LINE_MOTION0: return OP_MOTION0;
@@ -192,6 +243,8 @@ package bhr_sched_tb_pkg;
     line_ptr_t  blas_small;
     line_ptr_t  blas_bad;
     line_ptr_t  blas_moving;
+    line_ptr_t  blas_quant;
+    line_ptr_t  tlas_quant;
     line_ptr_t  top_spine;
     line_ptr_t  side;
     line_ptr_t  moving;
@@ -200,6 +253,7 @@ package bhr_sched_tb_pkg;
     box_nodes.delete();
     inst_recs.delete();
     tri_recs.delete();
+    qtri_lines.delete();
     bad_lines.delete();
     next_line = 34'h1_0000;
 
@@ -213,6 +267,10 @@ package bhr_sched_tb_pkg;
     box_nodes[blas_small] = node;
     blas_bad = spine(2, 2);
     if (with_bad_lines) bad_lines[blas_bad] = 1;
+
+    // A BLAS of quantized leaves, the second line of its leaf of eight failing
+    blas_quant = qtri_tree(79);
+    if (with_bad_lines) bad_lines[qtri_second_line(blas_quant, 3)] = 1;
 
     // A BLAS node with a motion instance child, which counts as empty there
     blas_moving = new_line();
@@ -235,7 +293,7 @@ package bhr_sched_tb_pkg;
       bad_lines[motion_many.ptr+4] = 1;
     end
 
-    // TLAS: a deep spine, an instance leaf of three, a side node with a triangle leaf
+    // TLAS: a deep spine, an instance leaf of four, a side node with a triangle leaf
     top_spine = spine(9, 0);
     side = new_line();
     node.child[0] = inst_leaf('{blas_small, blas_deep}, 500);
@@ -245,11 +303,15 @@ package bhr_sched_tb_pkg;
     box_nodes[side] = node;
     if (with_bad_lines) bad_lines[box_nodes[side].child[1].ptr+2] = 1;
 
+    // TLAS: quantized leaves, the second line of the leaf of seven failing
+    tlas_quant = qtri_tree(10);
+    if (with_bad_lines) bad_lines[qtri_second_line(tlas_quant, 2)] = 1;
+
     tlas_root = new_line();
     node.child[0] = ref_of(CHILD_BOX, top_spine, 1);
-    node.child[1] = inst_leaf('{blas_deep, blas_small, blas_bad}, 100);
+    node.child[1] = inst_leaf('{blas_deep, blas_small, blas_bad, blas_quant}, 100);
     node.child[2] = ref_of(CHILD_BOX, side, 1);
-    node.child[3] = tri_leaf(2);
+    node.child[3] = ref_of(CHILD_BOX, tlas_quant, 1);
     box_nodes[tlas_root] = node;
   endfunction
 
@@ -268,7 +330,8 @@ package bhr_sched_tb_pkg;
     for (int c = 0; c < CHILDREN; c++) begin
       int unsigned h;
       h = mix(ray.seed, line_key(line), 32'(c));
-      if (node.child[c].kind inside {CHILD_BOX, CHILD_TRI, CHILD_INST, CHILD_PROC, CHILD_MINST} &&
+      if (node.child[c].kind inside {CHILD_BOX, CHILD_TRI, CHILD_INST, CHILD_PROC, CHILD_MINST,
+                                     CHILD_QTRI} &&
           int'(h % 100) < ray.hit_percent) begin
         hit_child[num_hit] = node.child[c];
         hit_entry[num_hit] = distance_for(ray, mix(h, 3, 5), 1'b1);
@@ -302,10 +365,12 @@ package bhr_sched_tb_pkg;
     end
   endfunction
 
-  // Triangle tester: whether the record is hit and where
-  function automatic bit tri_hit(input tb_ray_t ray, input line_ptr_t line, output fp32_t t);
+  // Triangle tester: whether the record, or triangle index of a quantized line, is hit and where.
+  // An index of -1 names an FP32 record.
+  function automatic bit tri_hit(input tb_ray_t ray, input line_ptr_t line, input int index,
+                                 output fp32_t t);
     int unsigned h;
-    h = mix(ray.seed, line_key(line), 32'd101);
+    h = mix(ray.seed, line_key(line), 32'(101 + 16 * (index + 1)));
     t = distance_for(ray, mix(h, 11, 17), 1'b0);
     return h % 100 < 45;
   endfunction
@@ -372,6 +437,7 @@ package bhr_sched_tb_pkg;
     op_kind_e            kind;
     line_ptr_t           line;
     int                  rest;
+    int                  leaf_step;
     logic                level;
     bit                  done;
     bit                  need_pop;
@@ -391,16 +457,20 @@ package bhr_sched_tb_pkg;
     kind           = OP_BOX;
     line           = tlas_root;
     rest           = 0;
+    leaf_step      = 0;
     level          = 0;
     done           = 0;
 
     for (int guard = 0; guard < 100000 && !done; guard++) begin
       op_t op;
       need_pop = 0;
-      op.kind    = kind;
-      op.line    = line;
-      op.level   = level;
-      op.inst_id = (kind == OP_PROC) ? (level ? inst_id : INST_NONE) : 32'd0;
+      op.kind      = kind;
+      op.line      = (kind == OP_QTRI) ? line + line_ptr_t'(leaf_step / 4) : line;
+      op.level     = level;
+      op.inst_id   = (kind == OP_PROC) ? (level ? inst_id : INST_NONE) : 32'd0;
+      op.index     = (kind == OP_QTRI) ? leaf_step % 4 : 0;
+      op.leaf_step = (kind == OP_QTRI) ? leaf_step : 0;
+      op.rest      = rest;
 
       // Skipped procedural leaves are popped past without a request
       if (kind == OP_PROC && ray.flags[RAY_FLAG_SKIP_PROCEDURAL]) begin
@@ -410,10 +480,10 @@ package bhr_sched_tb_pkg;
       end
 
       if (need_pop) begin
-      end else if (kind != OP_PROC && bad_lines.exists(line)) begin
+      end else if (kind != OP_PROC && bad_lines.exists(op.line)) begin
         result.status     = ST_FAULT;
         result.fault      = FAULT_FILL;
-        result.fault_line = line;
+        result.fault_line = op.line;
         done              = 1;
       end else if (kind == OP_BOX) begin
         int         num_hit;
@@ -471,17 +541,28 @@ package bhr_sched_tb_pkg;
               stack.push_back('{child: child[c], level: level, distance: keep_bits(entry[c])});
             end
             depth += pushes;
-            kind = op_of_child(child[0].kind);
-            line = child[0].ptr;
-            rest = int'(child[0].count_m1);
+            kind      = op_of_child(child[0].kind);
+            line      = child[0].ptr;
+            rest      = int'(child[0].count_m1);
+            leaf_step = 0;
           end
         end
       end else if (kind == OP_TRI) begin
         fp32_t t;
-        if (tri_hit(ray, line, t) && accept_hit(ray, t, 1'b0, closest, has_hit)) begin
+        if (tri_hit(ray, line, -1, t) && accept_hit(ray, t, 1'b0, closest, has_hit)) begin
           done = 1;
         end else if (rest > 0) begin
           line = line + 1;
+          rest--;
+        end else begin
+          need_pop = 1;
+        end
+      end else if (kind == OP_QTRI) begin
+        fp32_t t;
+        if (tri_hit(ray, op.line, op.index, t) && accept_hit(ray, t, 1'b0, closest, has_hit)) begin
+          done = 1;
+        end else if (rest > 0) begin
+          leaf_step++;
           rest--;
         end else begin
           need_pop = 1;
@@ -555,11 +636,12 @@ package bhr_sched_tb_pkg;
             ) || (ray.flags[RAY_FLAG_SKIP_PROCEDURAL] && popped.child.kind == CHILD_PROC)) begin
           continue;
         end
-        need_pop = 0;
-        kind = op_of_child(popped.child.kind);
-        line = popped.child.ptr;
-        rest = int'(popped.child.count_m1);
-        level = popped.level;
+        need_pop  = 0;
+        kind      = op_of_child(popped.child.kind);
+        line      = popped.child.ptr;
+        rest      = int'(popped.child.count_m1);
+        leaf_step = 0;
+        level     = popped.level;
       end
     end
     return result;
