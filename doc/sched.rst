@@ -162,6 +162,8 @@ the end of the ray, because only the leaf lane drives ``proc_req``, ``finish`` a
      - A pop
    * - Triangle record done, records left
      - The next record of the leaf (line plus one)
+   * - Quantized triangle done, triangles left
+     - The next triangle of the leaf (index plus one, and line plus one after index 3)
    * - Instance entered
      - The BLAS root as a box step with level 1
    * - Instance not entered, records left
@@ -193,6 +195,21 @@ kind ``WORK_MOTION0`` or ``WORK_MOTION1`` says which line the slot fetches, so t
 after line 0 and one line after line 1. The instance cursor keeps whether its leaf holds motion records,
 and so does the stack entry that it becomes (kind 5 instead of 3).
 
+A quantized triangle child (kind 6) is a leaf of count + 1 triangle steps, as a triangle child of
+count + 1 records is. Step *i* looks up line pointer + *i* / 4 and sends ``STEP_TRI`` with ``tri_pick``
+set to the quantized bit and the triangle index *i* mod 4. Every other step, FP32 triangle records
+included, sends ``tri_pick`` as zero. The step kind ``WORK_QTRI`` marks a quantized step, and the slot keeps
+the 2-bit index beside the step's line, so a slot grows by two bits of state. Each triangle is its own
+lookup and joins the leaf queue of the bank of its own line, so a leaf of more than four triangles moves
+to the other bank between triangles 3 and 4. A stack entry of kind 6 keeps the pointer and the count like
+any other leaf, and a popped quantized leaf starts again at triangle 0 of its first line.
+
+The result of a quantized step is a leaf done from the hit unit, as for an FP32 record, so skips,
+candidates, verdicts, terminate-on-first-hit and aborts act on it in the same way. A fill fault on either
+line of the leaf ends the ray with ``ST_FAULT`` and records the line of the step that failed, whatever
+the earlier steps hit. Kind 6 is legal at both levels, and the box lane drops only instance and motion
+instance children of a BLAS node.
+
 The records of an instance leaf that remain when the ray enters one of its instances are kept as one stack
 entry below the BLAS entries. It is pushed at the first box result of the BLAS that has hits, has an entry
 distance of minus infinity, so it is never skipped, and takes one place of the 8. If the BLAS root has no
@@ -202,7 +219,7 @@ the box lane drops it from the box result as it takes the result, before the nea
 before any push, so the other children keep their order and the dropped child takes no stack entry.
 
 Through empty queues the next lookup of a ray reaches ``lookup`` five cycles after its box result and seven
-cycles after its leaf done, and a ray's first lookup comes 20 cycles after its packet beat. These are the
+cycles after its leaf done, and a ray's first lookup comes 19 cycles after its packet beat. These are the
 shortest delays that ``sched_traverse`` measured.
 
 Stack, spills and refills
@@ -273,8 +290,8 @@ ray three cycles later. A ray of an aborted context that waits for a verdict the
 with ``ST_ABORTED`` no later than 280 cycles after the hit unit's ``leaf_done`` for it, whatever the leaf
 traffic. The bound assumes that spill write errors do not arrive in every cycle, because each spill fault
 record that arrives while an event waits can hold it back by one more cycle. The bound checker asserts
-``EVENT_WAIT_MAX`` and prints the longest stay, which was 205 cycles in ``sched_rate``, where each of the
-0.861 leaf steps issued a cycle returns an event.
+``EVENT_WAIT_MAX`` and prints the longest stay, which was 206 cycles in ``sched_rate``, where each of the
+0.869 leaf steps issued a cycle returns an event.
 
 Progress bounds
 ---------------
@@ -333,7 +350,7 @@ cycles in which a skid buffer has no room are cycles in which the node cache hol
 The bound checker asserts ``ISSUE_WAIT_MAX``, ``EVENT_WAIT_MAX`` and ``REFILL_LAND_MAX``, and that a slot leaves
 the spill or the refill queue within 256 pops of its arrival. Because the spill and refill bounds depend on
 the memory, the checker asserts only their order. It prints the longest issue wait and landing of a run,
-which were 326 and 6 cycles in the scheduler's tests.
+which were 345 and 6 cycles in the scheduler's tests.
 
 Reset
 -----
@@ -362,21 +379,31 @@ Verification
 The unit testbench (``dv/sched``) replaces the bin manager, the node cache, the testers, the hit unit and the
 memory with stand-ins, and runs rays through a small hand-written scene of TLAS and BLAS spines, instance
 leaves, motion instance leaves of one and of three records, a motion instance child in a BLAS node, triangle
-leaves and procedural leaves. The stand-ins decide hits, entry distances, instance masks and
-verdicts from a hash of the ray and the line, and a traversal model written from the traversal rules of the
-specification follows every ray through the same decisions. The testbench checks each lookup and procedural
-request against the model's sequence, the context carried by every lookup, the status of every finish, that every admitted ray finishes exactly
-once, the quotas, that spills and refills address the slot's groups in last-in first-out order, that no
-refill is read before the spill responses of its slot and no slot is reused with spill writes outstanding,
+leaves, quantized triangle leaves of one to eight triangles in the TLAS and in a BLAS, and procedural leaves.
+The stand-ins decide hits, entry distances, instance masks and verdicts from a hash of the ray and the line,
+and a traversal model written from the traversal rules of the specification follows every ray through the same
+decisions. The testbench checks each lookup and procedural request against the model's sequence, with the
+line, the triangle index and the quantized bit of every triangle step and a zero ``tri_pick`` on every other
+step, the context carried by every lookup, the status of every finish, that every admitted ray finishes
+exactly once, the quotas, that spills and refills address the slot's groups in last-in first-out order, that
+no refill is read before the spill responses of its slot and no slot is reused with spill writes outstanding,
 and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
 on a second operation in flight, checks stack depth and spill area bounds, the group count that a refill
-writes, RAM read and write collisions, the lookup handshakes and the internal queues, that nothing is
-admitted while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault marks of the event queue, the record line
-of every lookup, that ``more`` comes only for line 0 of a motion record and that line 1 is looked up only
-after it, one line further, and the progress bounds. The testbench also checks the world ray of every
-admitted ray, its time included, and requires that each run meets passing and failing masks on motion
-records, a motion child and an instance child in a BLAS node reported as hit, that ``sched_errors`` fails lines 0 and 1 of motion records, and
-that ``sched_abort`` ends a ray between the two lines. In ``sched_errors`` half of the fill faults carry DECERR and the others SLVERR.
+writes, RAM read and write collisions, the lookup handshakes and the internal queues, that nothing is admitted
+while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault
+marks of the event queue, the record line of every lookup, that ``more`` comes only for line 0 of a motion
+record and that line 1 is looked up only after it, one line further, that ``tri_pick`` is zero except on
+quantized steps and names the slot's index there, that a quantized leaf's triangles are looked up in order
+with the line one further after triangle 3, and the progress bounds. The testbench also checks the world ray
+of every admitted ray, its time included, and requires that each run meets passing and failing masks on motion
+records, a motion child and an instance child in a BLAS node reported as hit, that ``sched_errors`` fails
+lines 0 and 1 of motion records, and that ``sched_abort`` ends a ray between the two lines. In
+``sched_errors`` half of the fill faults carry DECERR and the others SLVERR. Each run must also meet quantized
+steps at every index and at both levels, leaves of every count from one to eight, a step that changes line and
+bank inside a leaf, and a ray that ends on its first hit before the last triangle of a quantized leaf.
+``sched_errors`` fails the second line of a leaf of seven in the TLAS and of a leaf of eight in a BLAS, and
+must see such a fault after a hit on the first line of the same leaf. ``sched_abort`` must end a ray between
+two triangles of one quantized leaf.
 
 .. list-table::
    :header-rows: 1
@@ -397,16 +424,17 @@ that ``sched_abort`` ends a ray between the two lines. In ``sched_errors`` half 
    * - ``sched_issue_fair``
      - The issue logic alone: box queue 0 and both leaf queues kept filled with both banks ready for 2,000
        cycles, where the pairing that sends two steps a cycle used to hold off leaf queue 0 for good, then
-       random occupancy and readiness. Every ready queue must issue within ``ISSUE_PASS_MAX`` + 2 of its
-       ready cycles. Two seeds.
+       random occupancy and readiness with random steps of every kind. Every ready queue must issue within
+       ``ISSUE_PASS_MAX`` + 2 of its ready cycles, and every lookup must be the request of its step,
+       with quantized steps met at every index. Two seeds.
    * - ``sched_reset``
      - A reset at cycle 4,000 under traffic, then in the first cycle after it a result on every result port,
        a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The
        rays in flight at the reset are dropped, and the rest must finish as the model expects. Three seeds.
 
-On the scene of the testbench, with its motion leaves, ``sched_rate`` measured 0.453 box steps and 0.861
-leaf steps issued a cycle with 234 slots held on average. The scene has about two leaf steps for every box step, so the leaf
-issue is the limit there.
+On the scene of the testbench, with its motion and quantized leaves, ``sched_rate`` measured 0.421 box
+steps and 0.869 leaf steps issued a cycle with 235 slots held on average. The scene has about two leaf
+steps for every box step, so the leaf issue is the limit there.
 
 Known limitations
 -----------------

@@ -3271,9 +3271,9 @@ Cover points
 The test plan's cover points are the conditions below. Each is a concurrent ``cover property`` of the same
 name in a checker module of ``dv/coverage``, bound to its unit with ``bind``. The checkers read the unit's
 ports and interfaces, and internal signals by name only where a condition is not seen at the ports (the
-release reasons and store count of the bin manager, the slot and quota counts of the scheduler's admission,
-the MSHR table, the facing of the triangle tester, and the line kinds and times of the instance
-transformer). They are compiled only into the coverage builds. A checker goes into a build when
+release reasons and store count of the bin manager, the slot and quota counts of the scheduler's admission
+and the steps of its slots, the MSHR table, the facing of the triangle tester, and the line kinds and times
+of the instance transformer). They are compiled only into the coverage builds. A checker goes into a build when
 the source of every module it binds is in the build's file list.
 
 ``make coverage`` reports every point of the table for each build that the table names, with its count of
@@ -3512,6 +3512,34 @@ by name with its reason.
      - ``bhr_sched_cover.sv``
    * - ``sched_motion_abort``
      - A ray ends ABORTED between the two lines of a motion record
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_index0``
+     - A quantized triangle step with triangle index 0 is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_index1``
+     - A quantized triangle step with triangle index 1 is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_index2``
+     - A quantized triangle step with triangle index 2 is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_index3``
+     - A quantized triangle step with triangle index 3 is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_next_line``
+     - A quantized leaf goes on from triangle 3 of its line to triangle 0 of the next line
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_leaf8``
+     - The first step of a quantized leaf of eight triangles is looked up
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_qtri_blas``
+     - A quantized triangle step is looked up in a BLAS
      - Full
      - ``bhr_sched_cover.sv``
    * - ``ncache_hit_under_miss``

@@ -36,7 +36,9 @@ module bhr_sched_cover
     input logic                                       box_valid,
     input box_res_t                                   box,
     input logic                                       finish_valid,
-    input finish_t                                    finish
+    input finish_t                                    finish,
+    input logic        [        1:0][    COUNT_W-1:0] lookup_rest,
+    input logic                                       qtri_next_line
 );
 
   // Contexts at their quota with a packet waiting, and contexts passed over while another is taken
@@ -120,6 +122,46 @@ module bhr_sched_cover
       if (slot_init_valid) after_line0[slot_init.slot] <= 1'b0;
     end
   end
+
+  // Quantized steps by index, at level 1, and the first step of a leaf of eight
+  logic [QTRI_PER_LINE-1:0] qtri_index;
+  logic                     qtri_blas;
+  logic                     qtri_eight;
+
+  always_comb begin
+    qtri_index = '0;
+    qtri_blas  = 1'b0;
+    qtri_eight = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      if (lookup_valid[b] && lookup_ready[b] && lookup[b].kind == STEP_TRI &&
+          lookup[b].tri_pick.quant) begin
+        qtri_index[lookup[b].tri_pick.index] = 1'b1;
+        if (lookup[b].level) qtri_blas = 1'b1;
+        if (lookup[b].tri_pick.index == '0 && lookup_rest[b] == COUNT_W'(7)) qtri_eight = 1'b1;
+      end
+    end
+  end
+
+  sched_qtri_index0 :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_index[0]);
+
+  sched_qtri_index1 :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_index[1]);
+
+  sched_qtri_index2 :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_index[2]);
+
+  sched_qtri_index3 :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_index[3]);
+
+  sched_qtri_next_line :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_next_line);
+
+  sched_qtri_leaf8 :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_eight);
+
+  sched_qtri_blas :
+  cover property (@(posedge clk) disable iff (!rst_n) qtri_blas);
 
   sched_motion_line1 :
   cover property (@(posedge clk) disable iff (!rst_n) line1_lookup);
@@ -210,5 +252,8 @@ bind bhr_sched bhr_sched_cover u_sched_cover (
     .box_valid      (box_res.valid),
     .box            (box_res.data),
     .finish_valid   (finish.valid),
-    .finish         (finish.data)
+    .finish         (finish.data),
+    .lookup_rest    ({state[lookup[1].data.slot].step.rest, state[lookup[0].data.slot].step.rest}),
+    .qtri_next_line (leaf_write.valid && leaf_write.set_step && !leaf_write.set_depth &&
+                     leaf_write.step.work == WORK_QTRI && leaf_write.step.index == '0)
 );
