@@ -55,7 +55,9 @@ that is zero, or that underflows to zero, has the exclusive OR of the operand si
 Rounding
 ~~~~~~~~
 
-``bhr_fp_add`` takes the rounding mode with every operation, so you can mix modes from cycle to cycle.
+The rounding mode of ``bhr_fp_add`` is fixed for each instance. You must tie ``rm`` to a constant, because
+stages 1 and 3 read it directly rather than carrying it with the operation, so no stage holds an unknown
+mode before its first operation. Use one instance for each mode that you need.
 ``bhr_fp_mul`` and ``bhr_fp_rcp`` always round to nearest even. A result is rounded once, at the precision of
 its exponent, so a denormal result is rounded at the denormal ulp. A result whose magnitude exceeds the
 largest finite value after rounding is replaced as the mode requires.

@@ -2,27 +2,29 @@
 module bhr_fp_lint
   import bhr_pkg::*;
 (
-    input  logic              clk,
-    input  fp32_t             a,
-    input  fp32_t             b,
-    input  round_mode_e       rm,
-    input  logic        [2:0] bits,
-    input  logic              down,
-    output fp32_t             sum,
-    output fp32_t             product,
-    output fp32_t             reciprocal,
-    output logic              overflow,
-    output logic        [3:0] fraction,
-    output fp32_t             widened
+    input  logic        clk,
+    input  fp32_t       a,
+    input  fp32_t       b,
+    input  logic  [2:0] bits,
+    input  logic        down,
+    output fp32_t [3:0] sum,
+    output fp32_t       product,
+    output fp32_t       reciprocal,
+    output logic        overflow,
+    output logic  [3:0] fraction,
+    output fp32_t       widened
 );
 
-  bhr_fp_add u_add (
-      .clk(clk),
-      .a  (a),
-      .b  (b),
-      .rm (rm),
-      .y  (sum)
-  );
+  // Add in every rounding mode
+  for (genvar mode = 0; mode < 4; mode++) begin : g_add
+    bhr_fp_add u_add (
+        .clk(clk),
+        .a  (a),
+        .b  (b),
+        .rm (round_mode_e'(mode)),
+        .y  (sum[mode])
+    );
+  end
 
   bhr_fp_mul u_mul (
       .clk(clk),

@@ -33,8 +33,7 @@ module tb_fp;
   // Device inputs and outputs
   fp32_t add_a;
   fp32_t add_b;
-  round_mode_e add_rm;
-  fp32_t add_y;
+  fp32_t add_y[4];
   fp32_t mul_a;
   fp32_t mul_b;
   fp32_t mul_y;
@@ -48,13 +47,16 @@ module tb_fp;
   logic widen_down;
   fp32_t widen_y;
 
-  bhr_fp_add u_add (
-      .clk(clk),
-      .a  (add_a),
-      .b  (add_b),
-      .rm (add_rm),
-      .y  (add_y)
-  );
+  // Add in every rounding mode, one adder each
+  for (genvar mode = 0; mode < 4; mode++) begin : g_add
+    bhr_fp_add u_add (
+        .clk(clk),
+        .a  (add_a),
+        .b  (add_b),
+        .rm (round_mode_e'(mode)),
+        .y  (add_y[mode])
+    );
+  end
 
   bhr_fp_mul u_mul (
       .clk(clk),
@@ -124,9 +126,8 @@ module tb_fp;
   // Drive vector n of every operation, or hold the inputs once a list runs out
   task automatic drive(input int n);
     if (n < vectors[OP_ADD].size()) begin
-      add_a  = vectors[OP_ADD][n].a;
-      add_b  = vectors[OP_ADD][n].b;
-      add_rm = round_mode_e'(vectors[OP_ADD][n].extra[1:0]);
+      add_a = vectors[OP_ADD][n].a;
+      add_b = vectors[OP_ADD][n].b;
     end
     if (n < vectors[OP_MUL].size()) begin
       mul_a = vectors[OP_MUL][n].a;
@@ -143,9 +144,10 @@ module tb_fp;
     end
   endtask
 
-  function automatic logic [31:0] result_of(input int op);
+  // The sum comes from the adder of the vector's rounding mode
+  function automatic logic [31:0] result_of(input int op, input int index);
     case (op)
-      OP_ADD:  return add_y;
+      OP_ADD:  return add_y[vectors[OP_ADD][index].extra[1:0]];
       OP_MUL:  return mul_y;
       OP_FIX:  return {28'b0, fix_q};
       default: return widen_y;
@@ -176,7 +178,7 @@ module tb_fp;
               vectors[op][index].extra[0]
           );
         end else begin
-          got = result_of(op);
+          got = result_of(op, index);
           mismatch = got !== expect_y;
           if (op == OP_ADD) begin
             detail = $sformatf(

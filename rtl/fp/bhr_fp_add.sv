@@ -5,6 +5,8 @@ module bhr_fp_add
     input  logic        clk,
     input  fp32_t       a,
     input  fp32_t       b,
+    // Tied to a constant by every instance, so the stages read it without a copy and no stage
+    // holds an unknown mode before the first operation
     input  round_mode_e rm,
     output fp32_t       y
 );
@@ -46,41 +48,40 @@ module bhr_fp_add
 
   // Order the operands by magnitude and align the smaller one (stage 1)
 
-  fields_t                    a_fields;
-  fields_t                    b_fields;
-  logic                       swap;
-  logic                       a_nan;
-  logic                       b_nan;
-  logic                       a_inf;
-  logic                       b_inf;
-  logic        [FP_EXP_W-1:0] a_exp;
-  logic        [FP_EXP_W-1:0] b_exp;
-  logic        [   SIG_W-1:0] a_sig;
-  logic        [   SIG_W-1:0] b_sig;
-  logic        [   SIG_W-1:0] a_shift_sig;
-  logic        [   SIG_W-1:0] b_shift_sig;
-  logic        [FP_EXP_W-1:0] exp_ab;
-  logic        [FP_EXP_W-1:0] exp_ba;
+  fields_t                a_fields;
+  fields_t                b_fields;
+  logic                   swap;
+  logic                   a_nan;
+  logic                   b_nan;
+  logic                   a_inf;
+  logic                   b_inf;
+  logic    [FP_EXP_W-1:0] a_exp;
+  logic    [FP_EXP_W-1:0] b_exp;
+  logic    [   SIG_W-1:0] a_sig;
+  logic    [   SIG_W-1:0] b_sig;
+  logic    [   SIG_W-1:0] a_shift_sig;
+  logic    [   SIG_W-1:0] b_shift_sig;
+  logic    [FP_EXP_W-1:0] exp_ab;
+  logic    [FP_EXP_W-1:0] exp_ba;
   // Only the borrows and the low bits of the differences are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [     MAG_W:0] mag_diff;
-  logic        [  FP_EXP_W:0] exp_diff_ab;
-  logic        [  FP_EXP_W:0] exp_diff_ba;
+  logic    [     MAG_W:0] mag_diff;
+  logic    [  FP_EXP_W:0] exp_diff_ab;
+  logic    [  FP_EXP_W:0] exp_diff_ba;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       exp_ge;
-  logic                       exp_eq;
-  logic        [   EXT_W-1:0] shifted;
+  logic                   exp_ge;
+  logic                   exp_eq;
+  logic    [   EXT_W-1:0] shifted;
 
-  logic                       s1_sign;
-  logic                       s1_sub;
-  logic                       s1_zero_sign;
-  logic        [FP_EXP_W-1:0] s1_exp;
-  logic        [   SIG_W-1:0] s1_larger_sig;
-  logic        [   EXT_W-1:0] s1_aligned;
-  round_mode_e                s1_rm;
-  logic                       s1_nan;
-  logic                       s1_inf;
-  logic                       s1_inf_sign;
+  logic                   s1_sign;
+  logic                   s1_sub;
+  logic                   s1_zero_sign;
+  logic    [FP_EXP_W-1:0] s1_exp;
+  logic    [   SIG_W-1:0] s1_larger_sig;
+  logic    [   EXT_W-1:0] s1_aligned;
+  logic                   s1_nan;
+  logic                   s1_inf;
+  logic                   s1_inf_sign;
 
   always_comb begin
     a_fields = a;
@@ -145,7 +146,6 @@ module bhr_fp_add
     s1_exp <= exp_ge ? a_exp : b_exp;
     s1_larger_sig <= swap ? b_sig : a_sig;
     s1_aligned <= exp_eq ? {swap ? a_sig : b_sig, 3'b000} : shifted;
-    s1_rm <= rm;
     s1_nan <= a_nan || b_nan || (a_inf && b_inf && (a_fields.sign != b_fields.sign));
     s1_inf <= a_inf || b_inf;
     s1_inf_sign <= a_inf ? a_fields.sign : b_fields.sign;
@@ -153,19 +153,18 @@ module bhr_fp_add
 
   // Add and count the leading zeros of the sum (stage 2)
 
-  logic        [   SUM_W-1:0] sum;
-  logic        [   SUM_W-1:0] marked;
-  logic        [    LZ_W-1:0] lead_zeros;
+  logic [   SUM_W-1:0] sum;
+  logic [   SUM_W-1:0] marked;
+  logic [    LZ_W-1:0] lead_zeros;
 
-  logic        [   SUM_W-1:0] s2_sum;
-  logic        [    LZ_W-1:0] s2_shift;
-  logic                       s2_sign;
-  logic                       s2_zero_sign;
-  logic        [FP_EXP_W-1:0] s2_exp;
-  round_mode_e                s2_rm;
-  logic                       s2_nan;
-  logic                       s2_inf;
-  logic                       s2_inf_sign;
+  logic [   SUM_W-1:0] s2_sum;
+  logic [    LZ_W-1:0] s2_shift;
+  logic                s2_sign;
+  logic                s2_zero_sign;
+  logic [FP_EXP_W-1:0] s2_exp;
+  logic                s2_nan;
+  logic                s2_inf;
+  logic                s2_inf_sign;
 
   always_comb begin
     if (s1_sub) begin
@@ -189,7 +188,6 @@ module bhr_fp_add
     s2_sign      <= s1_sign;
     s2_zero_sign <= s1_zero_sign;
     s2_exp       <= s1_exp;
-    s2_rm        <= s1_rm;
     s2_nan       <= s1_nan;
     s2_inf       <= s1_inf;
     s2_inf_sign  <= s1_inf_sign;
@@ -218,7 +216,7 @@ module bhr_fp_add
     round_lsb = norm[4];
     round_guard = norm[3];
     round_sticky = |norm[2:0];
-    unique case (s2_rm)
+    unique case (rm)
       RM_RNE: round_up = round_guard && (round_sticky || round_lsb);
       RM_RTZ: round_up = 1'b0;
       RM_RDN: round_up = s2_sign && (round_guard || round_sticky);
@@ -229,8 +227,7 @@ module bhr_fp_add
     // checked beside the increment
     overflow = (norm_exp >= EXP_WIDE_W'(EXP_MAX)) || (norm[SUM_W-1] &&
         (norm_exp == EXP_WIDE_W'(EXP_MAX - 1)) && (&norm[SUM_W-2:4]) && round_up);
-    overflow_to_inf = (s2_rm == RM_RNE) || ((s2_rm == RM_RUP) && !s2_sign) ||
-        ((s2_rm == RM_RDN) && s2_sign);
+    overflow_to_inf = (rm == RM_RNE) || ((rm == RM_RUP) && !s2_sign) || ((rm == RM_RDN) && s2_sign);
   end
 
   // Let the rounding carry ripple into the exponent field
