@@ -12,6 +12,9 @@ sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) --cache $(SIM_CACHE) \
   $(if $(strip $(TEST_ERROR_LIMIT)),--stop-after-errors $(TEST_ERROR_LIMIT)) \
   $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
 
+# Report forms of the simulator, which the test runner reads from each log
+SIM_REPORTS := tools/sim_reports.tsv
+
 # Build of a bench without a run: $(call sim_elab_cmd,FILE_LIST,TOP,PARAMETERS)
 sim_elab_cmd = poppy elab -f $(1) --top $(2) $(3)
 
