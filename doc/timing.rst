@@ -858,9 +858,10 @@ Settings
        reports, which check hold with the constraints' own uncertainty. Added before the clock tree, it
        unbalanced the tree (latencies of 200 to 545 ps), which the port budgets do not allow.
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps, and 25 ps for ``box``
+     - 10 ps, 25 ps for ``box`` and 20 ps for ``key``
      - No hold repair follows detailed routing, which took 10 to 13 ps from the hold slack of the repaired
-       paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps.
+       paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps, and in the key
+       generator it left 1.2 ps with 10 ps.
    * - ``NUM_CORES``
      - 4 (``PNR_CORES``), 2 in the runs below
      - Two layouts run at a time (``PNR_JOBS``). The flow itself runs one stage at a time.
@@ -926,7 +927,9 @@ instance transformer holds the 256 x 454 stash of each slot's line 0 and the int
 - Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
   to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
   build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
-  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run.
+  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run. The key
+  generator's margin of 20 ps (see Settings) was set after this run, and ``make pnr-key`` has not been run
+  with it, so the row below gives the run with 10 ps.
 
 Motion blur changed the shared package (``rtl/common/bhr_pkg.sv``) but no file of its own in the context
 manager, ray setup, triangle tester, hit unit and memory port, so these seven rows were laid out again
