@@ -7,7 +7,7 @@ ELAB_OUT := $(BUILD)/elab
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TEST_TIMEOUT ?= 1800
 # Error at which a run ends, none when empty
-TEST_ERROR_LIMIT ?=
+TEST_ERROR_LIMIT ?= 5
 # Runs (test and seed, one a line) that make coverage runs instead, as written by make coverage-plan
 TEST_COVERED ?=
 PYTHON ?= python3
@@ -119,7 +119,8 @@ test:
 	$(shell mkdir -p $(TEST_OUT))
 	$(file >$(TEST_OUT)/manifest.tsv,$(test_manifest))
 	@$(PYTHON) dv/run_tests.py --manifest $(TEST_OUT)/manifest.tsv --known $(KNOWN_ISSUES) \
-	  --out $(TEST_OUT) --jobs $(JOBS) $(if $(strip $(TEST_COVERED)),--covered $(TEST_COVERED))
+	  --reports $(SIM_REPORTS) --out $(TEST_OUT) --jobs $(JOBS) \
+	  $(if $(strip $(TEST_COVERED)),--covered $(TEST_COVERED))
 
 check-tools:
 	@missing=0; \

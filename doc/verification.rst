@@ -1070,6 +1070,41 @@ Tests that measure occupancy print the mean occupancy of the finite-queue Markov
   high as ``p``, and the fraction of those with ``ray_ready`` low as ``q``. The queue itself is not visible at
   the ports, so the measurement printed beside it is the mean number of rays held at the port.
 
+Passing a run
+~~~~~~~~~~~~~
+
+The test runner (``dv/run_tests.py``) counts a run as passed when the simulator exits with 0, the testbench's
+last verdict line says PASS, and the log holds no report that fails the run. It classes every line of the
+log by the simulator's report forms, which the tool include lists. These reports fail a run:
+
+- a ``unique``, ``unique0`` or ``priority`` violation after the first reset ends;
+- an assertion or error report at any time;
+- a line of report shape that matches no listed form, such as a compile warning.
+
+A testbench marks the end of its first reset with the line ``<bench>: first reset ended at time <t>``
+(``dv/common/bhr_reset_mark.sv``, in the top-level bench). Violations ahead of the mark are not counted,
+because a register without a reset may hold an unknown select until its first load. In a log without the
+mark every violation counts. Each simulation stops at its fifth error (``TEST_ERROR_LIMIT``, empty for no
+limit), so a failing run keeps a short log.
+
+To show that a violation now fails a run, this deliberate test bug was applied to a scratch copy of the
+tree, never to the design, and the named test was run on the copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Deliberate test bug
+     - Test
+     - Result
+   * - The ``RM_RNE`` item of the adder's rounding ``unique case`` written twice, so that two items
+       match in every round-to-nearest addition with unchanged results
+     - ``sort_basic``, seeds 1 to 3
+     - Every run failed with 91 violations after the reset mark (9 came before it). The runner of the
+       previous release passed all three runs.
+   * - The FP32 bench of the previous release, which drives ``rm`` of one adder from each vector
+     - ``fp``
+     - Failed on the adder checker's ``a_rm_known`` and ``a_rm_fixed`` assertions.
+
 Tests
 ~~~~~
 
@@ -1369,10 +1404,11 @@ Some checks are weaker than the rules they stand for:
 - In the abort step of ``full_motion_steps`` a ray that may skip the record, because a closer hit can cull a
   box on its path, may return its model result or ABORTED. In seeds 1 and 2, 17 of the 64 rays sent before
   the abort were of this kind, and 17 of the 18 rays under neither rule returned HIT.
-- The simulator reports a violated ``unique case`` in ``rtl/fp/bhr_fp_add.sv`` as a warning, 100 times in
-  every full-build run and 6 times in every sort-only run that was read, all ahead of the testbench's first
-  progress message, and prints no more after 100. The test runner does not count these warnings, so such a
-  violation later in a run would pass unseen.
+- The simulator prints at most 100 violations of one ``unique`` or ``priority`` statement in a run. A statement
+  that reaches the cap during reset fails the run, because its later violations would go unseen. A bench
+  without the reset mark has every violation counted, including those during its reset.
+- The runner reads a log after its run ends. Violations do not count towards ``TEST_ERROR_LIMIT``, so a run
+  that violates a statement in every cycle is not stopped early, although the cap bounds what it prints.
 
 Results
 ~~~~~~~

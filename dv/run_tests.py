@@ -14,6 +14,14 @@ from pathlib import Path
 
 VERDICT = re.compile(r"\b(PASS|FAIL)")
 
+# Line that a testbench prints when its first reset ends
+RESET_MARK = re.compile(r"^\S+: first reset ended at time \d+$")
+
+# Kinds of simulator report: a violation counts only after the first reset ends, an assertion or
+# error always, a note never, and a line of report shape that matches no other kind is unknown. The
+# line of kind violation_cap gives how many violations of one statement the simulator prints.
+REPORT_KINDS = ("violation", "assertion", "error", "note", "report", "violation_cap")
+
 
 def read_manifest(path):
     tests = {}
@@ -51,6 +59,92 @@ def read_known_issues(path):
     return known
 
 
+def read_reports(path):
+    """Read the simulator's report forms: a kind and a regular expression a line."""
+    patterns = []
+    cap = None
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        kind, _, pattern = line.partition("\t")
+        if kind not in REPORT_KINDS or not pattern:
+            sys.exit(f"test: cannot read line {number} of {path}")
+        if kind == "violation_cap":
+            if not pattern.isdigit():
+                sys.exit(f"test: line {number} of {path} gives no number")
+            cap = int(pattern)
+            continue
+        try:
+            patterns.append((kind, re.compile(pattern)))
+        except re.error as error:
+            sys.exit(f"test: line {number} of {path}: {error}")
+    for kind in ("violation", "assertion", "report"):
+        if not any(found == kind for found, _ in patterns):
+            sys.exit(f"test: {path} gives no pattern for kind {kind}")
+    if cap is None or "site" not in next(p for k, p in patterns if k == "violation").groupindex:
+        sys.exit(f"test: {path} gives no violation_cap, or no site group in the violation pattern")
+    return patterns, cap
+
+
+def scan_reports(log_path, patterns, cap):
+    """Count the reports of a log that fail a run, and find its verdict.
+
+    Returns the verdict, the count and first line of each kind of report that fails the run, and
+    whether the testbench marked the end of its first reset. Violations ahead of the mark are not
+    counted, and without a mark every violation counts. A statement whose violations reached the
+    simulator's cap before the mark may have violated again unseen, so it counts as a failure.
+    """
+    verdict = None
+    counted = {}
+    early_sites = {}
+    reset_ended = False
+    with open(log_path, errors="replace") as log:
+        for number, line in enumerate(log, 1):
+            text = line.rstrip("\n")
+            match = VERDICT.search(text)
+            if match:
+                verdict = match.group(1)
+            if not reset_ended and RESET_MARK.match(text):
+                reset_ended = True
+                counted.pop("violation", None)
+                for site, count in early_sites.items():
+                    if count >= cap:
+                        counted.setdefault("silenced", [0, number, site])[0] += 1
+                continue
+            kind = match = None
+            for candidate, pattern in patterns:
+                match = pattern.search(text)
+                if match:
+                    kind = candidate
+                    break
+            if kind is None or kind == "note":
+                continue
+            if kind == "violation" and not reset_ended:
+                site = match.group("site")
+                early_sites[site] = early_sites.get(site, 0) + 1
+            if kind in counted:
+                counted[kind][0] += 1
+            else:
+                counted[kind] = [1, number, text.strip()[:200]]
+    return verdict, counted, reset_ended
+
+
+def describe_reports(counted, reset_ended):
+    """Say which reports fail a run, by kind, with the first of each."""
+    words = {"violation": "unique or priority violations", "assertion": "assertion reports",
+             "error": "error reports", "report": "unknown simulator reports",
+             "silenced": "statements silenced by the simulator's cap on violations during reset"}
+    parts = []
+    for kind in ("report", "violation", "silenced", "assertion", "error"):
+        if kind in counted:
+            count, number, text = counted[kind]
+            after = ""
+            if kind == "violation":
+                after = " after the first reset" if reset_ended else " (no reset mark, so all count)"
+            parts.append(f"{count} {words[kind]}{after}, first at line {number}: {text}")
+    return "; ".join(parts)
+
+
 def run_command(command, log_path, timeout, slots):
     """Run one shell command in its own process group and log everything it prints."""
     with slots:
@@ -79,16 +173,24 @@ def run_logged(command, log_path, timeout):
     return code, timed_out, time.monotonic() - start
 
 
-def judge(log_path, code, timed_out, timeout):
+def judge(log_path, code, timed_out, timeout, reports=None):
     if timed_out:
         return f"timed out after {timeout:.0f} s"
+    if reports:
+        verdict, counted, reset_ended = scan_reports(log_path, *reports)
+        reports = describe_reports(counted, reset_ended)
+    else:
+        verdict = None
+        reports = ""
+        with open(log_path, errors="replace") as log:
+            for line in log:
+                match = VERDICT.search(line)
+                if match:
+                    verdict = match.group(1)
     if code != 0:
-        return f"exit code {code}"
-    verdict = None
-    for line in Path(log_path).read_text(errors="replace").splitlines():
-        match = VERDICT.search(line)
-        if match:
-            verdict = match.group(1)
+        return f"exit code {code}" + (f"; {reports}" if reports else "")
+    if reports:
+        return reports
     if verdict is None:
         return "no PASS line"
     if verdict == "FAIL":
@@ -103,9 +205,11 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--covered", help="runs (test and seed) that make coverage runs instead")
+    parser.add_argument("--reports", help="the simulator's report forms, a kind and a pattern a line")
     options = parser.parse_args()
 
     tests, runs = read_manifest(options.manifest)
+    reports = read_reports(options.reports) if options.reports else None
 
     # Leave to make coverage the runs that it makes under Verilator, assertions on
     if options.covered:
@@ -194,7 +298,8 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 seed, log_path = futures[future]
                 code, timed_out, seconds = future.result()
-                report(name, seed, judge(log_path, code, timed_out, test["timeout"]), seconds)
+                report(name, seed, judge(log_path, code, timed_out, test["timeout"], reports),
+                       seconds)
 
     # Start every test at once and let the job slots pace the simulations
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as pool:

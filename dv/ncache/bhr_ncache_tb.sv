@@ -347,7 +347,7 @@ module bhr_ncache_tb;
         line  = slots[slot].line;
         found = 1'b0;
         if (failures.exists(line)) begin
-          foreach (failures[line][index]) begin
+          for (int index = 0; index < failures[line].size(); index++) begin
             if (failures[line][index].cycle >= slots[slot].issued &&
                 failures[line][index].resp == fill_fault.data.resp) begin
               found = 1'b1;

@@ -34,4 +34,4 @@ perf:
 	$(shell mkdir -p $(PERF_OUT))
 	$(file >$(PERF_OUT)/manifest.tsv,$(test_manifest))
 	@$(PYTHON) dv/run_tests.py --manifest $(PERF_OUT)/manifest.tsv --known $(KNOWN_ISSUES) \
-	  --out $(PERF_OUT) --jobs $(JOBS)
+	  --reports $(SIM_REPORTS) --out $(PERF_OUT) --jobs $(JOBS)

@@ -545,7 +545,7 @@
           closed_first.push_back(open_first[bin]);
           closed_bin[open_first[bin]] = bin;
         end else begin
-          foreach (open_list[bin][r]) ordered.push_back(open_list[bin][r]);
+          ordered = {ordered, open_list[bin]};
         end
         open_list.delete(bin);
       end
@@ -562,16 +562,16 @@
       end
       foreach (rank_of[rank]) ranks.push_back(rank);
       ranks.sort();
-      foreach (ranks[k]) foreach (closed[rank_of[ranks[k]]][r]) ordered.push_back(closed[rank_of[ranks[k]]][r]);
+      foreach (ranks[k]) ordered = {ordered, closed[rank_of[ranks[k]]]};
     end else if (by_first) begin
-      foreach (closed_first[k]) foreach (closed[closed_first[k]][r]) ordered.push_back(closed[closed_first[k]][r]);
+      foreach (closed_first[k]) ordered = {ordered, closed[closed_first[k]]};
     end
     foreach (open_first[b]) if (open_list.exists(b)) firsts.push_back(open_first[b]);
     firsts.sort();
     foreach (firsts[k]) begin
       foreach (open_first[b]) begin
         if (open_list.exists(b) && (open_first[b] == firsts[k])) begin
-          foreach (open_list[b][r]) ordered.push_back(open_list[b][r]);
+          ordered = {ordered, open_list[b]};
         end
       end
     end

@@ -162,6 +162,13 @@ module tb_top;
       .m_axi_rready(m_axi_rready)
   );
 
+  bhr_reset_mark #(
+      .NAME("tb_top")
+  ) u_reset_mark (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   bhr_ray_bfm u_ray (
       .clk(clk),
       .rst_n(rst_n),

@@ -72,7 +72,8 @@ that a loaded machine would exceed. It then writes the coverage plan (`make cove
 coverage` in the background and runs `make lint elab`, `make test` and `make mutants` one after another
 beside it, so that the long Verilator builds of coverage share the cores with the simulator's runs. It
 prints the time of each target. Every target runs even where an earlier one failed, and the logs are in
-`build/ci/`. The run ends with the mutants' counts on a line of their own and then one line
+`build/ci/`. Each simulation of `make test` stops at its fifth error (`TEST_ERROR_LIMIT`, empty for no
+limit), so a failing run keeps a short log. The run ends with the mutants' counts on a line of their own and then one line
 `N passed, N failed` over every lint and elab target, test run, proof, coverage run and coverage check, and
 it exits non-zero if any of them failed. `make perf`, the long performance run, is not part of CI, and its
 functional version `full_perf_sort` runs in `make test`. `make help` lists every target, among them `make
@@ -211,7 +212,7 @@ tester's depth (see Known issues).
   (`doc/timing.rst`). Neither build has been laid out whole.
 - The key generator's layout meets hold at the fast corner with 1.2 ps to spare (4.3 ps before motion
   blur). Detailed routing took the 10 ps left by hold repair down to 1.2 ps, so a small change could make it
-  negative.
+  negative. Its hold repair now keeps 20 ps, but the layout has not been run with that margin.
 - The instance transformer answers 43 cycles after its pop for every record, ten more than before motion
   blur and three more than the architecture's estimate, because the time-0 products wait for sub(1, t).
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
