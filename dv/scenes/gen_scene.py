@@ -11,12 +11,17 @@ import numpy as np
 
 BASE_ADDRESS = 0x40_0000_0000
 LINE = 64
-KIND_EMPTY, KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC, KIND_MOTION_INST = range(6)
+KIND_EMPTY, KIND_BOX, KIND_TRI, KIND_INST, KIND_PROC, KIND_MOTION_INST, KIND_QTRI = range(7)
 INST_NONE = 0xFFFFFFFF
 RAY_CULL_BACK, RAY_CULL_FRONT, RAY_FORCE_OPAQUE, RAY_FORCE_NON_OPAQUE, RAY_SKIP_PROCEDURAL = 2, 4, 8, 16, 32
 INST_CULL_DISABLE, INST_FLIP_FACING, INST_FORCE_OPAQUE, INST_FORCE_NON_OPAQUE = 1, 2, 4, 8
 PROC_T_LOW, PROC_T_HIGH = 0.0, 100.0
 LEAF_MAX = 4
+QUANT_LEAF_MAX = 8
+QTRI_PER_LINE = 4
+QTRI_VERTICES = 6
+QTRI_OFFSET_MAX = 0xFFFF
+QUANT_GRID_CELLS_LOG2 = 15
 SAH_BINS = 12
 RAY_KIND = {"primary": 0, "secondary": 1, "edge": 2, "vertex": 3, "random": 4, "inside": 5}
 
@@ -307,17 +312,219 @@ def emit_bvh(image, tree, lo, hi, write_leaf):
 
 
 class Blas:
-    def __init__(self, image, verts, faces, prim_base, opaque):
+    def __init__(self, image, verts, faces, prim_base, opaque, quant=None):
+        if quant is not None and quant.mode != "none":
+            self.build_quantized(image, verts, faces, prim_base, opaque, quant)
+            return
         self.verts = verts.astype(np.float32).astype(np.float64)
         self.faces = faces
         self.prim_ids = prim_base + np.arange(len(faces), dtype=np.int64)
         self.opaque = opaque
         tri = self.verts[faces]
+        self.tri = tri
         self.lo = tri.min(axis=1)
         self.hi = tri.max(axis=1)
         tree = build_binary(np.arange(len(faces)), self.lo, self.hi, LEAF_MAX)
         self.root = emit_bvh(image, tree, self.lo, self.hi, lambda items: self.write_leaf(image, items))
         self.bounds = (self.lo.min(axis=0), self.hi.max(axis=0))
+
+    def build_quantized(self, image, verts, faces, prim_base, opaque, quant):
+        """Vertices on one grid per axis, leaves of 1 to 8 triangles, quantized or, when mixed, FP32 at random."""
+        rng = quant.rng
+        self.quant = quant
+        extent = verts.max(axis=0) - verts.min(axis=0)
+        self.grid_exp = [math.ceil(math.log2(e)) - QUANT_GRID_CELLS_LOG2 if e > 0 else -20 for e in extent]
+        scale = np.array([2.0 ** e for e in self.grid_exp])
+        self.cells = np.round(verts / scale).astype(np.int64)
+        self.verts = self.cells * scale
+        for value in self.verts.ravel():
+            if not is_f32(value):
+                sys.exit(f"gen_scene: FAIL, grid vertex {value!r} is not an FP32 value")
+        self.faces = np.asarray(faces)
+        self.opaque = (rng.random(len(faces)) < 0.5) if quant.random_opaque else np.asarray(opaque, bool)
+        self.prim_ids = np.zeros(len(faces), dtype=np.int64)
+        self.next_prim = max(prim_base, QTRI_PER_LINE) if quant.mode == "mixed" else prim_base
+        self.wrap_pending = quant.mode == "mixed"
+        self.plans = {}
+        self.deq = {}
+        tri = self.verts[self.faces]
+        self.lo = tri.min(axis=1)
+        self.hi = tri.max(axis=1)
+
+        # build, then split quantized leaves into children of whole lines
+        tree = build_sized(np.arange(len(faces)), self.lo, self.hi, rng, QUANT_LEAF_MAX)
+        tree = self.plan_leaves(tree)
+        self.root = emit_bvh(image, tree, self.lo, self.hi, lambda items: self.write_planned(image, items))
+        self.bounds = (self.lo.min(axis=0), self.hi.max(axis=0))
+
+        # the brute force reads the dequantized vertices; faces go in primitive order
+        missing = [f for f in range(len(faces)) if f not in self.deq]
+        if missing:
+            sys.exit(f"gen_scene: FAIL, {len(missing)} triangles were written to no leaf")
+        order = np.argsort(self.prim_ids, kind="stable")
+        self.faces = self.faces[order]
+        self.opaque = self.opaque[order]
+        self.prim_ids = self.prim_ids[order]
+        self.tri = np.array([self.deq[int(f)] for f in order])
+        if not np.array_equal(self.tri, self.verts[self.faces]):
+            sys.exit("gen_scene: FAIL, dequantized vertices differ from the grid vertices")
+        if len(np.unique(self.prim_ids)) != len(self.prim_ids):
+            sys.exit("gen_scene: FAIL, primitive indices repeat within a BLAS")
+
+    def plan_leaves(self, tree):
+        if tree[0] == "node":
+            return ("node", self.plan_leaves(tree[1]), self.plan_leaves(tree[2]))
+        items = [int(f) for f in tree[1]]
+        if self.quant.mode == "mixed" and self.quant.rng.random() < 0.5:
+            self.plans[tuple(items)] = ("fp32", None)
+            self.quant.fp32_leaves += 1
+            return ("leaf", np.array(items, dtype=np.int64))
+
+        # pack lines of at most four triangles over six vertices, then pair a full line with the next
+        lines = pack_lines(items, self.faces)
+        groups = []
+        k = 0
+        while k < len(lines):
+            if len(lines[k]) == QTRI_PER_LINE and k + 1 < len(lines):
+                groups.append([lines[k], lines[k + 1]])
+                k += 2
+            else:
+                groups.append([lines[k]])
+                k += 1
+        leaves = []
+        for group in groups:
+            group_items = [f for line in group for f in line]
+            self.plans[tuple(group_items)] = ("quantized", group)
+            leaves.append(("leaf", np.array(group_items, dtype=np.int64)))
+        return balanced(leaves)
+
+    def take_prim(self, count):
+        """prim_base of a line of count triangles; the first line of two or more in a mixed BLAS wraps past 2^32."""
+        if self.wrap_pending and count >= 2:
+            self.wrap_pending = False
+            below = int(self.quant.rng.integers(1, count))
+            self.quant.wrapped_lines += 1
+            return (1 << 32) - below
+        base = self.next_prim
+        self.next_prim += count
+        return base
+
+    def write_planned(self, image, items):
+        kind, group = self.plans[tuple(int(f) for f in items)]
+        if kind == "fp32":
+            address = image.alloc(len(items))
+            for k, f in enumerate(items):
+                self.prim_ids[f] = self.take_prim(1)
+                data = bytearray(LINE)
+                for v in range(3):
+                    data[12 * v:12 * v + 12] = struct.pack("<3f", *self.verts[self.faces[f][v]])
+                data[36:40] = struct.pack("<I", int(self.prim_ids[f]))
+                data[40] = 1 if self.opaque[f] else 0
+                image.write(address + LINE * k, data)
+                self.deq[int(f)] = self.verts[self.faces[f]]
+            return child_field(address >> 6, KIND_TRI, len(items))
+
+        # decoys with a vertex index of 6 or 7 fill some short lines of a mixed BLAS
+        rng = self.quant.rng
+        slots = []
+        for line in group:
+            line = list(line)
+            if self.quant.mode == "mixed" and len(line) < QTRI_PER_LINE and rng.random() < 0.4:
+                line.insert(int(rng.integers(0, len(line) + 1)), -1)
+                self.quant.decoys += 1
+            slots.append(line)
+        address = image.alloc(len(slots))
+        for k, line in enumerate(slots):
+            image.write(address + LINE * k, self.line_bytes(line))
+        count = sum(len(line) for line in slots)
+        self.quant.leaves[count] = self.quant.leaves.get(count, 0) + 1
+        self.quant.lines += len(slots)
+        return child_field(address >> 6, KIND_QTRI, count)
+
+    def line_bytes(self, line):
+        """One quantized line; -1 in line is a decoy triangle that names vertex 6 or 7."""
+        rng = self.quant.rng
+        mixed = self.quant.mode == "mixed"
+        palette = []
+        for f in line:
+            if f >= 0:
+                for v in self.faces[f]:
+                    if int(v) not in palette:
+                        palette.append(int(v))
+        assert 3 <= len(palette) <= QTRI_VERTICES
+        cells = self.cells[palette]
+        low = cells.min(axis=0)
+
+        # a mixed line may take a finer exponent of the same grid, with offsets scaled to match
+        exponents = []
+        shifts = []
+        for a in range(3):
+            span = int(cells[:, a].max() - low[a])
+            if span > QTRI_OFFSET_MAX:
+                sys.exit(f"gen_scene: FAIL, a line spans {span} grid cells on axis {a}")
+            shift = 0
+            if mixed:
+                room = 0
+                while room < 8 and (span << (room + 1)) <= QTRI_OFFSET_MAX and self.grid_exp[a] - room - 1 >= -128:
+                    room += 1
+                shift = int(rng.integers(0, room + 1))
+            shifts.append(shift)
+            exponents.append(self.grid_exp[a] - shift)
+        origin = [float(low[a]) * 2.0 ** self.grid_exp[a] for a in range(3)]
+        offsets = [[int(cells[k][a] - low[a]) << shifts[a] for a in range(3)] for k in range(len(palette))]
+
+        # check in float64 that no product or sum rounds, and take the vertices the block will see
+        dequantized = []
+        for k in range(len(palette)):
+            point = []
+            for a in range(3):
+                product = offsets[k][a] * 2.0 ** exponents[a]
+                total = origin[a] + product
+                if not (is_f32(origin[a]) and is_f32(product) and is_f32(total)):
+                    sys.exit(f"gen_scene: FAIL, dequantization of offset {offsets[k][a]} at 2^{exponents[a]} "
+                             f"from {origin[a]!r} is not exact")
+                rounded = np.float32(origin[a]) + np.float32(offsets[k][a]) * np.float32(2.0 ** exponents[a])
+                if float(rounded) != total:
+                    sys.exit(f"gen_scene: FAIL, FP32 dequantization of {total!r} gives {float(rounded)!r}")
+                point.append(total)
+            dequantized.append(point)
+
+        # fields
+        data = bytearray(LINE)
+        data[0:12] = struct.pack("<3f", *origin)
+        for a in range(3):
+            data[12 + a] = exponents[a] & 0xFF
+        named = [f for f in line]
+        opaque = 0
+        prim_base = self.take_prim(len(named))
+        indices = []
+        for j, f in enumerate(named):
+            if f < 0:
+                triple = [int(rng.integers(0, len(palette))) for _ in range(3)]
+                triple[int(rng.integers(0, 3))] = int(rng.integers(QTRI_VERTICES, 8))
+                indices.append(triple)
+                continue
+            triple = [palette.index(int(v)) for v in self.faces[f]]
+            indices.append(triple)
+            self.prim_ids[f] = (prim_base + j) & 0xFFFFFFFF
+            self.deq[int(f)] = np.array([dequantized[palette.index(int(v))] for v in self.faces[f]])
+            if self.opaque[f]:
+                opaque |= 1 << j
+
+        # a mixed line repeats its first triangle in the slots that the child does not name
+        while len(indices) < QTRI_PER_LINE:
+            indices.append(list(indices[0]) if mixed else [0, 0, 0])
+        data[15] = opaque | ((int(rng.integers(0, 16)) << 4) if mixed else 0)
+        data[16:20] = struct.pack("<I", prim_base)
+        for k in range(len(palette)):
+            data[20 + 6 * k:26 + 6 * k] = struct.pack("<3H", *offsets[k])
+        field = 0
+        for j, (v0, v1, v2) in enumerate(indices):
+            field |= (v0 | (v1 << 3) | (v2 << 6)) << (9 * j)
+        if mixed:
+            field |= int(rng.integers(0, 1 << 28)) << 36
+        data[56:64] = field.to_bytes(8, "little")
+        return data
 
     def write_leaf(self, image, items):
         address = image.alloc(len(items))
@@ -329,6 +536,79 @@ class Blas:
             data[40] = 1 if self.opaque[f] else 0
             image.write(address + LINE * k, data)
         return child_field(address >> 6, KIND_TRI, len(items))
+
+
+def build_sized(items, lo, hi, rng, leaf_max):
+    """Binned SAH whose leaves take a random limit of 1 to leaf_max items, so that every count occurs."""
+    if len(items) <= 1:
+        return ("leaf", items)
+    if len(items) <= int(rng.integers(1, leaf_max + 1)):
+        return ("leaf", items)
+    best = best_split(items, lo, hi)
+    if best is None:
+        half = len(items) // 2
+        left, right = items[:half], items[half:]
+    else:
+        left, right = items[best[1]], items[~best[1]]
+    return ("node", build_sized(left, lo, hi, rng, leaf_max), build_sized(right, lo, hi, rng, leaf_max))
+
+
+def balanced(leaves):
+    if len(leaves) == 1:
+        return leaves[0]
+    half = len(leaves) // 2
+    return ("node", balanced(leaves[:half]), balanced(leaves[half:]))
+
+
+def grow_line(seed, remaining, faces):
+    """Greedy line from seed: add the triangle that adds fewest vertices while six suffice."""
+    line = [seed]
+    verts = set(int(v) for v in faces[seed])
+    left = [f for f in remaining if f != seed]
+    while len(line) < QTRI_PER_LINE:
+        best = None
+        for f in left:
+            joined = verts | set(int(v) for v in faces[f])
+            if len(joined) <= QTRI_VERTICES and (best is None or len(joined) < best[0]):
+                best = (len(joined), f)
+        if best is None:
+            break
+        line.append(best[1])
+        left.remove(best[1])
+        verts |= set(int(v) for v in faces[best[1]])
+    return line
+
+
+def pack_lines(items, faces):
+    """Lines of at most four triangles that name at most six vertices, the fullest line from any seed first."""
+    remaining = list(items)
+    lines = []
+    while remaining:
+        line = max((grow_line(seed, remaining, faces) for seed in remaining), key=len)
+        for f in line:
+            remaining.remove(f)
+        lines.append(line)
+    return lines
+
+
+class Quantizer:
+    """Settings and counts of the quantized leaves, with a random stream of their own."""
+
+    def __init__(self, mode, seed, random_opaque=False):
+        self.mode = mode
+        self.rng = np.random.default_rng(np.random.SeedSequence(seed).spawn(1)[0])
+        self.random_opaque = random_opaque and mode == "mixed"
+        self.leaves = {}
+        self.lines = 0
+        self.fp32_leaves = 0
+        self.decoys = 0
+        self.wrapped_lines = 0
+
+    def summary(self):
+        counts = ", ".join(f"{n}: {self.leaves[n]}" for n in sorted(self.leaves))
+        return (f"gen_scene: quantized {self.mode}, {sum(self.leaves.values())} quantized leaves over {self.lines} lines "
+                f"(leaves by triangle count {counts}), {self.fp32_leaves} FP32 leaves in quantized BLASes, "
+                f"{self.decoys} triangles naming vertex 6 or 7, {self.wrapped_lines} lines whose prim_base wraps")
 
 
 def rotation(axis, angle):
@@ -587,7 +867,7 @@ class BruteForce:
             reach = ((mask & inst.mask) != 0) & slab_hit(org, dir, inst.lo, inst.hi, tmin, tmax)
             spaces.append((inst.blas, inst.inst_id, inst.flags, inst.xform[:, :3], inst.xform[:, 3], reach))
         for blas, inst_id, inst_flags, linear, offset, reach in spaces:
-            tri = blas.verts[blas.faces]
+            tri = blas.tri
             for start in range(0, count, chunk):
                 index = np.nonzero(reach[start:start + chunk])[0] + start
                 if len(index) == 0:
@@ -735,9 +1015,9 @@ def team_scene(args, rng, motion=False):
     blases = []
     prim_base = 0
     for verts, faces in (sphere, small, cube):
-        blases.append(Blas(image, verts, faces, prim_base, np.ones(len(faces), bool)))
+        blases.append(Blas(image, verts, faces, prim_base, np.ones(len(faces), bool), args.quant))
         prim_base += len(faces)
-    world = Blas(image, *walls, prim_base, np.ones(len(walls[1]), bool))
+    world = Blas(image, *walls, prim_base, np.ones(len(walls[1]), bool), args.quant)
     instances = []
     side = math.isqrt(args.instances)
     for k in range(args.instances):
@@ -753,7 +1033,7 @@ def team_scene(args, rng, motion=False):
     if motion:
         instances += moving_cluster(rng, blases[1], 100 + args.instances)
     scene = Scene(image, instances, world)
-    brute = BruteForce(scene, (0, 100))
+    brute = BruteForce(scene, (args.policy_seed, args.accept_percent) if args.quantized == "mixed" else (0, 100))
     time_of = (lambda: ray_time(rng)) if motion else (lambda: None)
     mask_of = (lambda: int(rng.choice(MOTION_RAY_MASKS))) if motion else (lambda: 0xFF)
 
@@ -904,14 +1184,14 @@ def edge_scene(args, rng):
     image = Image(BASE_ADDRESS)
     sphere = icosphere(args.sphere_subdiv)
     cube = cube_grid(args.cube_cells)
-    blases = [Blas(image, *sphere, 0, np.ones(len(sphere[1]), bool)),
-              Blas(image, *cube, len(sphere[1]), np.ones(len(cube[1]), bool))]
+    blases = [Blas(image, *sphere, 0, np.ones(len(sphere[1]), bool), args.quant),
+              Blas(image, *cube, len(sphere[1]), np.ones(len(cube[1]), bool), args.quant)]
     instances = [Instance(blases[0], rotation((1, 2, 3), 0.7) * 2.5, (-4.0, 0.5, 1.0), 7),
                  Instance(blases[1], rotation((3, -1, 2), 1.1) * 1.7, (4.0, -0.5, -1.0), 9)]
 
     # a world-space cube whose vertices and edge midpoints have short binary fractions
     world_verts = cube[0] * 2.0 + np.array([0.0, 0.0, 8.0])
-    world = Blas(image, world_verts, cube[1], 10000, np.ones(len(cube[1]), bool))
+    world = Blas(image, world_verts, cube[1], 10000, np.ones(len(cube[1]), bool), args.quant)
     scene = Scene(image, instances, world)
 
     rays = Rays()
@@ -935,16 +1215,25 @@ def edge_scene(args, rng):
     return image, scene, rays, hits
 
 
+def world_cube(image, args):
+    """With quantized leaves, a world-space cube behind the instances, so that the TLAS holds triangle leaves."""
+    if args.quantized == "none":
+        return None
+    verts, faces = cube_grid(args.cube_cells)
+    opaque = args.quant.rng.random(len(faces)) < 0.5
+    return Blas(image, verts * 3.0 + np.array([0.0, 1.5, 16.0]), faces, 50000, opaque, args.quant)
+
+
 def nonopaque_scene(args, rng):
     """Half the triangles non-opaque; the brute force applies the policy's verdicts."""
     image = Image(BASE_ADDRESS)
     sphere = icosphere(args.sphere_subdiv)
     cube = cube_grid(args.cube_cells)
-    blases = [Blas(image, *sphere, 0, rng.random(len(sphere[1])) < 0.5),
-              Blas(image, *cube, len(sphere[1]), rng.random(len(cube[1])) < 0.5)]
+    blases = [Blas(image, *sphere, 0, rng.random(len(sphere[1])) < 0.5, args.quant),
+              Blas(image, *cube, len(sphere[1]), rng.random(len(cube[1])) < 0.5, args.quant)]
     instances = [Instance(blases[k % 2], rotation(rng.normal(size=3), rng.uniform(0, 6)) * 2.0,
                           (6.0 * (k % 3) - 6.0, 0.0, 6.0 * (k // 3)), 20 + k) for k in range(6)]
-    scene = Scene(image, instances)
+    scene = Scene(image, instances, world_cube(image, args))
     rays = Rays()
     for _ in range(args.rays):
         org = rng.uniform(-14, 14, size=3) + np.array([0, 0, -20.0])
@@ -960,8 +1249,8 @@ def mixed_scene(args, rng):
     image = Image(BASE_ADDRESS)
     sphere = icosphere(args.sphere_subdiv)
     cube = cube_grid(args.cube_cells)
-    blases = [Blas(image, *sphere, 0, rng.random(len(sphere[1])) < 0.5),
-              Blas(image, *cube, len(sphere[1]), rng.random(len(cube[1])) < 0.5)]
+    blases = [Blas(image, *sphere, 0, rng.random(len(sphere[1])) < 0.5, args.quant),
+              Blas(image, *cube, len(sphere[1]), rng.random(len(cube[1])) < 0.5, args.quant)]
     inst_flags = [0, INST_FLIP_FACING, INST_CULL_DISABLE, INST_FORCE_NON_OPAQUE, INST_FORCE_OPAQUE,
                   INST_FLIP_FACING | INST_CULL_DISABLE]
     masks = [0xFF, 0x01, 0x02, 0xFF, 0x04, 0x01]
@@ -973,7 +1262,7 @@ def mixed_scene(args, rng):
         center = np.array([rng.uniform(-8, 8), rng.uniform(3, 6), rng.uniform(0, 8)])
         size = rng.uniform(0.5, 1.0)
         procedural.append((60000 + k, center - size, center + size))
-    scene = Scene(image, instances, None, procedural)
+    scene = Scene(image, instances, world_cube(image, args), procedural)
 
     rays = Rays()
     ray_flags = [0, RAY_CULL_BACK, RAY_CULL_FRONT, RAY_FORCE_OPAQUE, RAY_FORCE_NON_OPAQUE, RAY_SKIP_PROCEDURAL]
@@ -1021,9 +1310,13 @@ def main():
     parser.add_argument("--edge-rays", type=int, default=4, help="rays through each edge of the world-space cube")
     parser.add_argument("--policy-seed", type=int, default=5)
     parser.add_argument("--accept-percent", type=int, default=50)
+    parser.add_argument("--quantized", choices=["none", "all", "mixed"], default="none",
+                        help="triangle leaves as FP32 records (none), quantized lines in every BLAS and the TLAS "
+                             "(all), or both at random with OPAQUE bits, prim_base wrap and vertex 6 or 7 (mixed)")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
+    args.quant = Quantizer(args.quantized, args.seed, random_opaque=args.scene in ("team", "motion"))
     os.makedirs(args.out, exist_ok=True)
     command = "generated by dv/scenes/gen_scene.py " + " ".join(sys.argv[1:])
     print(f"gen_scene: building scene {args.scene}")
@@ -1045,6 +1338,8 @@ def main():
     image.save(os.path.join(args.out, "mem.hex"), command)
     rays.save(os.path.join(args.out, "rays.hex"), command)
     save_hits(os.path.join(args.out, "hits.txt"), rays, hits, command)
+    if args.quantized != "none":
+        print(args.quant.summary())
     found = sum(h is not None for h in hits)
     print(f"gen_scene: {len(image.lines)} lines ({len(image.lines) * LINE // 1024} KB), "
           f"{len(scene.instances)} instances, {len(rays.rows)} rays, {found} hit in float64")
