@@ -554,7 +554,7 @@ package bhr_model_pkg;
 
   function automatic logic child_is_testable(child_kind_e kind);
     return (kind == CHILD_BOX) || (kind == CHILD_TRI) || (kind == CHILD_INST) ||
-        (kind == CHILD_PROC) || (kind == CHILD_MINST);
+        (kind == CHILD_PROC) || (kind == CHILD_MINST) || (kind == CHILD_QTRI);
   endfunction
 
   function automatic logic [7:0] plane_of(child_planes_t planes, int axis, logic upper);
@@ -795,6 +795,67 @@ package bhr_model_pkg;
         ((ray.ray_flags[RAY_FLAG_CULL_BACK] && !res.front_face) ||
          (ray.ray_flags[RAY_FLAG_CULL_FRONT] && res.front_face));
     res.hit = !culled && sf_le(ray.tmin, res.t) && sf_le(res.t, tc);
+    return res;
+  endfunction
+
+  // Quantized triangle lines
+
+  // Exact FP32 value of a 16-bit offset
+  function automatic fp32_t sf_from_offset(logic [QTRI_OFFSET_W-1:0] q);
+    int lead;
+    logic [22:0] frac;
+    if (q == 0) return FP_POS_ZERO;
+    lead = QTRI_OFFSET_W - 1;
+    while (!q[lead]) lead--;
+    frac = 23'({7'b0, q} << (23 - lead));
+    return {1'b0, 8'(127 + lead), frac};
+  endfunction
+
+  // Exact 2^e for -128 <= e <= 127, a denormal below -126
+  function automatic fp32_t sf_pow2(logic signed [7:0] e);
+    if (int'(e) >= -126) return {1'b0, 8'(int'(e) + 127), 23'b0};
+    return {1'b0, 8'h00, 23'(32'd1 << (int'(e) + 149))};
+  endfunction
+
+  function automatic fp32_t qtri_deq(fp32_t org, logic [QTRI_OFFSET_W-1:0] q, logic signed [7:0] e);
+    return sf_add(org, sf_mul(sf_from_offset(q), sf_pow2(e)));
+  endfunction
+
+  function automatic vec3_t qtri_vertex(qtri_line_t line, int k);
+    return vec_make(qtri_deq(line.org.x, line.vertex[k].x, line.exp_x),
+                    qtri_deq(line.org.y, line.vertex[k].y, line.exp_y),
+                    qtri_deq(line.org.z, line.vertex[k].z, line.exp_z));
+  endfunction
+
+  // Triangle j of a line as a triangle record; missing is set when an index names vertex 6 or 7
+  function automatic tri_rec_t qtri_record(input qtri_line_t line, input int j,
+                                           output logic missing);
+    tri_rec_t rec;
+    qtri_index_t index;
+    index = line.index[j];
+    missing = (index.v0 >= QTRI_VERTICES) || (index.v1 >= QTRI_VERTICES) ||
+        (index.v2 >= QTRI_VERTICES);
+    rec = '0;
+    if (!missing) begin
+      rec.v0 = qtri_vertex(line, int'(index.v0));
+      rec.v1 = qtri_vertex(line, int'(index.v1));
+      rec.v2 = qtri_vertex(line, int'(index.v2));
+    end
+    rec.prim_id = line.prim_base + 32'(j);
+    rec.flags[TRI_FLAG_OPAQUE] = line.opaque[j];
+    return rec;
+  endfunction
+
+  function automatic tri_res_t qtri_test(qtri_line_t line, int j, tri_ray_t ray, fp32_t tc);
+    tri_res_t res;
+    tri_rec_t rec;
+    logic missing;
+    rec = qtri_record(line, j, missing);
+    if (!missing) return tri_test(rec, ray, tc);
+    res = '0;
+    res.prim_id = rec.prim_id;
+    res.inst_id = ray.inst_id;
+    res.opaque = tri_opaque(ray.ray_flags, ray.inst_flags, rec.flags);
     return res;
   endfunction
 
@@ -1098,6 +1159,9 @@ package bhr_model_pkg;
     logic lines[line_ptr_t];
     logic unread[line_ptr_t];
     fp32_t second_entry[line_ptr_t];
+    int unsigned quantized;
+    int unsigned quant_steps[line_ptr_t];
+    fp32_t quant_entry[line_ptr_t];
     int unsigned stack_bound;
 
     function hit_t expected(logic epoch);
@@ -1139,12 +1203,21 @@ package bhr_model_pkg;
       return 1'b0;
     endfunction
 
-    // Line 1 of a motion record that the ray reads in every traversal order. No accepted hit may lie
-    // below the record's entry distance, or a box on its path can be culled, and the ray must not be
-    // able to end early.
+    // Line 1 of a motion record, or a quantized triangle line, that the ray reads in every traversal
+    // order. No accepted hit may lie below the entry distance of the boxes above it, or a box on its
+    // path can be culled, and the ray must not be able to end early.
     function logic must_read(line_ptr_t line);
-      if (!second_entry.exists(line) || ends_early) return 1'b0;
-      foreach (accepted[i]) if (sf_lt(accepted[i].t, second_entry[line])) return 1'b0;
+      fp32_t entry;
+      if (ends_early) return 1'b0;
+      if (second_entry.exists(line)) begin
+        entry = second_entry[line];
+        if (quant_entry.exists(line)) entry = sf_min(entry, quant_entry[line]);
+      end else if (quant_entry.exists(line)) begin
+        entry = quant_entry[line];
+      end else begin
+        return 1'b0;
+      end
+      foreach (accepted[i]) if (sf_lt(accepted[i].t, entry)) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -1304,6 +1377,7 @@ package bhr_model_pkg;
       box_hits_t hits;
       child_ref_t child;
       tri_rec_t tri_rec;
+      qtri_line_t qtri_line;
       tri_res_t tri_res;
       inst_rec_t inst;
       inst_rec_t second;
@@ -1341,7 +1415,8 @@ package bhr_model_pkg;
       // Record every line the ray may read. The stack bound counts every hit child of every box
       // above a node, one more than the pushes of each, and one entry per instance entered, so the
       // design's stack never holds more than stack_bound entries. Line 1 of a motion record whose
-      // mask fails goes into unread, since the ray must never read it.
+      // mask fails goes into unread, since the ray must never read it. Each quantized triangle is
+      // its own step with its own lookup of its line, and quant_steps counts those lookups.
       while (work.size() > 0) begin
         visit = work.pop_back();
         node  = box_node_t'(mem.read_ptr(visit.ptr));
@@ -1365,6 +1440,25 @@ package bhr_model_pkg;
                 res.lines[child.ptr+line_ptr_t'(r)] = 1'b1;
                 res.triangles++;
                 tri_res = tri_test(tri_rec, frames[visit.frame].tri_ray, ray.tmax);
+                if (tri_res.hit) triangle_hit(res, tri_res, next.path_entry);
+              end
+            end
+            CHILD_QTRI: begin
+              for (int i = 0; i <= int'(child.count_m1); i++) begin
+                line_ptr = child.ptr + line_ptr_t'(i / QTRI_PER_LINE);
+                qtri_line = qtri_line_t'(mem.read_ptr(line_ptr));
+                res.lines[line_ptr] = 1'b1;
+                res.triangles++;
+                res.quantized++;
+                if (res.quant_steps.exists(line_ptr)) begin
+                  res.quant_steps[line_ptr]++;
+                  res.quant_entry[line_ptr] = sf_min(res.quant_entry[line_ptr], next.path_entry);
+                end else begin
+                  res.quant_steps[line_ptr] = 1;
+                  res.quant_entry[line_ptr] = next.path_entry;
+                end
+                tri_res = qtri_test(qtri_line, i % QTRI_PER_LINE, frames[visit.frame].tri_ray,
+                                    ray.tmax);
                 if (tri_res.hit) triangle_hit(res, tri_res, next.path_entry);
               end
             end

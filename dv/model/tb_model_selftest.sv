@@ -196,7 +196,7 @@ module tb_model_selftest;
   // Scenes against the float64 brute force
 
   task automatic run_scene(string dir, int max_rays, int f64_rays, logic use_policy,
-                          int unsigned min_motion_rays = 0);
+                          int unsigned min_motion_rays = 0, logic quantized = 1'b0);
     bhr_scene scene;
     bhr_verdict_policy policy;
     bhr_model_tracer tracer;
@@ -225,6 +225,9 @@ module tb_model_selftest;
     longint unsigned motion_records;
     longint unsigned nodes;
     longint unsigned triangles;
+    longint unsigned quantized_steps;
+    int unsigned quantized_lines;
+    int unsigned quantized_rays;
     int unsigned culled;
     int unsigned tested;
     int unsigned offered;
@@ -247,6 +250,7 @@ module tb_model_selftest;
     {both_hit, both_miss, model_only, ref_only, same_prim, compared, t_outside} = '0;
     {edge_rays, edge_hits, front_total, front_agree, front_count, unsafe, unsupported, culled, tested} = '0;
     {nodes, triangles, offered, motion_rays, motion_records} = '0;
+    {quantized_steps, quantized_lines, quantized_rays} = '0;
     t_worst = 0.0;
     for (int i = 0; i < int'(count); i++) begin
       res = tracer.trace(scene.rays[i], scene.tlas_root[ADDR_W-1:LINE_OFFSET_W]);
@@ -254,6 +258,9 @@ module tb_model_selftest;
       triangles += longint'(res.triangles);
       unsupported += res.unsupported;
       motion_records += longint'(res.motion_records);
+      quantized_steps += longint'(res.quantized);
+      quantized_lines += res.quant_steps.size();
+      if (res.quantized != 0) quantized_rays++;
       if (res.motion_records != 0) motion_rays++;
       if (!res.order_safe) unsafe++;
 
@@ -349,6 +356,8 @@ module tb_model_selftest;
     $display("  nodes %0d, triangles %0d, candidates %0d, unsupported children %0d", nodes,
              triangles, offered, unsupported);
     $display("  motion records %0d, met by %0d rays", motion_records, motion_rays);
+    $display("  quantized triangle steps %0d on %0d lines, met by %0d rays", quantized_steps,
+             quantized_lines, quantized_rays);
 
     // verdicts
     if (fraction < SAME_PRIM_MIN) begin
@@ -367,6 +376,11 @@ module tb_model_selftest;
            ));
     end
     if (unsupported != 0) fail($sformatf("%s: %0d unsupported children", dir, unsupported));
+    if (quantized && (quantized_rays < count / 4))
+      fail($sformatf("%s: %0d of %0d rays meet a quantized triangle", dir, quantized_rays, count));
+    if (!quantized && (quantized_steps != 0))
+      fail($sformatf("%s: %0d quantized steps in a scene without quantized leaves", dir,
+                     quantized_steps));
     if (motion_rays < min_motion_rays)
       fail($sformatf("%s: %0d rays meet a motion record, expected at least %0d", dir, motion_rays,
                      min_motion_rays));
@@ -966,6 +980,356 @@ module tb_model_selftest;
              $size(cases));
   endtask
 
+  // Quantized triangle lines
+
+  typedef struct {
+    fp32_t org;
+    logic [15:0] offset;
+    int exponent;
+    fp32_t want;
+  } deq_case_t;
+
+  // Values from softfloatpy: rounding of the sum, denormal scales, overflow, infinities and NaN
+  task automatic check_dequantize();
+    deq_case_t cases[25];
+    fp32_t got;
+    cases = '{
+        '{32'h3f800000, 16'd3, -1, 32'h40200000},
+        '{32'h00000000, 16'd1, -128, 32'h00200000},
+        '{32'h00000000, 16'd3, -128, 32'h00600000},
+        '{32'h00000000, 16'd1, -127, 32'h00400000},
+        '{32'h00000000, 16'd1, -126, 32'h00800000},
+        '{32'h00000000, 16'd65535, -128, 32'h077fff00},
+        '{32'h3f800000, 16'd1, -30, 32'h3f800000},
+        '{32'h3f800000, 16'd1, -24, 32'h3f800000},
+        '{32'h3f800000, 16'd3, -24, 32'h3f800002},
+        '{32'h00000000, 16'd2, 127, 32'h7f800000},
+        '{32'hff7fffff, 16'd65535, 127, 32'h7f800000},
+        '{32'hff800000, 16'd0, 0, 32'hff800000},
+        '{32'h7f800000, 16'd65535, 127, 32'h7f800000},
+        '{32'hff800000, 16'd2, 127, 32'h7fc00000},
+        '{32'h7f800001, 16'd1, 0, 32'h7fc00000},
+        '{32'h80000000, 16'd0, 5, 32'h00000000},
+        '{32'h80000000, 16'd1, -128, 32'h00200000},
+        '{32'h80000001, 16'd1, -128, 32'h001fffff},
+        '{32'hc0000000, 16'd65535, -15, 32'hb8000000},
+        '{32'h7f7fffff, 16'd1, 104, 32'h7f800000},
+        '{32'h7f7fffff, 16'd1, 103, 32'h7f800000},
+        '{32'h7f7fffff, 16'd1, 102, 32'h7f7fffff},
+        '{32'h00000000, 16'd1, 127, 32'h7f000000},
+        '{32'hbf800000, 16'd0, -128, 32'hbf800000},
+        '{32'h00000001, 16'd65535, -128, 32'h077fff00}
+    };
+    foreach (cases[i]) begin
+      got = qtri_deq(cases[i].org, cases[i].offset, 8'(cases[i].exponent));
+      if (got != cases[i].want)
+        fail($sformatf("deq(%h, %0d, %0d) gives %h, expected %h", cases[i].org, cases[i].offset,
+                       cases[i].exponent, got, cases[i].want));
+    end
+    $display("tb_model_selftest: dequantization, %0d directed cases checked", $size(cases));
+  endtask
+
+  localparam line_ptr_t QUANT_ROOT = 34'h600;
+  localparam line_ptr_t QUANT_BLAS = 34'h610;
+  localparam line_ptr_t QUANT_ROOT_FORCE = 34'h620;
+  localparam line_ptr_t QUANT_RECORDS = 34'h630;
+  localparam line_ptr_t QUANT_LINES = 34'h700;
+  localparam logic [31:0] QUANT_PRIM_A = 32'd1000;
+  localparam logic [31:0] QUANT_PRIM_B = 32'hffff_ffff;
+  localparam logic [31:0] QUANT_PRIM_C = 32'd2000;
+
+  // A strip of four triangles over the unit points (0, 0), (0, 4), (4, 0), (4, 4), (8, 0), (8, 4),
+  // with T0 (0, 2, 1), T1 (1, 2, 3), T2 (2, 4, 3), T3 (3, 4, 5), at z = 5 and moved by shift_x
+  function automatic line_t strip_line(real shift_x, logic [31:0] prim_base, logic [7:0] opaque,
+                                       logic [2:0] bad_v1, logic [2:0] bad_v0);
+    qtri_line_t line;
+    int unsigned unit_x[QTRI_VERTICES] = '{0, 0, 4, 4, 8, 8};
+    int unsigned unit_y[QTRI_VERTICES] = '{0, 4, 0, 4, 0, 4};
+    line = '0;
+    line.org = vec_make(sf_from_real(shift_x - 2.0), FP_ONE, sf_from_real(5.0));
+    line.exp_x = -8'sd1;
+    line.exp_y = -8'sd2;
+    line.exp_z = 8'sd100;
+    line.opaque = opaque;
+    line.prim_base = prim_base;
+    for (int k = 0; k < QTRI_VERTICES; k++) begin
+      line.vertex[k].x = 16'(2 * unit_x[k]);
+      line.vertex[k].y = 16'(4 * unit_y[k]);
+    end
+    line.index[0] = '{v2: 3'd1, v1: 3'd2, v0: 3'd0};
+    line.index[1] = '{v2: 3'd3, v1: bad_v1, v0: 3'd1};
+    line.index[2] = '{v2: 3'd3, v1: 3'd4, v0: bad_v0};
+    line.index[3] = '{v2: 3'd5, v1: 3'd4, v0: 3'd3};
+    return line_t'(line);
+  endfunction
+
+  function automatic line_t quant_inst_line(logic [31:0] inst_id, logic [7:0] flags);
+    line_t line;
+    line = instance_line(FP_POS_ZERO, inst_id, 8'hff);
+    line[8*48+:34] = QUANT_BLAS;
+    line[8*61+:8] = flags;
+    return line;
+  endfunction
+
+  // World: a six-triangle child over lines A and B (B names T0 and T1 only, prim_base wraps) and a
+  // four-triangle child on line C whose T1 and T2 name vertices 6 and 7. Instances 1 to 3 take the
+  // BLAS of the six-triangle child with no flags, FORCE_OPAQUE and FORCE_NON_OPAQUE.
+  function automatic bhr_mem_image quantized_scene();
+    bhr_mem_image mem;
+    mem = new();
+    mem.write_line({QUANT_ROOT, 6'b0}, wide_node('{CHILD_QTRI, CHILD_QTRI, CHILD_EMPTY, CHILD_EMPTY},
+                                                 '{QUANT_LINES, QUANT_LINES + 2, 0, 0},
+                                                 '{3'd5, 3'd3, 0, 0}));
+    mem.write_line({QUANT_BLAS, 6'b0}, wide_node('{CHILD_QTRI, CHILD_EMPTY, CHILD_EMPTY, CHILD_EMPTY},
+                                                 '{QUANT_LINES, 0, 0, 0}, '{3'd5, 0, 0, 0}));
+    mem.write_line({QUANT_ROOT_FORCE, 6'b0}, wide_node('{CHILD_INST, CHILD_EMPTY, CHILD_EMPTY,
+                                                         CHILD_EMPTY}, '{QUANT_RECORDS, 0, 0, 0},
+                                                       '{3'd2, 0, 0, 0}));
+    mem.write_line({QUANT_RECORDS, 6'b0}, quant_inst_line(32'd1, 8'h00));
+    mem.write_line({QUANT_RECORDS + 34'd1, 6'b0}, quant_inst_line(32'd2, 8'h04));
+    mem.write_line({QUANT_RECORDS + 34'd2, 6'b0}, quant_inst_line(32'd3, 8'h08));
+    mem.write_line({QUANT_LINES, 6'b0}, strip_line(0.0, QUANT_PRIM_A, 8'h05, 3'd2, 3'd2));
+    mem.write_line({QUANT_LINES + 34'd1, 6'b0}, strip_line(10.0, QUANT_PRIM_B, 8'hff, 3'd2, 3'd2));
+    mem.write_line({QUANT_LINES + 34'd2, 6'b0}, strip_line(20.0, QUANT_PRIM_C, 8'h0f, 3'd6, 3'd7));
+    return mem;
+  endfunction
+
+  // Ray along +z through the strip's unit point (x, y) moved by shift_x
+  function automatic ray_t strip_ray(real shift_x, real x, real y, logic [7:0] flags);
+    ray_t ray;
+    ray = '0;
+    ray.org = vec_make(sf_from_real(shift_x + x - 2.0), sf_from_real(y + 1.0), FP_POS_ZERO);
+    ray.dir = vec_make(FP_POS_ZERO, FP_POS_ZERO, FP_ONE);
+    ray.tmax = FP_POS_INF;
+    ray.mask = 8'hff;
+    ray.flags = flags;
+    ray.tag = 16'h0123;
+    return ray;
+  endfunction
+
+  typedef struct {
+    string name;
+    line_ptr_t root;
+    real shift_x;
+    real x;
+    real y;
+    logic [7:0] flags;
+    logic hit;
+    logic [31:0] prim_id;
+    logic [31:0] inst_id;
+    int unsigned offered;
+  } quant_case_t;
+
+  task automatic check_quantized_lines();
+    bhr_mem_image mem;
+    bhr_model_tracer tracer;
+    bhr_model_result res;
+    quant_case_t cases[18];
+    logic culled[2];
+    box_node_t node;
+    box_ray_t box_ray;
+    tri_ray_t tri_ray;
+    box_hits_t hits;
+    real t_hit;
+
+    mem = quantized_scene();
+    tracer = new(mem);
+
+    // one case per triangle, opaque bit and force flag
+    cases = '{
+        '{"line A T0", QUANT_ROOT, 0.0, 1.0, 1.0, 8'h00, 1'b1, QUANT_PRIM_A, INST_NONE, 0},
+        '{"line A T1, non-opaque", QUANT_ROOT, 0.0, 3.0, 3.0, 8'h00, 1'b1, QUANT_PRIM_A + 1, INST_NONE, 1},
+        '{"line A T2", QUANT_ROOT, 0.0, 5.0, 1.0, 8'h00, 1'b1, QUANT_PRIM_A + 2, INST_NONE, 0},
+        '{"line A T3, non-opaque", QUANT_ROOT, 0.0, 7.0, 3.0, 8'h00, 1'b1, QUANT_PRIM_A + 3, INST_NONE, 1},
+        '{"line B T0, prim_base + 0", QUANT_ROOT, 10.0, 1.0, 1.0, 8'h00, 1'b1, 32'hffff_ffff, INST_NONE, 0},
+        '{"line B T1, prim_base + 1 wraps", QUANT_ROOT, 10.0, 3.0, 3.0, 8'h00, 1'b1, 32'h0, INST_NONE, 0},
+        '{"line B T2, not named", QUANT_ROOT, 10.0, 5.0, 1.0, 8'h00, 1'b0, 0, INST_NONE, 0},
+        '{"line C T0", QUANT_ROOT, 20.0, 1.0, 1.0, 8'h00, 1'b1, QUANT_PRIM_C, INST_NONE, 0},
+        '{"line C T1, vertex 6", QUANT_ROOT, 20.0, 3.0, 3.0, 8'h00, 1'b0, 0, INST_NONE, 0},
+        '{"line C T2, vertex 7", QUANT_ROOT, 20.0, 5.0, 1.0, 8'h00, 1'b0, 0, INST_NONE, 0},
+        '{"line C T3", QUANT_ROOT, 20.0, 7.0, 3.0, 8'h00, 1'b1, QUANT_PRIM_C + 3, INST_NONE, 0},
+        '{"ray FORCE_OPAQUE on T1", QUANT_ROOT, 0.0, 3.0, 3.0, 8'h08, 1'b1, QUANT_PRIM_A + 1, INST_NONE, 0},
+        '{"ray FORCE_NON_OPAQUE on T0", QUANT_ROOT, 0.0, 1.0, 1.0, 8'h10, 1'b1, QUANT_PRIM_A, INST_NONE, 1},
+        '{"instances on T0", QUANT_ROOT_FORCE, 0.0, 1.0, 1.0, 8'h00, 1'b1, QUANT_PRIM_A, 32'd1, 1},
+        '{"instances on T1", QUANT_ROOT_FORCE, 0.0, 3.0, 3.0, 8'h00, 1'b1, QUANT_PRIM_A + 1, 32'd1, 2},
+        '{"ray FORCE_OPAQUE over instances", QUANT_ROOT_FORCE, 0.0, 3.0, 3.0, 8'h08, 1'b1,
+          QUANT_PRIM_A + 1, 32'd1, 0},
+        '{"ray FORCE_NON_OPAQUE over instances", QUANT_ROOT_FORCE, 0.0, 1.0, 1.0, 8'h10, 1'b1,
+          QUANT_PRIM_A, 32'd1, 3},
+        '{"instances on line B T1", QUANT_ROOT_FORCE, 10.0, 3.0, 3.0, 8'h00, 1'b1, 32'h0, 32'd1, 1}
+    };
+
+    foreach (cases[i]) begin
+      res = tracer.trace(strip_ray(cases[i].shift_x, cases[i].x, cases[i].y, cases[i].flags),
+                         cases[i].root);
+      t_hit = sf_to_real(res.closest.t);
+      if (cases[i].hit && ((res.status != ST_HIT) || (res.closest.prim_id != cases[i].prim_id) ||
+                           (res.closest.inst_id != cases[i].inst_id) || (t_hit < 4.9999) ||
+                           (t_hit > 5.0001))) begin
+        fail($sformatf("%s: %s prim %h inst %0d t %g, expected prim %h inst %0d at 5", cases[i].name,
+                       res.status.name(), res.closest.prim_id, res.closest.inst_id, t_hit,
+                       cases[i].prim_id, cases[i].inst_id));
+      end
+      if (!cases[i].hit && (res.status != ST_MISS))
+        fail($sformatf("%s: %s prim %h, expected a miss", cases[i].name, res.status.name(),
+                       res.closest.prim_id));
+      if (res.offered.size() != cases[i].offered)
+        fail($sformatf("%s: %0d candidates, expected %0d", cases[i].name, res.offered.size(),
+                       cases[i].offered));
+    end
+
+    // the strip is wound one way, so exactly one of CULL_BACK and CULL_FRONT removes each triangle
+    for (int j = 0; j < QTRI_PER_LINE; j++) begin
+      for (int side = 0; side < 2; side++) begin
+        res = tracer.trace(strip_ray(0.0, 1.0 + 2.0 * j, (j % 2 == 0) ? 1.0 : 3.0,
+                                     (side == 0) ? 8'h02 : 8'h04), QUANT_ROOT);
+        culled[side] = res.status == ST_MISS;
+      end
+      if (culled[0] == culled[1])
+        fail($sformatf("line A T%0d: CULL_BACK removes it %b, CULL_FRONT %b", j, culled[0], culled[1]));
+    end
+
+    // every step reads its line: six steps over lines A and B, four over line C
+    res = tracer.trace(strip_ray(0.0, 1.0, 1.0, 8'h00), QUANT_ROOT);
+    if ((res.quantized != 10) || (res.triangles != 10))
+      fail($sformatf("world root: %0d quantized steps of %0d triangles, expected 10", res.quantized,
+                     res.triangles));
+    if ((res.lines.size() != 4) || !res.lines.exists(QUANT_ROOT) || !res.lines.exists(QUANT_LINES) ||
+        !res.lines.exists(QUANT_LINES + 1) || !res.lines.exists(QUANT_LINES + 2))
+      fail($sformatf("world root: %0d lines recorded, expected the root and lines A, B and C",
+                     res.lines.size()));
+    if (!res.quant_steps.exists(QUANT_LINES) || (res.quant_steps[QUANT_LINES] != 4) ||
+        !res.quant_steps.exists(QUANT_LINES + 1) || (res.quant_steps[QUANT_LINES+1] != 2) ||
+        !res.quant_steps.exists(QUANT_LINES + 2) || (res.quant_steps[QUANT_LINES+2] != 4))
+      fail("world root: steps per line are not 4, 2 and 4");
+    if (!res.must_read(QUANT_LINES + 1) || !res.must_read(QUANT_LINES + 2))
+      fail("world root: lines B and C are not read in every order");
+    if (res.must_read(QUANT_ROOT)) fail("world root: a box node counted as a quantized line");
+
+    // three instances take the BLAS child in turn, each with its own steps
+    res = tracer.trace(strip_ray(0.0, 1.0, 1.0, 8'h00), QUANT_ROOT_FORCE);
+    if ((res.quantized != 18) || (res.quant_steps[QUANT_LINES] != 12) ||
+        (res.quant_steps[QUANT_LINES+1] != 6) || (res.accepted.size() != 3))
+      fail($sformatf("instances: %0d steps, %0d accepted hits", res.quantized, res.accepted.size()));
+
+    // kind 6 is tested as TRIANGLE, kind 7 is empty
+    node = box_node_t'(wide_node('{child_kind_e'(3'd7), CHILD_QTRI, CHILD_TRI, CHILD_EMPTY},
+                                 '{QUANT_LINES, QUANT_LINES, QUANT_LINES, 0}, '{3'd0, 3'd7, 3'd0, 0}));
+    ray_setup(vec_make(FP_ONE, FP_ONE, FP_ONE), vec_make(FP_ONE, FP_ONE, FP_ONE), FP_POS_ZERO, 8'h00,
+              INST_NONE, 8'h00, box_ray, tri_ray);
+    hits = box_test(node, box_ray, FP_POS_INF);
+    if ((hits.count != 2) || (hits.index[0] != 1) || (hits.index[1] != 2) ||
+        (hits.child[0].kind != CHILD_QTRI) || (hits.child[0].count_m1 != 3'd7))
+      fail($sformatf("kind 6 and 7: %0d children hit", hits.count));
+    $display("tb_model_selftest: quantized lines, %0d directed rays, steps, lines and kinds checked",
+             $size(cases));
+  endtask
+
+  // Exactly representable lines against triangle records whose vertices come from real arithmetic
+  task automatic check_quantized_random();
+    qtri_line_t line;
+    tri_rec_t direct;
+    tri_res_t got;
+    tri_res_t want;
+    box_ray_t box_ray;
+    tri_ray_t tri_ray;
+    int exponent[3];
+    int base[3];
+    real point[3];
+    real target[3];
+    real value;
+    vec3_t org;
+    vec3_t dir;
+    qtri_index_t index;
+    logic missing;
+    int unsigned hits;
+    int unsigned checked;
+    int first;
+    int second;
+    int third;
+
+    {hits, checked} = '0;
+    for (int n = 0; n < 400; n++) begin
+      line = '0;
+      for (int a = 0; a < 3; a++) begin
+        exponent[a] = $urandom_range(30, 0) - 20;
+        base[a] = $urandom_range(4000, 0) - 2000;
+      end
+      line.org = vec_make(sf_from_real(base[0] * 2.0 ** exponent[0]),
+                          sf_from_real(base[1] * 2.0 ** exponent[1]),
+                          sf_from_real(base[2] * 2.0 ** exponent[2]));
+      line.exp_x = 8'(exponent[0]);
+      line.exp_y = 8'(exponent[1]);
+      line.exp_z = 8'(exponent[2]);
+      line.opaque = 8'($urandom);
+      line.prim_base = $urandom;
+      for (int k = 0; k < QTRI_VERTICES; k++) begin
+        line.vertex[k] = '{z: 16'($urandom_range(4095, 0)), y: 16'($urandom_range(4095, 0)),
+                           x: 16'($urandom_range(4095, 0))};
+      end
+      for (int j = 0; j < QTRI_PER_LINE; j++) begin
+        first = $urandom_range(5, 0);
+        second = (first + 1 + $urandom_range(4, 0)) % 6;
+        do third = $urandom_range(5, 0); while ((third == first) || (third == second));
+        line.index[j] = '{v2: 3'(third), v1: 3'(second), v0: 3'(first)};
+      end
+      line.rsvd = 28'($urandom);
+
+      for (int j = 0; j < QTRI_PER_LINE; j++) begin
+        // vertices from real arithmetic, which is exact here
+        index = line.index[j];
+        direct = '0;
+        for (int a = 0; a < 3; a++) begin
+          value = (base[a] + offset_of(line.vertex[int'(index.v0)], a)) * 2.0 ** exponent[a];
+          direct.v0 = axis_set(direct.v0, a, sf_from_real(value));
+          target[a] = value;
+          value = (base[a] + offset_of(line.vertex[int'(index.v1)], a)) * 2.0 ** exponent[a];
+          direct.v1 = axis_set(direct.v1, a, sf_from_real(value));
+          target[a] += value;
+          value = (base[a] + offset_of(line.vertex[int'(index.v2)], a)) * 2.0 ** exponent[a];
+          direct.v2 = axis_set(direct.v2, a, sf_from_real(value));
+          target[a] = (target[a] + value) / 3.0;
+        end
+        direct.prim_id = line.prim_base + 32'(j);
+        direct.flags = {7'b0, line.opaque[j]};
+        if (qtri_record(line, j, missing) != direct)
+          fail($sformatf("line %0d triangle %0d: dequantized record differs from the exact one", n, j));
+
+        // a ray from a random point at the centroid, and one beside it
+        for (int a = 0; a < 3; a++) point[a] = target[a] + ($urandom_range(2000, 0) - 1000.0) / 100.0;
+        org = vec_make(sf_from_real(point[0]), sf_from_real(point[1]), sf_from_real(point[2]));
+        dir = vec_make(sf_from_real(target[0] - point[0]), sf_from_real(target[1] - point[1]),
+                       sf_from_real(target[2] - point[2]));
+        ray_setup(org, dir, FP_POS_ZERO, 8'h00, 32'd5, 8'h00, box_ray, tri_ray);
+        got  = qtri_test(line, j, tri_ray, FP_POS_INF);
+        want = tri_test(direct, tri_ray, FP_POS_INF);
+        checked++;
+        if (got.hit) hits++;
+        if (got != want) fail($sformatf("line %0d triangle %0d: %h, record gives %h", n, j, got, want));
+      end
+    end
+    $display("tb_model_selftest: %0d random quantized triangles equal their exact records, %0d hit",
+             checked, hits);
+    if (hits < checked / 2) fail("fewer than half the rays aimed at centroids hit");
+  endtask
+
+  function automatic int offset_of(qvertex_t v, int axis);
+    case (axis)
+      0: return int'(v.x);
+      1: return int'(v.y);
+      default: return int'(v.z);
+    endcase
+  endfunction
+
+  function automatic vec3_t axis_set(vec3_t v, int axis, fp32_t value);
+    case (axis)
+      0: v.x = value;
+      1: v.y = value;
+      default: v.z = value;
+    endcase
+    return v;
+  endfunction
+
   initial begin
     string scenes;
     string cases;
@@ -983,12 +1347,19 @@ module tb_model_selftest;
     check_top_range();
     check_time_rules();
     check_motion();
+    check_dequantize();
+    check_quantized_lines();
+    check_quantized_random();
     run_scene({scenes, "/edges"}, max_rays, 100000, 1'b0);
     check_allows({scenes, "/edges"});
     run_scene({scenes, "/nonopaque"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/mixed"}, max_rays, f64_rays, 1'b1);
     run_scene({scenes, "/team"}, max_rays, f64_rays, 1'b0);
     run_scene({scenes, "/motion"}, max_rays, f64_rays, 1'b1, 100);
+    run_scene({scenes, "/edges_quantized"}, max_rays, 100000, 1'b0, 0, 1'b1);
+    run_scene({scenes, "/mixed_quantized"}, max_rays, f64_rays, 1'b1, 0, 1'b1);
+    run_scene({scenes, "/team_quantized"}, max_rays, f64_rays, 1'b0, 0, 1'b1);
+    run_scene({scenes, "/team_mixed"}, max_rays, f64_rays, 1'b1, 0, 1'b1);
     run_scene({cases, "/scene_edges"}, max_rays, 100000, 1'b0);
     run_scene({cases, "/scene_mixed"}, max_rays, 100000, 1'b1);
 
