@@ -19,6 +19,9 @@ FP_ONE = 0x3F800000
 MODES = [sf.RoundingMode.NEAR_EVEN, sf.RoundingMode.MIN_MAG, sf.RoundingMode.MIN, sf.RoundingMode.MAX]
 RNE, RTZ, RDN, RUP = range(4)
 
+# Child kinds that the box test tests: BOX, TRIANGLE, INSTANCE, PROCEDURAL, MOTION_INSTANCE, QTRIANGLE
+TESTABLE_KINDS = (1, 2, 3, 4, 5, 6)
+
 SPECIALS = [
     0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0xFFC00000,
     0x3F800000, 0xBF800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x00800000, 0x80800000, 0x00000001,
@@ -236,7 +239,7 @@ def box_test(line, setup, dir, tmin, tc):
     hits = []
     for c in range(4):
         kind = (node["child"][c] >> 34) & 7
-        if kind not in (1, 2, 3, 4, 5):
+        if kind not in TESTABLE_KINDS:
             continue
         near = []
         far = []
@@ -301,6 +304,47 @@ def opaque_rule(ray_flags, inst_flags, tri_flags):
     if inst_flags & 8:
         return False
     return bool(tri_flags & 1)
+
+
+def pow2(e):
+    """Exact FP32 2^e for -128 <= e <= 127, a denormal below -126."""
+    return ((e + 127) << 23) if e >= -126 else 1 << (e + 149)
+
+
+def deq(o, q, e):
+    return add(o, mul(byte_to_f32(q), pow2(e)))
+
+
+def parse_qtri(line):
+    data = line.to_bytes(64, "little")
+    word = lambda offset: int.from_bytes(data[offset:offset + 4], "little")
+    index = int.from_bytes(data[56:61], "little")
+    return {
+        "org": [word(0), word(4), word(8)],
+        "exp": [struct.unpack("b", data[12 + a:13 + a])[0] for a in range(3)],
+        "opaque": data[15], "prim_base": word(16),
+        "vtx": [struct.unpack("<3H", data[20 + 6 * k:26 + 6 * k]) for k in range(6)],
+        "idx": [[(index >> (9 * j + 3 * v)) & 7 for v in range(3)] for j in range(4)],
+    }
+
+
+def qtri_test(line, j, setup, tmin, tc, ray_flags, inst_flags):
+    """Triangle j of a quantized line, dequantized into a triangle record and tested as one."""
+    q = parse_qtri(line)
+    prim_id = (q["prim_base"] + j) & 0xFFFFFFFF
+    tri_flags = (q["opaque"] >> j) & 1
+    if any(k >= 6 for k in q["idx"][j]):
+        miss = {"hit": 0, "t": 0, "u": 0, "v": 0, "front": 0,
+                "opaque": int(opaque_rule(ray_flags, inst_flags, tri_flags))}
+        return miss, prim_id
+    record = bytearray(64)
+    for v, k in enumerate(q["idx"][j]):
+        for a in range(3):
+            value = deq(q["org"][a], q["vtx"][k][a], q["exp"][a])
+            record[12 * v + 4 * a:12 * v + 4 * a + 4] = value.to_bytes(4, "little")
+    record[36:40] = prim_id.to_bytes(4, "little")
+    record[40] = tri_flags
+    return tri_test(int.from_bytes(bytes(record), "little"), setup, tmin, tc, ray_flags, inst_flags), prim_id
 
 
 def inst_transform(line, org, dir, mask):
@@ -499,7 +543,7 @@ def node_line(rng, ray_org, ray_dir):
                 hi = rng.randint(lo, 255) if rng.random() < 0.95 else rng.randint(0, 255)
             data[16 + 6 * c + 2 * a] = lo
             data[17 + 6 * c + 2 * a] = hi
-        kind = rng.choice([0, 1, 1, 2, 2, 3, 4, 5, 7])
+        kind = rng.choice([0, 1, 1, 2, 2, 3, 4, 5, 6, 6, 7])
         child = rng.getrandbits(34) | (kind << 34) | (rng.getrandbits(3) << 37)
         data[40 + 5 * c:45 + 5 * c] = child.to_bytes(5, "little")
     return int.from_bytes(bytes(data), "little")
@@ -631,7 +675,7 @@ def exact_slab_hit(line, org, dir, tmin, tc):
     node = parse_node(line)
     hits = set()
     for c in range(4):
-        if (node["child"][c] >> 34) & 7 not in (1, 2, 3, 4, 5):
+        if (node["child"][c] >> 34) & 7 not in TESTABLE_KINDS:
             continue
         entry = exact(tmin) if not is_inf(tmin) else None
         exit = exact(tc) if not is_inf(tc) else None
@@ -674,7 +718,7 @@ def write_box_top(out, rng, count):
                 lo = rng.randint(0, 255)
                 data[16 + 6 * c + 2 * a] = lo
                 data[17 + 6 * c + 2 * a] = rng.randint(lo, 255)
-            kind = rng.choice([1, 2, 3, 4, 5])
+            kind = rng.choice([1, 2, 3, 4, 5, 6])
             data[40 + 5 * c:45 + 5 * c] = (rng.getrandbits(34) | (kind << 34)).to_bytes(5, "little")
         line = int.from_bytes(bytes(data), "little")
 
@@ -848,6 +892,99 @@ def write_key(out, rng, count):
                   f"{bin_range:03x} {release:x} {key:06x} {bin}\n")
 
 
+DEQ_EXPONENTS = [-128, -127, -126, -125, -24, -1, 0, 1, 23, 126, 127]
+DEQ_OFFSETS = [0, 1, 2, 3, 255, 256, 32768, 65534, 65535]
+
+
+def deq_origin(rng):
+    choice = rng.random()
+    if choice < 0.4:
+        return operand(rng)
+    if choice < 0.6:
+        return random_denormal(rng)
+    return random_float(rng, -40, 40)
+
+
+def write_deq(out, rng, count):
+    print(f"check_softfloat: dequantization, {len(SPECIALS) * len(DEQ_OFFSETS) * len(DEQ_EXPONENTS)} "
+          f"special and {count} random operands")
+    for o in SPECIALS:
+        for q in DEQ_OFFSETS:
+            for e in DEQ_EXPONENTS:
+                out.write(f"deq {o:08x} {q:04x} {e} {deq(o, q, e):08x}\n")
+    for _ in range(count):
+        o = deq_origin(rng)
+        q = rng.choice([rng.randint(0, 65535), rng.choice(DEQ_OFFSETS)])
+        e = rng.choice([rng.randint(-128, 127), rng.choice(DEQ_EXPONENTS), rng.randint(-30, 10)])
+        out.write(f"deq {o:08x} {q:04x} {e} {deq(o, q, e):08x}\n")
+
+
+def qtri_line(rng, ray_org_f, ray_dir_f, aimed):
+    """Six vertices around a point of the ray, mostly on a modest grid, sometimes at extreme exponents.
+
+    Triangle aimed, unless it is None, is mostly placed with its centroid near the point.
+    """
+    data = bytearray(64)
+    t = rng.uniform(0.5, 20)
+    point = [ray_org_f[a] + t * ray_dir_f[a] for a in range(3)]
+    size = rng.choice([0.01, 0.5, 3.0])
+    exponents = [math.floor(math.log2(size)) - rng.randint(4, 12) for _ in range(3)]
+    origin = [real32(point[a] - size * rng.uniform(0, 2)) for a in range(3)]
+    spread = [min(int(3 * size / 2.0 ** exponents[a]), 65535) for a in range(3)]
+    if rng.random() < 0.15:
+        origin = [deq_origin(rng) for _ in range(3)]
+        exponents = [rng.choice([rng.randint(-128, 127)] + DEQ_EXPONENTS) for _ in range(3)]
+        spread = [65535] * 3
+    for a in range(3):
+        data[4 * a:4 * a + 4] = origin[a].to_bytes(4, "little")
+        data[12 + a] = exponents[a] & 0xFF
+    data[15] = rng.getrandbits(8)
+    data[16:20] = rng.choice([rng.getrandbits(32), 0xFFFFFFFF - rng.randint(0, 3)]).to_bytes(4, "little")
+    for k in range(6):
+        offsets = [rng.randint(0, spread[a]) for a in range(3)]
+        data[20 + 6 * k:26 + 6 * k] = struct.pack("<3H", *offsets)
+    index = 0
+    for j in range(4):
+        triple = rng.sample(range(6), 3)
+        if rng.random() < 0.1:
+            triple[rng.randrange(3)] = rng.choice([6, 7])
+        elif j == aimed and spread[0] < 65535 and rng.random() < 0.7:
+            # corners a, b and -(a + b) around the point, rounded onto the grid
+            a = [rng.uniform(-size, size) for _ in range(3)]
+            b = [rng.uniform(-size, size) for _ in range(3)]
+            for k, corner in zip(triple, (a, b, [-a[i] - b[i] for i in range(3)])):
+                cells = [round((point[i] + corner[i] - f32_value(origin[i])) / 2.0 ** exponents[i]) for i in range(3)]
+                data[20 + 6 * k:26 + 6 * k] = struct.pack("<3H", *[min(max(c, 0), 65535) for c in cells])
+        index |= (triple[0] | triple[1] << 3 | triple[2] << 6) << (9 * j)
+    index |= rng.getrandbits(28) << 36
+    data[56:64] = index.to_bytes(8, "little")
+    return int.from_bytes(bytes(data), "little")
+
+
+def write_qtri(out, rng, count):
+    print(f"check_softfloat: quantized triangle lines, {count} triangles")
+    for _ in range(count):
+        org = [random_float(rng, -2, 3) for _ in range(3)]
+        dir = direction(rng)
+        org_f = [f32_value(o) for o in org]
+        dir_f = [f32_value(d) for d in dir]
+        scale = max(abs(d) for d in dir_f)
+        dir_n = [d / scale if scale else 0.0 for d in dir_f]
+        j = rng.randrange(4)
+        line = qtri_line(rng, org_f, dir_n, j)
+        tmin = rng.choice([0, random_float(rng, -6, -1) & 0x7FFFFFFF])
+        tc = rng.choice([POS_INF, random_float(rng, 0, 5) & 0x7FFFFFFF])
+        if lt(tc, tmin):
+            tmin, tc = tc, tmin
+        ray_flags = rng.getrandbits(6) if rng.random() < 0.5 else 0
+        inst_flags = rng.getrandbits(4) if rng.random() < 0.5 else 0
+        s = ray_setup(org, dir)
+        r, prim_id = qtri_test(line, j, s, tmin, tc, ray_flags, inst_flags)
+        out.write(f"qtri {line:0128x} {j} {hex32(org)} {hex32(dir)} {tmin:08x} {tc:08x} {ray_flags:02x} "
+                  f"{inst_flags:02x} {r['hit']} {r['t']:08x} {r['u']:08x} {r['v']:08x} {r['front']} {r['opaque']} "
+                  f"{prim_id:08x}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="folder for vectors.txt")
@@ -877,6 +1014,8 @@ def main():
         write_inst(out, rng, args.count // 4)
         write_motion(out, rng, args.count)
         write_key(out, rng, args.count // 2)
+        write_deq(out, rng, args.count)
+        write_qtri(out, rng, args.count)
     with open(path) as vectors:
         lines = sum(1 for _ in vectors)
     print(f"check_softfloat: wrote {lines} vectors to {path}")

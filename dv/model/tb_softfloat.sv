@@ -315,6 +315,85 @@ module tb_softfloat;
     endcase
   endfunction
 
+  // Dequantization and quantized triangle lines
+  function automatic void check_quantized(string op, string text);
+    logic [31:0] o[3];
+    logic [31:0] d[3];
+    logic [31:0] org;
+    logic [15:0] offset;
+    int exponent;
+    logic [31:0] want;
+    logic [31:0] got;
+    logic [511:0] line;
+    int index;
+    logic [31:0] tmin;
+    logic [31:0] tc;
+    logic [7:0] ray_flags;
+    logic [7:0] inst_flags;
+    int want_hit;
+    int want_front;
+    int want_opaque;
+    logic [31:0] want_t[3];
+    logic [31:0] want_prim;
+    box_ray_t box_ray;
+    tri_ray_t tri_ray;
+    tri_res_t tri_res;
+    logic pass;
+    case (op)
+      "deq": begin
+        expect_fields($sscanf(text, "%s %h %h %d %h", op, org, offset, exponent, want), 5, text);
+        got = qtri_deq(org, offset, 8'(exponent));
+        record("deq", got == want, text, $sformatf("%h", got));
+      end
+      "qtri": begin
+        expect_fields($sscanf(
+                      text,
+                      "%s %h %d %h %h %h %h %h %h %h %h %h %h %d %h %h %h %d %d %h",
+                      op,
+                      line,
+                      index,
+                      o[0],
+                      o[1],
+                      o[2],
+                      d[0],
+                      d[1],
+                      d[2],
+                      tmin,
+                      tc,
+                      ray_flags,
+                      inst_flags,
+                      want_hit,
+                      want_t[0],
+                      want_t[1],
+                      want_t[2],
+                      want_front,
+                      want_opaque,
+                      want_prim
+                      ), 20, text);
+        ray_setup(vec_from(o[0], o[1], o[2]), vec_from(d[0], d[1], d[2]), tmin, ray_flags, 32'h1234,
+                  inst_flags, box_ray, tri_ray);
+        tri_res = qtri_test(qtri_line_t'(line), index, tri_ray, tc);
+        pass = (tri_res.hit == want_hit[0]) && (tri_res.opaque == want_opaque[0]) &&
+            (tri_res.prim_id == want_prim) && (tri_res.inst_id == 32'h1234);
+        if (tri_res.hit) begin
+          pass &= (tri_res.t == want_t[0]) && (tri_res.u == want_t[1]) &&
+              (tri_res.v == want_t[2]) && (tri_res.front_face == want_front[0]);
+        end
+        record("qtri", pass, text, $sformatf(
+               "hit %b t %h u %h v %h front %b opaque %b prim %h",
+               tri_res.hit,
+               tri_res.t,
+               tri_res.u,
+               tri_res.v,
+               tri_res.front_face,
+               tri_res.opaque,
+               tri_res.prim_id
+               ));
+      end
+      default: $fatal(1, "unknown vector: %s", text);
+    endcase
+  endfunction
+
   // Sort key and bin lines
   function automatic void check_key(string text);
     string op;
@@ -432,6 +511,7 @@ module tb_softfloat;
         "setup", "box", "tri", "inst": check_geometry(op, text);
         "lerp", "minst": check_motion(op, text);
         "key": check_key(text);
+        "deq", "qtri": check_quantized(op, text);
         default: $fatal(1, "unknown vector: %s", text);
       endcase
       lines++;
