@@ -351,8 +351,12 @@ class Blas:
         self.lo = tri.min(axis=1)
         self.hi = tri.max(axis=1)
 
-        # build, then split quantized leaves into children of whole lines
-        tree = build_sized(np.arange(len(faces)), self.lo, self.hi, rng, QUANT_LEAF_MAX)
+        # build, then split quantized leaves into children of whole lines. A mixed BLAS draws its leaf
+        # sizes so that every count occurs, and an all-quantized one keeps the tree of the FP32 BLAS
+        if quant.mode == "mixed":
+            tree = build_sized(np.arange(len(faces)), self.lo, self.hi, rng, QUANT_LEAF_MAX)
+        else:
+            tree = build_binary(np.arange(len(faces)), self.lo, self.hi, LEAF_MAX)
         tree = self.plan_leaves(tree)
         self.root = emit_bvh(image, tree, self.lo, self.hi, lambda items: self.write_planned(image, items))
         self.bounds = (self.lo.min(axis=0), self.hi.max(axis=0))
