@@ -833,8 +833,8 @@ package bhr_model_pkg;
     tri_rec_t rec;
     qtri_index_t index;
     index = line.index[j];
-    missing = (index.v0 >= QTRI_VERTICES) || (index.v1 >= QTRI_VERTICES) ||
-        (index.v2 >= QTRI_VERTICES);
+    missing = (int'(index.v0) >= QTRI_VERTICES) || (int'(index.v1) >= QTRI_VERTICES) ||
+        (int'(index.v2) >= QTRI_VERTICES);
     rec = '0;
     if (!missing) begin
       rec.v0 = qtri_vertex(line, int'(index.v0));
@@ -1378,6 +1378,7 @@ package bhr_model_pkg;
       child_ref_t child;
       tri_rec_t tri_rec;
       qtri_line_t qtri_line;
+      int line_index;
       tri_res_t tri_res;
       inst_rec_t inst;
       inst_rec_t second;
@@ -1445,7 +1446,8 @@ package bhr_model_pkg;
             end
             CHILD_QTRI: begin
               for (int i = 0; i <= int'(child.count_m1); i++) begin
-                line_ptr = child.ptr + line_ptr_t'(i / QTRI_PER_LINE);
+                line_index = i / QTRI_PER_LINE;
+                line_ptr = child.ptr + line_ptr_t'(line_index);
                 qtri_line = qtri_line_t'(mem.read_ptr(line_ptr));
                 res.lines[line_ptr] = 1'b1;
                 res.triangles++;
