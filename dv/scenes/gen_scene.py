@@ -347,6 +347,8 @@ class Blas:
         self.wrap_pending = quant.mode == "mixed"
         self.plans = {}
         self.deq = {}
+        self.leaf_of = {}
+        self.line_of = {}
         tri = self.verts[self.faces]
         self.lo = tri.min(axis=1)
         self.hi = tri.max(axis=1)
@@ -374,6 +376,16 @@ class Blas:
             sys.exit("gen_scene: FAIL, dequantized vertices differ from the grid vertices")
         if len(np.unique(self.prim_ids)) != len(self.prim_ids):
             sys.exit("gen_scene: FAIL, primitive indices repeat within a BLAS")
+
+        # count the edges of two triangles that lie in different leaves or lines
+        for pair in mesh_edges(faces).values():
+            if len(pair) != 2:
+                continue
+            quant.shared_edges += 1
+            if self.leaf_of[pair[0]] != self.leaf_of[pair[1]]:
+                quant.cross_leaf_edges += 1
+            if self.line_of.get(pair[0], -1 - pair[0]) != self.line_of.get(pair[1], -1 - pair[1]):
+                quant.cross_line_edges += 1
 
     def plan_leaves(self, tree):
         if tree[0] == "node":
@@ -426,6 +438,7 @@ class Blas:
                 data[40] = 1 if self.opaque[f] else 0
                 image.write(address + LINE * k, data)
                 self.deq[int(f)] = self.verts[self.faces[f]]
+                self.leaf_of[int(f)] = address
             return child_field(address >> 6, KIND_TRI, len(items))
 
         # decoys with a vertex index of 6 or 7 fill some short lines of a mixed BLAS
@@ -440,6 +453,10 @@ class Blas:
         address = image.alloc(len(slots))
         for k, line in enumerate(slots):
             image.write(address + LINE * k, self.line_bytes(line))
+            for f in line:
+                if f >= 0:
+                    self.leaf_of[f] = address
+                    self.line_of[f] = address + LINE * k
         count = sum(len(line) for line in slots)
         self.quant.leaves[count] = self.quant.leaves.get(count, 0) + 1
         self.quant.lines += len(slots)
@@ -607,12 +624,17 @@ class Quantizer:
         self.fp32_leaves = 0
         self.decoys = 0
         self.wrapped_lines = 0
+        self.shared_edges = 0
+        self.cross_leaf_edges = 0
+        self.cross_line_edges = 0
 
     def summary(self):
         counts = ", ".join(f"{n}: {self.leaves[n]}" for n in sorted(self.leaves))
         return (f"gen_scene: quantized {self.mode}, {sum(self.leaves.values())} quantized leaves over {self.lines} lines "
                 f"(leaves by triangle count {counts}), {self.fp32_leaves} FP32 leaves in quantized BLASes, "
-                f"{self.decoys} triangles naming vertex 6 or 7, {self.wrapped_lines} lines whose prim_base wraps")
+                f"{self.decoys} triangles naming vertex 6 or 7, {self.wrapped_lines} lines whose prim_base wraps; "
+                f"of {self.shared_edges} edges shared by two triangles, {self.cross_leaf_edges} join different leaves "
+                f"and {self.cross_line_edges} different lines")
 
 
 def rotation(axis, angle):
