@@ -64,9 +64,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Repair hold with 10 ps to spare, because no repair follows detailed routing. Detailed routing of the
 # box tester took about 13 ps from the hold paths between its slab stages, so it keeps 25 ps. In the
-# key generator routing took 8.8 ps from the ray delay line, which left 1.2 ps, so it keeps 20 ps.
+# key generator routing took 8.8 ps from the ray delay line, which left 1.2 ps, so it keeps 20 ps. In the
+# sort-only bin manager at its full store, routing left one path from ray_data to the intake register
+# 0.64 ps short of hold with 10 ps, so it keeps 20 ps.
 box_HOLD_SLACK_MARGIN = 25
 key_HOLD_SLACK_MARGIN = 20
+bin_sort_HOLD_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = $(or $($(FLOW_VARIANT)_HOLD_SLACK_MARGIN),10)
 
 # Repair hold at the RAM macros with more to spare where routing takes more than HOLD_SLACK_MARGIN
