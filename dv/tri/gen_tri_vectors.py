@@ -767,6 +767,177 @@ def quantized_stream(args, case, stream, stats, groups):
     return quant_missed, deq_failures
 
 
+# Decode edges
+
+
+def axis_order(depth):
+    """The axes of a ray along +depth, as the ray setup orders them (kx, ky, kz)."""
+    return [(depth + 1) % 3, (depth + 2) % 3, depth]
+
+
+def oriented(depth, values):
+    """Place values given as (kx, ky, kz) on the axes x, y and z."""
+    placed = [None, None, None]
+    for axis, value in zip(axis_order(depth), values):
+        placed[axis] = value
+    return placed
+
+
+def edge_line(rng, depth, org, exp, palette, idx):
+    """A line with org, exp and vertex offsets given along (kx, ky, kz) of a ray along depth."""
+    vtx = [oriented(depth, offsets) for offsets in palette]
+    return new_line(rng, oriented(depth, org), oriented(depth, exp), vtx, idx)
+
+
+def edge_ray(stream, level, depth, org, inst_id, tmin=rm.POS_ZERO):
+    slot = stream.new_slot()
+    direction = oriented(depth, [rm.POS_ZERO, rm.NEG_ZERO, f32(1.0)])
+    ray_in = {"org": oriented(depth, org), "direction": direction, "tmin": tmin,
+              "ray_flags": 0, "inst_id": inst_id if level else 0xFFFFFFFF}
+    return slot, stream.write(level, slot, ray_in)
+
+
+def denormal_depth_cases(rng, case, stream):
+    """Depths on the denormal grids, so that t interpolates denormal vertex components."""
+    palette_xy = [(0, 0), (4, 0), (2, 4), (0, 4), (4, 4), (1, 3)]
+    idx = [[0, 1, 2], [2, 1, 0], [0, 1, 4], [5, 0, 1]]
+    made = 0
+    for depth in range(3):
+        for exp_z in (-128, -127, -126):
+            for org_z in (rm.POS_ZERO, rm.NEG_ZERO, 0x00000003, 0x80000002):
+                depths = [1, 3, 2, rng.choice([0, 4, 5]), rng.choice([1, 2, 7]),
+                          rng.choice([0x8000, 0xFFFF, 6])]
+                palette = [(x, y, z) for (x, y), z in zip(palette_xy, depths)]
+                line = edge_line(rng, depth, [f32(-1.0), f32(-1.0), org_z], [-1, -1, exp_z],
+                                 palette, idx)
+                level = made % LEVELS
+                slot, ray = edge_ray(stream, level, depth, [f32(0.125), f32(-0.25), rm.POS_ZERO],
+                                     rng.getrandbits(32))
+
+                # Put tc at twice the depth step, so that the compare of t decides the hit
+                tc = rm.POS_INF if made % 2 else rm.pow2(exp_z + 1)
+                for index in range(rm.QTRI_PER_LINE):
+                    case.emit_quant(level, slot, ray, line, index, tc)
+                made += 1
+
+
+def denormal_lateral_cases(rng, case, stream):
+    """Lateral components on the denormal grids, the ray between them, so that u and v show them."""
+    lateral = [1, 3, 2, 0, 5, 6]
+    other = [2, 2, 6, 0, 8, 4]
+    heights = [0, 8, 16, 4, 12, 2]
+    idx = [[0, 1, 2], [0, 2, 1], [3, 4, 2], [5, 2, 0]]
+    # Place the ray at these steps of the denormal grid, each with its other lateral component
+    positions = ((1.75, 0.0), (2.25, 0.5), (3.5, 1.0))
+    made = 0
+    for depth in range(3):
+        for side in (0, 1):
+            for exp_d in (-128, -127, -126):
+                for org_d in (rm.POS_ZERO, rm.NEG_ZERO, 0x00000001):
+                    palette = []
+                    for k in range(rm.QTRI_VERTICES):
+                        pair = (lateral[k], other[k]) if side == 0 else (other[k], lateral[k])
+                        palette.append((*pair, heights[k]))
+                    orgs = [f32(-4.0), f32(-4.0), f32(5.0)]
+                    exps = [0, 0, -3]
+                    orgs[side] = org_d
+                    exps[side] = exp_d
+                    line = edge_line(rng, depth, orgs, exps, palette, idx)
+                    for step, second in positions:
+                        level = made % LEVELS
+                        ray_org = [f32(second), f32(second), rm.POS_ZERO]
+                        ray_org[side] = f32(step * 2.0 ** exp_d)
+                        slot, ray = edge_ray(stream, level, depth, ray_org, rng.getrandbits(32))
+                        for index in range(rm.QTRI_PER_LINE):
+                            case.emit_quant(level, slot, ray, line, index, rm.POS_INF)
+                        made += 1
+
+
+# Reach a product of 2^128 or just above (exp, offset), beside a finite offset of the same exponent
+OVERFLOW_STEPS = ((113, 0x8000, 0x7FFF), (127, 2, 1), (126, 4, 3), (114, 0x4000, 0x3FFF),
+                  (120, 0x0100, 0x00FF), (113, 0x8001, 0x7FFF))
+FINITE_STEPS = ((112, 0xFFFF, 0xFFFE), (127, 1, 0))
+
+
+def overflow_cases(rng, case, stream):
+    """Vertex components whose product reaches 2^128, where the decode must give +infinity.
+
+    An infinite vertex always misses, because the shear or an edge function turns it into a NaN, so
+    each line is built to hit when that vertex is finite instead.
+    """
+    made = 0
+
+    # Put the product on the depth, from an origin of -2^127
+    palette_xy = [(0, 0), (8, 0), (4, 8), (0, 8), (8, 8), (2, 6)]
+    idx = [[0, 1, 2], [1, 0, 2], [4, 2, 5], [3, 1, 2]]
+    for exp_z, top, below in OVERFLOW_STEPS + FINITE_STEPS:
+        for depth in range(3):
+            heights = [top, below, 0, top, below, below // 2]
+            palette = [(x, y, z) for (x, y), z in zip(palette_xy, heights)]
+            line = edge_line(rng, depth, [f32(-0.125), f32(-0.125), 0xFF000000],
+                             [-5, -5, exp_z], palette, idx)
+            for tmin, tc in ((rm.POS_ZERO, rm.POS_INF), (rm.NEG_INF, rm.FP_MAX)):
+                level = made % LEVELS
+                slot, ray = edge_ray(stream, level, depth,
+                                     [f32(0.0), f32(-1.0 / 32), rm.POS_ZERO], rng.getrandbits(32),
+                                     tmin)
+                for index in range(rm.QTRI_PER_LINE):
+                    case.emit_quant(level, slot, ray, line, index, tc)
+                made += 1
+
+    # Put it on a lateral axis, from -FP_MAX, where a finite vertex lands near zero, and from -1
+    other = [1, 0, 2, 1, 2, 1]
+    heights = [0, 4, 8, 2, 6, 1]
+    idx = [[0, 1, 2], [0, 2, 1], [3, 4, 1], [5, 2, 4]]
+    shapes = ((rm.FP_MAX | rm.SIGN_BIT, ("top", 0, 0, "top", "below", 0)),
+              (f32(-1.0), ("top", 0, "below", "top", 0, "below")))
+    for exp_x, top, below in OVERFLOW_STEPS + FINITE_STEPS:
+        steps = {"top": top, "below": below, 0: 0}
+        for org_x, shape in shapes:
+            for depth in range(3):
+                for side in (0, 1):
+                    palette = []
+                    for k in range(rm.QTRI_VERTICES):
+                        offset = steps[shape[k]]
+                        pair = (offset, other[k]) if side == 0 else (other[k], offset)
+                        palette.append((*pair, heights[k]))
+                    orgs = [f32(-(2.0 ** -20)), f32(-(2.0 ** -20)), f32(4.0)]
+                    exps = [-20, -20, -2]
+                    orgs[side] = org_x
+                    exps[side] = exp_x
+                    line = edge_line(rng, depth, orgs, exps, palette, idx)
+                    level = made % LEVELS
+                    slot, ray = edge_ray(stream, level, depth,
+                                         [rm.POS_ZERO, rm.NEG_ZERO, f32(-1.0)], rng.getrandbits(32))
+                    for index in range(rm.QTRI_PER_LINE):
+                        case.emit_quant(level, slot, ray, line, index, rm.POS_INF)
+                    made += 1
+
+
+def decode_edge_stream(args, case, stream, stats):
+    """Decode edges after every other stream, from their own generator."""
+    edge_rng = random.Random(f"decode edges {args.seed}")
+    earlier = set(case.deqs)
+    groups = (("denormal depths", denormal_depth_cases),
+              ("denormal lateral components", denormal_lateral_cases),
+              ("products at 2^128", overflow_cases))
+    for name, build in groups:
+        first, first_hits = stats["quant"], stats["quant_hits"]
+        build(edge_rng, case, stream)
+        progress(f"{stats['quant'] - first} quantized tests on {name}, "
+                 f"{stats['quant_hits'] - first_hits} hits")
+
+    # Check the new dequantizations against softfloat
+    inputs = sorted(case.deqs - earlier)
+    mismatches = [item for item in inputs if rm.deq(*item) != rm.deq_softfloat(*item)]
+    for org, q, exp in mismatches[:5]:
+        progress(f"dequantization mismatch: org {org:08x} q {q:04x} exp {exp}: "
+                 f"{rm.deq(org, q, exp):08x}, softfloat {rm.deq_softfloat(org, q, exp):08x}")
+    progress(f"decode edges against softfloatpy f32_mul and f32_add: {len(inputs)} new inputs, "
+             f"{len(mismatches)} mismatches")
+    return len(mismatches)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -814,11 +985,13 @@ def main():
         if (index + 1) % 500 == 0:
             progress(f"{index + 1} random rays")
 
-    # Add quantized lines after the FP32 stream, from their own generator so that it stays as it was
+    # Add quantized lines after the FP32 stream, and decode edges after them, each from its own
+    # generator so that the streams ahead stay as they were
     deq_failures = 0
     if not args.fp32_only:
         quant_missed, deq_failures = quantized_stream(args, case, stream, stats, groups)
         missed += quant_missed
+        deq_failures += decode_edge_stream(args, case, stream, stats)
 
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as out:
