@@ -191,6 +191,11 @@ ray setup and every result bit for bit. The vectors hold:
   its mirror image, each instance flag value with the reserved bits 7:4 clear and set;
 - hit distances exactly at ``tmin`` and ``tc`` and one ulp outside;
 - degenerate triangles, rays in a triangle's plane, infinite, NaN and denormal coordinates;
+- quantized lines at both ends of the exponent range and with infinite and NaN origins, and lines
+  whose vertices dequantize to denormals (exponents -128 and -127, beside -126) or to +infinity (an
+  offset times 2^``exp`` of 2^128 or just above, beside finite products of the same exponent), placed
+  so that a denormal component shows in ``t``, ``u``, ``v`` or the hit, and an infinite one turns a
+  hit into a miss;
 - closed meshes (octahedra and subdivided cubes, rotated, scaled and moved, their vertices rounded to
   FP32 once) with rays from inside and outside aimed at shared vertices and edges, where the
   testbench fails if a ray hits none of the mesh's triangles;
