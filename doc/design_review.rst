@@ -86,7 +86,7 @@ not exist yet says so.
      - Per bank a box and a leaf ready queue. Both banks may deliver a box node in one cycle, through a
        box queue in front of the tester, and the leaf testers take one step per cycle. Tester input queues
        with credits taken by lookups and replays, two box credits at a time.
-     - ``full_perf_box`` (box tester busy on 85.2% of cycles), ``ncache_siblings`` and ``ncache_box_pair``.
+     - ``full_perf_box`` (box tester busy on 79.7% to 85.9% of cycles over seeds 1 to 3), ``ncache_siblings`` and ``ncache_box_pair``.
    * - 10
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high
@@ -152,10 +152,10 @@ Later work
 ----------
 
 Later work that changes the architecture is reviewed the same way, by a reviewer who had no part in the
-change and who reads the requirements, the plan and the specification of the time but not the RTL. The
-findings keep the numbers of that review. A first draft moved the release chains' links into a RAM behind a
-queue of released lists, and findings 13 and 14 withdrew it. The chains stay in flops, with a write port per
-release slot, and their writes are registered for a cycle. Findings 15 to 17 concern motion blur.
+change and who reads the requirements, the plan and the specification of the time but not the RTL. Its
+findings are numbered on from those above. A first draft moved the release chains' links into a RAM behind a
+queue of released lists, and findings 18 and 19 withdrew it. The chains stay in flops, with a write port per
+release slot, and their writes are registered for a cycle. Findings 20 to 22 concern motion blur.
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +166,7 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
      - Severity
      - Fix
      - Covered by
-   * - 13
+   * - 18
      - Chains in a RAM behind a queue: context 0's chain holds A1 (entry 5) then B1 (entry 9). A release of
        (A, 0) in entry 20 joins, and its writes next[5] = 20 and next[20] = 9 wait behind a join of
        context 1. The drain picks A1 and reads next[5] = 9 before the write lands, so entry 20 is in no
@@ -181,7 +181,7 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
        cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
        task ``bhr_bin.join_drained``.
-   * - 14
+   * - 19
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
        fills and they stall about 120 cycles. One-ray lists that join every cycle queue about 960 writes
@@ -190,11 +190,12 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
      - high
      - The draft was withdrawn. The links keep a write port per release slot in flops, and the write
        select is registered so that it meets the clock.
-     - ``make synth-sort`` meets 400 MHz on the netlist as written (18 ps, commit ``bd34550``), and
-       ``make synth-full`` misses it by up to 48 ps at four registers of the release chains (see the
-       timing document, Whole builds). ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists
-       opened every cycle and released by age with no release waiting for a write port).
-   * - 15
+     - The netlists as written meet 400 MHz between registers: ``make synth-bin_chain_full`` and
+       ``make synth-bin_chain_sort`` by 178 and 191 ps (commit ``bd34550``), ``make synth-full`` and
+       ``make synth-sort`` by 93 and 18 ps (commit ``35cddc9``, see the timing document, Whole builds and
+       Arrays). ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists opened
+       every cycle and released by age with no release waiting for a write port).
+   * - 20
      - Motion records interpolated in front of the row datapath: a line 1 taken at cycle 0 reaches the rows at
        cycles 9 to 11, and static records taken at cycles 4 and 7 put the second one's rows at 9 to 11 too,
        with both results at cycle 40. One result is lost and its ray never returns. The draft also took five
@@ -207,7 +208,7 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        queue-limited gap 1 cycle after a line 0 and 3 after a static record or a line 1), the checker's
        fixed-latency and row-slot assertions, and the top-level ``full_motion``, ``full_motion_steps`` and
        ``full_motion_reset``.
-   * - 16
+   * - 21
      - Sort-only: the draft checked and clamped the time in both builds, so user bits 321:290 of all ones made
        a ray INVALID and -2.0 or -0 reached the ring as 0, against the rule that ring rays keep every accepted
        bit.
@@ -216,7 +217,7 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        and unchanged.
      - ``sort_user_time`` (NaN patterns and negative values in bits 321:290, checked bit for bit in the
        ring). Every other sort-only top-level test also compares each ring ray with arbitrary bits there.
-   * - 17
+   * - 22
      - Interpolation at the limits: m0 = -0, m1 = 1 and t = 0 give +0, m1 = +infinity at t = 0 gives a NaN, and
        equal matrices of 3.0 at t = 0.1 give 0x403FFFFF.
      - medium
