@@ -4,14 +4,16 @@ Timing and area
 Bharal-RTU is synthesized for ASAP7 at 400 MHz, a period of 2,500 ps, and timed for setup at the slow
 corner (SS, RVT cells). The RAM wrappers (``rtl/common/bhr_ram_*``) place every array over 4,096 bits on
 the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at full size within the
-flow's 4,096-bit memory limit, with 221 macros in the full build and 45 in the sort-only build.
+flow's 4,096-bit memory limit, with 239 macros in the full build on commit ``35cddc9`` (221 before motion
+blur) and 45 in the sort-only build.
 
-The sort-only build meets 400 MHz by synthesis's own figure, by its layout estimate and on the netlist as
-written, since the bin manager's release chains register their link writes (see Whole builds). The full
-build meets it by synthesis's own figure and its layout estimate, but its netlist as written misses by
-125 ps at eight registers: four of the box tester's slab stages, a path that met in earlier runs, and
-four write-valid registers of the release chains (48 ps at most), where it missed by 301 ps before. Every unit is laid out on its own with the unit budgets on its ports (see Layout).
-Neither build has been laid out whole.
+In their latest runs (commit ``35cddc9``) both builds meet 400 MHz on the netlist as written, the
+sort-only build with 18 ps and the full build with 93 ps to spare between registers, since the bin
+manager's release chains register their link writes (see Whole builds). Before that change both missed
+only in the release chains, by 301 and 266 ps. The full build's own figure misses by 150 ps on one output
+path of the hit unit. The RTL has since changed in the box tester and the node cache (the triangle pick and
+child kind 6), and neither build has been synthesized on it. Every unit is laid out on its own with the unit
+budgets on its ports (see Layout). Neither build has been laid out whole.
 
 Running synthesis
 -----------------
@@ -139,9 +141,9 @@ of the netlist failures below may close in layout, but that was seen on two smal
 Whole builds
 ------------
 
-Both builds were synthesized on the RTL of commit ``e8a7e58``, the RTL of this release, with
-``SYNTH_THREADS=3``, one after the other, on a machine shared with other work (about 8 and 4 minutes). Slacks
-are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are flops and
+Both builds were first synthesized on the RTL of commit ``e8a7e58``, with the grouped release order and
+before the release chains registered their link writes, with ``SYNTH_THREADS=3``, one after the other, on a
+machine shared with other work (about 8 and 4 minutes). Slacks are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are flops and
 do not count the macros.
 
 .. list-table::
@@ -802,9 +804,10 @@ the cells fall by 15% (full) and 9% (sort-only). The cell reports were not compa
 the cells went is not known. By the layout estimate the latest register path of the sort-only chains is
 now the drain's read of a next pointer (from ``active_ctx`` through the chain head, the 2,048-entry read
 and the bypass of the registered writes to ``chain_head``), 12 ps inside the clock. On the netlist as
-written the worst register path has 191 ps to spare. The write ports
-themselves are not fewer. Each release slot still writes one link, or two when it joins, because a
-release never waits, so an entry takes up to 2 x (``releases_per_cycle`` + 1) writes and an append.
+written the worst register path has 191 ps to spare. The write ports themselves are not fewer. Each
+release slot still writes one link, or two when it joins, because a release never waits, so an entry takes
+up to 2 x (``releases_per_cycle`` + 1) writes and an append. ``bhr_bin_chain`` has not changed since commit
+``bd34550``, so the rows of that commit are those of the present chains.
 
 The arrays' register area is their bit count times the area of the register cell that synthesis chose
 (``DFFHQNx1``, 0.2916 square micrometres). They are about 2% of the area of ``make synth-full`` and
