@@ -868,22 +868,22 @@ been run on their own here.
      - Killed by ``bin_full`` seed 1
    * - ``m091``
      - The drain reads the registered write of every entry but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m092``
      - The next pointer of a link write is all ones
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m093``
      - A follower write goes to every list but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m094``
      - The chain takes the next packet's size on every drained ray, not only the last
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m095``
      - Every joining slot takes its follower from the slots before it
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m096``
      - A registered link write goes to every entry but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m097``, ``m098``
      - The follower and link write valid bits are set in reset
      - Not run there, later killed by ``bin_full`` seed 1 (see below)
@@ -906,6 +906,13 @@ registered link or follower write belongs to a release linked in the cycle befor
 ``make mutants MUTANT_IDS="m079 m097 m098" MUTANT_TIMEOUT=900`` with ``JOBS=2`` on commit ``b7c890a`` killed
 all three by ``bin_full`` seed 1. The longer time limit was needed because the baseline's ``bin_sort``
 seed 1 ran out of 300 s on the loaded machine.
+
+The live rows of ``bhr_bin_chain`` were run again on commit ``0bebdf6``, whose chain RTL is that of
+``bd34550``, with ``make mutants MUTANT_IDS="m057 m079 m080 m081 m086 m089 ... m098"`` and ``JOBS=1``. All
+15 were killed by ``bin_full`` seed 1, their recorded killing run, in 39 s with the baseline, which passed.
+The text of every drawn line of the chain's 18 rows is still in the file, once each, so the runner applies
+each row to its line and no row has left the table since ``m083``, ``m085`` and ``m088`` (see Results). The
+equivalent rows ``m082``, ``m084`` and ``m087`` were not proved again in that run.
 
 Top-level testbench
 -------------------
