@@ -2925,7 +2925,11 @@ finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) pa
 227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped, so the proof checks the
 links and chain registers after the first joins but not the drain of a joined packet, and a join that
 lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
-properties bound). Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
+properties bound). A copy of the RTL in the build folder whose drain reads the next pointer and size from the
+arrays alone, without the registered writes, was run with ``bin_full`` seed 1 and ``+test=join_pick``. It
+passed the trials whose join was linked 17 to 1 cycles after the pick and failed the one linked in the
+cycle of the pick, first on ``a_chain_state`` of the chain properties and then on ``a_decide_front`` of
+``bhr_bin_chk``. Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
 checked to fail the proof (``a_chain_join`` in cycle 9, ``a_chain_links`` in cycle 11). ``m083`` and
 ``m085`` have since left the table with their lines. The cover task removes the chain model's assertions,
 which the proof checks. ``bhr_bin.join_drained`` holds ``c_chain_join_drained`` on its own, at 17 cycles
@@ -3170,9 +3174,9 @@ What the proofs leave out
   first packet can leave 12 cycles after reset and the first packet of two rays ends in cycle 14, so the
   bound holds a few packets at most. Each further cycle took ABC several times as long as the one
   before, and at 8 entries the 17th cycle did not finish in 300 seconds. Its properties are black-box: the
-  store's entries, the rays in and out and the packets. The list links themselves, the release chains'
-  internal order and the rule of ``bhr_bin_chk`` that every entry sits in exactly one list are checked
-  only in simulation. Aborts are not in the proof, and age releases need more cycles than the bound
+  store's entries, the rays in and out and the packets. The list links themselves and the rule of
+  ``bhr_bin_chk`` that every entry sits in exactly one list are checked only in simulation, and the
+  release chains' order only to the depth of ``bhr_bin.chain`` (see Results). Aborts are not in the proof, and age releases need more cycles than the bound
   (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
   reached.
 - The MSHR table and the bank have no size parameters, so they are proved at full size and only to the
