@@ -125,7 +125,7 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles (RTL of `8828ae5`) | `make test TESTS=full_age_load` |
 | Age overshoot with another context aborted, full build | at most 40 cycles | at most 23 cycles (RTL of `e8a7e58`) | `make test TESTS=full_abort_age` |
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=sort_age` |
-| Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 3, 3 / 3 cycles (RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
+| Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles, seeds 1 and 2 (commit `0bebdf6`, whose bin manager RTL is that of `bd34550`; 4 / 3 in the third pattern on the RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=ncache_perf` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 99 of 99 / 47 of 47 test-plan cover points hit (`.ci/run` of commit `08ec434`) | `make coverage` |
