@@ -718,6 +718,75 @@ module bhr_bin_tb
     end_test();
   endtask
 
+  // Count the link cycles in which a slot releases the tail group's list of another chain, a later
+  // slot of its own context appends behind it, and a still later slot appends to that other chain
+  int tail_taken_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tail_taken_seen = 0;
+    end else begin
+      for (int r = 0; r < $bits(u_dut.release_valid); r++) begin
+        for (int t = r + 1; t < $bits(u_dut.release_valid); t++) begin
+          for (int s = t + 1; s < $bits(u_dut.release_valid); s++) begin
+            logic [CTX_W-1:0] c;
+            c = u_dut.u_chain.release_ctx_q[s];
+            if (u_dut.u_chain.release_valid_q[r] && u_dut.u_chain.release_valid_q[t] &&
+                u_dut.u_chain.release_valid_q[s] &&
+                u_dut.u_chain.release_ctx_q[t] == u_dut.u_chain.release_ctx_q[r] &&
+                u_dut.u_chain.release_ctx_q[r] != c && u_dut.u_chain.tail_group_valid[c] &&
+                u_dut.u_chain.tail_group[c] == u_dut.u_chain.release_list_q[r] &&
+                u_dut.u_chain.tail_group_ctx[c] == c) begin
+              tail_taken_seen++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Context 0's chain ends with a group of L. In one cycle a flush of context 1 releases L and M, which
+  // start groups there, M behind L, and the intake releases N of context 0 at its threshold, one cycle
+  // later in each trial. Only M may become L's follower, because L's record now describes its group
+  // in context 1. A second packet of L in context 1 then joins L's group and must link to M.
+  task automatic test_tail_taken();
+    localparam int BinL = 9;
+    localparam int BinM = 10;
+    localparam int BinN = 12;
+    localparam int Trials = 16;
+    begin_test("tail_taken");
+    for (int delay = 0; delay < Trials; delay++) begin
+      // Stop the drain, end context 0's chain with L, and open L and M in context 1
+      drain_on <= 1'b0;
+      release_by_flush(0, BinL);
+      send(1, BinL);
+      send(1, BinM);
+      for (int i = 0; i < THRESHOLD_LARGE - 1; i++) send(0, BinN);
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (4) @(posedge clk);
+
+      // Flush context 1 while the last ray of N arrives
+      fork
+        pulse_flush(1);
+        begin
+          repeat (delay) @(posedge clk);
+          send(0, BinN);
+        end
+      join
+      while (source.size() != 0 || ray_valid) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      // Join a second packet of L to its group in context 1, ahead of M
+      release_by_flush(1, BinL);
+      repeat (20) @(posedge clk);
+      drain_all();
+    end
+    $display("[%0d] tail_taken: %0d link cycles with the tail group's list taken by another context",
+             cycle, tail_taken_seen);
+    expect_that(tail_taken_seen > 0, "no tail group's list was taken by another context in its cycle");
+    end_test();
+  endtask
+
   // Push one packet toward the bound on the rays that may pass it. With the drain stopped, lists of
   // bins A and B are released, then the packet of bin P, then lists of A until the store is full,
   // all of which join the group of A ahead of P. The drain then starts on A, the first window of
@@ -1391,6 +1460,7 @@ module bhr_bin_tb
         if (which == "all" || which == "join_pick") test_join_pick();
         if (which == "all" || which == "relink") test_relink();
         if (which == "all" || which == "abort_intake") test_abort_intake();
+        if (which == "all" || which == "tail_taken") test_tail_taken();
       end
       begin
         wait (cycle >= WATCHDOG_CYCLES);
