@@ -563,6 +563,11 @@ The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_b
      - The abort of a context rises one cycle later in each of 8 trials against a ray that makes the
        intake release the context's list, by a conflict and at the threshold. The release in the cycle
        in which the abort rises must be counted under abort
+   * - ``tail_taken``
+     - With the drain stopped, context 0's chain ends with a group of L. A flush of context 1 releases L
+       and M in one cycle, M behind L, while the intake releases a list of context 0 at its threshold, one
+       cycle later in each of 16 trials. The trials must include that cycle, in which only M may become
+       L's follower, and a second packet of L in context 1 must then link to M
 
 The checks after each scenario also compare the ``perf_age_release`` and ``perf_packet`` pulses with
 the scoreboard's counts and require ``flush_busy`` to be low.
