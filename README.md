@@ -130,7 +130,7 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 99 of 99 / 47 of 47 test-plan cover points hit (`.ci/run` of commit `08ec434`) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`) | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`); the 4 rows drawn since over the release chains (`m116` to `m119`) killed, one of them by the bin benches' `tail_taken` case added for it (`make mutants MUTANT_IDS="m116 m117 m118 m119"`) | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,262 s (38 minutes), 299 passed, 0 failed (commit `08ec434`): `make formal` 138 s, then `make lint elab` 239 s, `make test` 511 s and `make mutants` 235 s beside `make coverage`, which ended 2,115 s after it started | `.ci/run` |
