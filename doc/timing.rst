@@ -143,8 +143,8 @@ Whole builds
 
 Both builds were first synthesized on the RTL of commit ``e8a7e58``, with the grouped release order and
 before the release chains registered their link writes, with ``SYNTH_THREADS=3``, one after the other, on a
-machine shared with other work (about 8 and 4 minutes). Slacks are in ps at the slow corner. Area is in square micrometres and counts the macros. Registers are flops and
-do not count the macros.
+machine shared with other work (about 8 and 4 minutes). Slacks are in ps at the slow corner. Area is in
+square micrometres and counts the macros. Registers are flops and do not count the macros.
 
 .. list-table::
    :header-rows: 1

@@ -941,8 +941,8 @@ tail group from registers and read every slot's follower, drawn after the run ab
 0's chain, a later slot of context 1 appends another list behind it, and a still later slot appends to
 context 0's chain. The mutant then writes the list's follower from context 0's chain over the one that
 context 1's append wrote, and a later join into the list's group in context 1 links to a packet of context
-0. The random traffic of the benches never set this up. The ``tail_taken`` scenario of the bin benches
-does, and the chain properties then fail (``a_chain_links``) in both builds.
+0. Every run of the bin benches passed with it. The ``tail_taken`` scenario of the bin benches sets it
+up, and the chain properties then fail (``a_chain_links``) in both builds.
 ``make mutants MUTANT_IDS="m116 m117 m118 m119"`` with ``JOBS=1`` then killed all four by ``bin_full``
 seed 1, in 36 s with the baseline.
 
@@ -2957,8 +2957,8 @@ finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) pa
 227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped, so the proof checks the
 links and chain registers after the first joins but not the drain of a joined packet, and a join that
 lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
-properties bound). A copy of the RTL in the build folder whose drain reads the next pointer and size from the
-arrays alone, without the registered writes, was run with ``bin_full`` seed 1 and ``+test=join_pick``. It
+properties bound). A copy of the RTL in the build folder whose drain reads the next pointer and size from
+the arrays alone, without the registered writes, was run with ``bin_full`` seed 1 and ``+test=join_pick``. It
 passed the trials whose join was linked 17 to 1 cycles after the pick and failed the one linked in the
 cycle of the pick, first on ``a_chain_state`` of the chain properties and then on ``a_decide_front`` of
 ``bhr_bin_chk``. Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
@@ -3208,9 +3208,9 @@ What the proofs leave out
   before, and at 8 entries the 17th cycle did not finish in 300 seconds. Its properties are black-box: the
   store's entries, the rays in and out and the packets. The list links themselves and the rule of
   ``bhr_bin_chk`` that every entry sits in exactly one list are checked only in simulation, and the
-  release chains' order only to the depth of ``bhr_bin.chain`` (see Results). Aborts are not in the proof, and age releases need more cycles than the bound
-  (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
-  reached.
+  release chains' order only to the depth of ``bhr_bin.chain`` (see Results). Aborts are not in the
+  proof, and age releases need more cycles than the bound (the age margin alone is 40 cycles), so only
+  flush, threshold, high-water and commit releases are reached.
 - The MSHR table and the bank have no size parameters, so they are proved at full size and only to the
   depths in the table. The bank's proof uses two sets and 8 tags of each. A copy of the bank that
   installs into an empty or the pseudo-LRU way without looking for the line was checked to fail it in
