@@ -2954,9 +2954,13 @@ through the join's link, in the 16th (``c_chain_join_drained``). A proof that re
 packet therefore needs 17 cycles, and the proof stops at 12. With the link writes registered and under a
 load of about 40 to 50, a run to 17 cycles with abc's bmc3 passed cycles 0 to 11 in 41 seconds and had not
 finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) passed cycles 0 to 12 in
-227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped, so the proof checks the
-links and chain registers after the first joins but not the drain of a joined packet, and a join that
-lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
+227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped. On commit ``0bebdf6``,
+whose chain RTL is the same, under a load of about 10 to 18, the run to 17 cycles with bmc3 passed cycle 12
+after 27 s, cycle 13 after 166 s and cycle 14 after 969 s, each cycle five to six times as long as the one
+before, so cycles 15 and 16 would take hours. ``bhr_bin.chain`` itself passed in 9 s in the same tree. The
+task stays at 12 cycles, because ``make formal`` runs first in a CI run that must end within 90 minutes
+on two cores. The proof therefore checks the links and chain registers after the first joins but not the
+drain of a joined packet, and a join that lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
 properties bound). A copy of the RTL in the build folder whose drain reads the next pointer and size from
 the arrays alone, without the registered writes, was run with ``bin_full`` seed 1 and ``+test=join_pick``. It
 passed the trials whose join was linked 17 to 1 cycles after the pick and failed the one linked in the
