@@ -180,7 +180,8 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
        pick of a group whose first packet holds one ray). A copy of the RTL whose drain does not read the
        registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
        cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
-       task ``bhr_bin.join_drained``.
+       task ``bhr_bin.join_drained``. A run to 17 cycles passed cycles 0 to 14 in 969 s, each cycle
+       about six times as long as the one before.
    * - 19
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
