@@ -1431,7 +1431,8 @@ of the 89 tests passed.
      - 0 on every seed (target 0)
    * - First new-epoch ray of the committing context after the COMMIT write (``sort_commit``,
        ``full_commit``)
-     - at most 3 cycles in the sort-only build, 2 in the full build (target 8)
+     - at most 3 cycles in the sort-only build, 2 in the full build (target 8). On commit ``0bebdf6`` the
+       full build gives at most 3 (2 for context 0, 3 for contexts 1 to 3, seeds 1 and 2)
    * - Commit from 4 to 15 cycles after the last ray of a threshold packet (``full_commit``)
      - every packet ray returned its old-epoch result
    * - Packet write after the age limit, write port free (``sort_age``)

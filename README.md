@@ -120,8 +120,8 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
 | The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% (RTL of `cdb5df8`) | `make perf PERF_WORKLOAD=thumbnail` |
-| Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits (RTL of `8828ae5`; sort-only again on the motion RTL, commit `0e1fc8a`, seeds 1 to 3) | `make test TESTS="full_commit sort_commit"` |
-| Commit to first new-epoch ray, full / sort-only | at most 8 cycles | 2 / at most 3 cycles (RTL of `8828ae5`; sort-only again on the motion RTL, commit `0e1fc8a`, seeds 1 to 3) | `make test TESTS="full_commit sort_commit"` |
+| Intake stall of other contexts during a commit, full / sort-only | 0 cycles | 0 / 0 cycles over 8 commits (RTL of `8828ae5`, and again on commit `0bebdf6`, full seeds 1 and 2, sort-only seeds 1 to 3) | `make test TESTS="full_commit sort_commit"` |
+| Commit to first new-epoch ray, full / sort-only | at most 8 cycles | at most 3 / at most 3 cycles on commit `0bebdf6` (full seeds 1 and 2, sort-only seeds 1 to 3); 2 / at most 3 on the RTL of `8828ae5` | `make test TESTS="full_commit sort_commit"` |
 | Age overshoot, every slot busy, store full, short limits on four contexts, full build | at most 40 cycles | 3 cycles (RTL of `8828ae5`) | `make test TESTS=full_age_load` |
 | Age overshoot with another context aborted, full build | at most 40 cycles | at most 23 cycles (RTL of `e8a7e58`) | `make test TESTS=full_abort_age` |
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=sort_age` |
