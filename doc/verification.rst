@@ -2664,10 +2664,15 @@ testbench with the bin manager from just before the grouped release order, and t
 
 On seed 1 the grouped order costs 1.3 points, and on seeds 2 and 3 it gains 1.0 and 0.3. The tree of the
 85.1% run gives 82.1% on seed 1 when run again, so that figure is not reproduced, and the cause of the
-difference was not found. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the
-spread of one design across seeds. The lines filled in the window (the installs of the statistics module)
-and the busy MSHRs rise from each design to the next in every seed. The cause of the extra fills was not
-examined, and no defect was found.
+difference was not found. The figure was written with commit ``115988a``, which changed documents only.
+Its RTL differs from that of commit ``4e3ca49``, two commits before, only in a select of the scheduler's
+refill queue that gives the same value in every state, and ``4e3ca49`` merged testbench changes onto
+commit ``f24c48c``, whose RTL is the same. Those changes leave the draws of a short full-build test as they
+were (``full_commit`` seed 1 printed the same log on both trees), and the tree of the 85.1% run was not
+recorded. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the spread of one
+design across seeds. The lines filled in the window (the installs of the statistics module) and the busy
+MSHRs rise from each design to the next in every seed. The cause of the extra fills was not examined, and
+no defect was found.
 
 .. list-table::
    :header-rows: 1
