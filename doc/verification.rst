@@ -2981,7 +2981,8 @@ FORMAL_TIMEOUT=2000``. On the first design with registered link writes (commit `
 cover task to 26 cycles reached ``c_chain_join_drained`` in the 16th cycle after 5 minutes 15 seconds
 under a load of about 20 to 40. On the present design ``bhr_bin.join_drained`` first ran out of its 1,800 s in
 the 16th cycle under a load of 50 to 70, and then passed in 231 s under a load of about 13, reaching
-``c_chain_join_drained`` in the 16th cycle.
+``c_chain_join_drained`` in the 16th cycle. On commit ``0bebdf6``, beside the deeper chain run above, it
+passed in 280 s and reached the cover in the same cycle.
 
 On the present design, ``make formal FORMAL_PROOFS="bhr_bin.chain bhr_bin.cover bhr_bin.bounded"`` with
 ``JOBS=2`` under a load of about 50 passed ``bhr_bin.chain`` in 312 s and ``bhr_bin.bounded`` in 433 s,
