@@ -2963,7 +2963,7 @@ finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) pa
 227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped. On commit ``0bebdf6``,
 whose chain RTL is the same, under a load of about 10 to 18, the run to 17 cycles with bmc3 passed cycle 12
 after 27 s, cycle 13 after 166 s and cycle 14 after 969 s, each cycle five to six times as long as the one
-before, so cycles 15 and 16 would take hours. ``bhr_bin.chain`` itself passed in 9 s in the same tree. The
+before. It was stopped 11 minutes into cycle 15, and at that rate cycles 15 and 16 would take hours. ``bhr_bin.chain`` itself passed in 9 s in the same tree. The
 task stays at 12 cycles, because ``make formal`` runs first in a CI run that must end within 90 minutes
 on two cores. The proof therefore checks the links and chain registers after the first joins but not the
 drain of a joined packet, and a join that lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
