@@ -914,9 +914,10 @@ The text of every drawn line of the chain's 18 rows is still in the file, once e
 each row to its line and no row has left the table since ``m083``, ``m085`` and ``m088`` (see Results). The
 equivalent rows ``m082``, ``m084`` and ``m087`` were not proved again in that run.
 
-``m116`` to ``m119`` come from the lines of commit ``bd34550``, which compare each slot with its chain's
+``m128`` to ``m131`` come from the lines of commit ``bd34550``, which compare each slot with its chain's
 tail group from registers and read every slot's follower, drawn after the run above with ``--units bin
---count 4 --lines`` over those lines, and committed before their first run.
+--count 4 --lines`` over those lines, and committed before their first run. They were drawn as ``m116`` to
+``m119`` and take the numbers after the rows of the quantized triangle decode, which were drawn beside them.
 
 .. list-table::
    :header-rows: 1
@@ -924,26 +925,26 @@ tail group from registers and read every slot's follower, drawn after the run ab
    * - Row
      - Fault
      - Result
-   * - ``m116``
+   * - ``m128``
      - A chain's tail group keeps its follower when another context releases its list in the same cycle
      - Survived its first run, then killed by ``bin_full`` seed 1 (``tail_taken``)
-   * - ``m117``
+   * - ``m129``
      - A slot finds its list at the tail of its chain exactly where it is not
      - Killed by ``bin_full`` seed 1
-   * - ``m118``
+   * - ``m130``
      - A slot's follower takes the registered follower write of every other list
      - Killed by ``bin_full`` seed 1
-   * - ``m119``
+   * - ``m131``
      - The tail group loses its follower when a slot of another context releases any other list
      - Killed by ``bin_full`` seed 1
 
-``m116`` needs three releases in one link cycle: a slot of context 1 releases the list that ends context
+``m128`` needs three releases in one link cycle: a slot of context 1 releases the list that ends context
 0's chain, a later slot of context 1 appends another list behind it, and a still later slot appends to
 context 0's chain. The mutant then writes the list's follower from context 0's chain over the one that
 context 1's append wrote, and a later join into the list's group in context 1 links to a packet of context
 0. Every run of the bin benches passed with it. The ``tail_taken`` scenario of the bin benches sets it
 up, and the chain properties then fail (``a_chain_links``) in both builds.
-``make mutants MUTANT_IDS="m116 m117 m118 m119"`` with ``JOBS=1`` then killed all four by ``bin_full``
+``make mutants MUTANT_IDS="m128 m129 m130 m131"`` with ``JOBS=1`` then killed all four by ``bin_full``
 seed 1, in 36 s with the baseline.
 
 Top-level testbench
