@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases
-through it. A second review of the plan added findings 13 to 17. Each finding below gives the failing case,
+through it. A second review of the plan added findings A to E. Each finding below gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers it. A finding whose test does
 not exist yet says so.
 
@@ -74,7 +74,7 @@ not exist yet says so.
      - Four contexts with age limits 48, 32 and 16 cycles apart open 64 single-ray lists in 64 cycles, and with
        one release per cycle the last lists leave 50 cycles late.
      - high
-     - Two releases per cycle (three in the sort-only build, finding 15), age first. Releases never wait. A
+     - Two releases per cycle (three in the sort-only build, finding C), age first. Releases never wait. A
        commit releases the old epoch's lists.
      - ``bin_full`` and ``bin_sort`` (aligned deadlines, worst overshoot 19 and 9 cycles; every list due at
        once, 35 and 25 cycles; short limits on every context with the store full, the intake stalled and
@@ -107,7 +107,7 @@ not exist yet says so.
        per cycle. The watermark takes the oldest requesting list among its first four entries.
      - ``bin_full`` and ``bin_sort`` (watermark releases oldest first) and ``make synth-bin_full``,
        ``make synth-bin_sort`` (``doc/timing.rst``).
-   * - 13
+   * - A
      - Sort-only: a context's ring is empty but ten old-epoch rays are still in bins. A commit moves the ring,
        the old rays' packet goes to the old ring and moves the shared pointer, and software reads an entry of
        the new ring that was never written.
@@ -115,7 +115,7 @@ not exist yet says so.
      - A commit that changes the ring base or size is held until the context is idle: both in-flight counts
        zero and the ring empty. The ring registers then change with the commit.
      - ``ctx_full`` and ``ctx_sort`` (commit with a ring change held until idle).
-   * - 14
+   * - B
      - A ray with origin (-2^-130, 0.5, 0) and direction (2^-130, 0, 1) hits the child box x 0 to 1, y 0 to 1,
        z 2 to 3 in float64, but the FP32 reciprocal of 2^-130 overflows to infinity and the child is culled.
      - high
@@ -123,14 +123,14 @@ not exist yet says so.
        the largest finite value, the smaller used for entry and the larger for exit.
      - ``box`` (directed denormal cases and the float64 slab check), and ``box_limits`` for the same check
        at the top of the FP32 range.
-   * - 15
+   * - C
      - Sort-only: contexts with different epoch bits use disjoint bins, so all 256 lists are open, and four
        lists expire in every cycle for 64 cycles. At two releases per cycle the last leaves 65 cycles late.
      - high
      - Three releases per cycle in the sort-only build; the last list of that pattern leaves about 22 cycles
        after its deadline.
      - ``bin_sort`` (aligned deadlines, worst overshoot 9 cycles; every list due at once, 25 cycles).
-   * - 16
+   * - D
      - An abort of a context with many open lists outranks age releases, so another context's expired list
        waits more than 60 cycles.
      - high
@@ -139,7 +139,7 @@ not exist yet says so.
        the cycle before eight lists of another context reach their limit, worst overshoot 3 cycles in
        both builds) and the top-level ``full_abort_age`` (at most 23 cycles over the limit over 13
        alignments, read by polling).
-   * - 17
+   * - E
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.
      - high
@@ -152,10 +152,10 @@ Later work
 ----------
 
 Later work that changes the architecture is reviewed the same way, by a reviewer who had no part in the
-change and who reads the requirements, the plan and the specification of the time but not the RTL. Its
-findings are numbered on from those above. A first draft moved the release chains' links into a RAM behind a
-queue of released lists, and findings 18 and 19 withdrew it. The chains stay in flops, with a write port per
-release slot, and their writes are registered for a cycle. Findings 20 to 22 concern motion blur.
+change and who reads the requirements, the plan and the specification of the time but not the RTL. The
+findings keep the numbers of that review. A first draft moved the release chains' links into a RAM behind a
+queue of released lists, and findings 13 and 14 withdrew it. The chains stay in flops, with a write port per
+release slot, and their writes are registered for a cycle. Findings 15 to 17 concern motion blur.
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +166,7 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
      - Severity
      - Fix
      - Covered by
-   * - 18
+   * - 13
      - Chains in a RAM behind a queue: context 0's chain holds A1 (entry 5) then B1 (entry 9). A release of
        (A, 0) in entry 20 joins, and its writes next[5] = 20 and next[20] = 9 wait behind a join of
        context 1. The drain picks A1 and reads next[5] = 9 before the write lands, so entry 20 is in no
@@ -182,7 +182,7 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
        cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
        task ``bhr_bin.join_drained``. A run to 17 cycles passed cycles 0 to 14 in 969 s, each cycle
        about six times as long as the one before.
-   * - 19
+   * - 14
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
        fills and they stall about 120 cycles. One-ray lists that join every cycle queue about 960 writes
@@ -196,7 +196,7 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
        ``make synth-sort`` by 93 and 18 ps (commit ``35cddc9``, see the timing document, Whole builds and
        Arrays). ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists opened
        every cycle and released by age with no release waiting for a write port).
-   * - 20
+   * - 15
      - Motion records interpolated in front of the row datapath: a line 1 taken at cycle 0 reaches the rows at
        cycles 9 to 11, and static records taken at cycles 4 and 7 put the second one's rows at 9 to 11 too,
        with both results at cycle 40. One result is lost and its ray never returns. The draft also took five
@@ -209,7 +209,7 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
        queue-limited gap 1 cycle after a line 0 and 3 after a static record or a line 1), the checker's
        fixed-latency and row-slot assertions, and the top-level ``full_motion``, ``full_motion_steps`` and
        ``full_motion_reset``.
-   * - 21
+   * - 16
      - Sort-only: the draft checked and clamped the time in both builds, so user bits 321:290 of all ones made
        a ray INVALID and -2.0 or -0 reached the ring as 0, against the rule that ring rays keep every accepted
        bit.
@@ -218,7 +218,7 @@ release slot, and their writes are registered for a cycle. Findings 20 to 22 con
        and unchanged.
      - ``sort_user_time`` (NaN patterns and negative values in bits 321:290, checked bit for bit in the
        ring). Every other sort-only top-level test also compares each ring ray with arbitrary bits there.
-   * - 22
+   * - 17
      - Interpolation at the limits: m0 = -0, m1 = 1 and t = 0 give +0, m1 = +infinity at t = 0 gives a NaN, and
        equal matrices of 3.0 at t = 0.1 give 0x403FFFFF.
      - medium
