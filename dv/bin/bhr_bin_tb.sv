@@ -3,9 +3,10 @@ module bhr_bin_tb
   import bhr_pkg::*;
   import bhr_bin_pkg::*;
 #(
-    parameter build_e BUILD = BUILD_FULL
+    parameter int BUILD_SEL = 0
 );
 
+  localparam build_e BUILD = build_e'(BUILD_SEL);
   localparam int DEPTH = store_depth(BUILD);
   localparam int BINS = num_bins(BUILD);
   localparam int LISTS = 2 * BINS;
@@ -206,6 +207,10 @@ module bhr_bin_tb
   int test_errors;
   string test_name;
 
+  // Event pulses, compared with the scoreboard's counts once the unit is idle
+  int age_events;
+  int packet_events;
+
   task automatic reset_dut();
     int init_cycles;
     rst_n <= 1'b0;
@@ -267,10 +272,6 @@ module bhr_bin_tb
     $display("[%0d] %s build: test %s", cycle, BUILD_NAME, name);
     reset_dut();
   endtask
-
-  // Event pulses, compared with the scoreboard's counts once the unit is idle
-  int age_events;
-  int packet_events;
 
   always @(posedge clk) begin
     if (!rst_n) begin

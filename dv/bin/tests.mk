@@ -10,11 +10,11 @@ bin_full_F := dv/bin/bin_tb.f
 bin_full_TOP := bhr_bin_tb
 bin_full_SEEDS := $(BIN_SEEDS)
 bin_full_RANDOM_INIT := $(BIN_RANDOM_INIT)
-bin_full_ARGS := -G BUILD=0
+bin_full_ARGS := -GBUILD_SEL=0
 
 TESTS += bin_sort
 bin_sort_F := dv/bin/bin_tb.f
 bin_sort_TOP := bhr_bin_tb
 bin_sort_SEEDS := $(BIN_SEEDS)
 bin_sort_RANDOM_INIT := $(BIN_RANDOM_INIT)
-bin_sort_ARGS := -G BUILD=1
+bin_sort_ARGS := -GBUILD_SEL=1

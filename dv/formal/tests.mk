@@ -52,7 +52,7 @@ formal_bin_F := dv/formal/bhr_bin_sva.f
 formal_bin_TOP := bhr_bin_tb
 formal_bin_SEEDS := 1
 formal_bin_RANDOM_INIT := bhr_bin_lists bhr_bin_chain bhr_bin_free
-formal_bin_ARGS := -G BUILD=0
+formal_bin_ARGS := -GBUILD_SEL=0
 
 # Every node cache test drives the MSHRs, and the random one reaches commits and fill errors
 TESTS += formal_ncache_mshr

@@ -469,6 +469,11 @@ module bhr_hit_tb
     verdicts_applied++;
   endfunction
 
+  // Retire event expected in the next cycle
+  bit retire_expected;
+  logic [CTX_W-1:0] retire_ctx_expected;
+  logic retire_epoch_expected;
+
   // Checks of every cycle, made before the edge moves the design
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -500,10 +505,6 @@ module bhr_hit_tb
       end
     end
   end
-
-  bit retire_expected;
-  logic [CTX_W-1:0] retire_ctx_expected;
-  logic retire_epoch_expected;
 
   task automatic check_port();
     hit_t result;
