@@ -228,3 +228,51 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        infinities and NaNs in either matrix and equal matrices, against the vector generator),
        ``model_softfloat`` (the model's interpolation against softfloatpy) and ``full_motion`` (scene rays
        with times outside [0, 1]).
+
+Quantized-vertex triangle leaves were reviewed the same way, by a reviewer who had no part in the change and
+read the requirements, the plan and the specification of the time, but not the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A BLAS root's child 0 is of kind 6 over one line of four triangles, and a ray crosses triangle 2. The
+       box test of the time tests kinds 1 to 5 and treats kinds 6 and 7 as EMPTY, and the draft changed only
+       traversal and the triangle tester, so the child is culled and the ray returns MISS. The same happens
+       in a TLAS.
+     - high
+     - The box tester tests kind 6 exactly as TRIANGLE at both levels. Only kinds 0 and 7 are EMPTY, and
+       kinds 3 and 5 in a BLAS.
+     - ``box`` and ``box_limits`` (kind 6 and kind 7 children at both levels, each node beside a twin with
+       TRIANGLE in place of kind 6), and the top-level ``full_qtri`` and ``full_qtri_edges`` against the
+       model and the float64 hit list.
+   * - 19
+     - The draft decoded after the triangle tester's queue, adding about five cycles from pop to result.
+       With eight-triangle leaves keeping the queue full, the empty result cycle that the hit unit's
+       ``hold`` creates returns about five cycles later, so ``verdict_ready`` stays low about 46 cycles
+       against the specified 41.
+     - medium
+     - Pick and decode sit between the node cache's triangle output and the queue, and FP32 records pass
+       the same five stages. The time from a pop to its result, ``hold`` and the verdict bound are
+       unchanged, and the credit loop of 11 cycles stays within the queue's 16 credits.
+     - ``tri`` (FP32 and quantized records back to back, one triangle a cycle over every steady burst with
+       the credits returned as late as the node cache returns them), and the verdict bound checked in
+       ``full_qtri`` and ``full_qtri_load``.
+   * - 20
+     - The draft said four triangles cost one L2 read. A commit of the ray's context between step 0 and
+       step 1 clears the line's valid bit, step 1 reads the line again, and an SLVERR on that read ends the
+       ray with FAULT after a clean read of the same line. An eviction between steps reads it again too.
+     - medium
+     - Each step is its own lookup, a line costs one to four reads, and an error on any read of either line
+       ends the ray with FAULT. The interface specification's table of ordering and meeting points gains the
+       steps of one ray on one line.
+     - ``full_qtri_commit`` (a commit between two steps of one line, with and without an error on the read
+       after it), ``full_qtri_errors`` (SLVERR and DECERR on either line of a two-line leaf after hits on
+       earlier steps), and the quantized frame's reads per quantized line (Verification plan, Sorting
+       workload).
