@@ -861,10 +861,10 @@ Settings
        reports, which check hold with the constraints' own uncertainty. Added before the clock tree, it
        unbalanced the tree (latencies of 200 to 545 ps), which the port budgets do not allow.
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps, 25 ps for ``box`` and 20 ps for ``key``
+     - 10 ps, 25 ps for ``box`` and 20 ps for ``key`` and ``bin_sort``
      - No hold repair follows detailed routing, which took 10 to 13 ps from the hold slack of the repaired
-       paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps, and in the key
-       generator it left 1.2 ps with 10 ps.
+       paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps, in the key
+       generator 1.2 ps, and in the sort-only bin manager at its full store one input path at -0.64 ps.
    * - ``NUM_CORES``
      - 4 (``PNR_CORES``), 2 in the runs below
      - Two layouts run at a time (``PNR_JOBS``). The flow itself runs one stage at a time.
@@ -1138,17 +1138,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (133 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - final, commit ``e912f0c``
-     - half store (``DEPTH=1024``)
-     - 448,171
-     - 558,699
-     - 89,908, 44%
-     - 57.7
+     - final, commit ``016eb5b``
+     - full
+     - 608,856
+     - 827,991
+     - 144,039, 45%
+     - 56.3
      - 0.0
-     - 7.8
+     - 9.9
      - 0
      - all
-     - equivalent (687 s)
+     - equivalent (1,602 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - final, motion RTL
@@ -1183,22 +1183,26 @@ samples every 20 s. On the RTL before motion blur (``e8a7e58``) the same proof t
 and were ended for lack of memory, after which the checker found no partner for 1,602 registers without the
 stages and ended with no answer.
 
-The sort-only bin manager is laid out at half its store (``DEPTH=1024``, with its 128 bins and three
-releases a cycle). At full size (439,908 cells after synthesis, before the waiting groups) its global
-placement was stopped by the machine running out of its 24 GB of memory while other layouts and proofs ran
-beside it, and at half size the clock tree, detailed routing and the proof each held 7 to 8 GB. On the
-present RTL the full store fits placement: with nothing else heavy on the machine,
-``make pnr-synth-bin_sort bin_sort_PNR_PARAMS=`` gave 608,856 cells (its estimate misses the clock by
-53 ps), and ``make pnr-layout-bin_sort bin_sort_PNR_PARAMS= PNR_CORES=6 PNR_FLOW_TARGET=place`` ran
-global and detailed placement in 208 s, to a final overflow of 0.0997 at 42% utilization, with the
-machine at up to 6.1 GB in samples every 20 s and the placer at 5.8 GB at most. The clock tree, routing and proof of the full store
-were not run. On commit ``e912f0c`` the layout took 902 s (2,197 s on
-commit ``bd34550``). Its worst setup path is the path from ``rst_n`` to ``head_count[6]`` (+57.7 ps), and
-its worst hold path runs between flops of the drain's output buffer (+7.8 ps). Before, they were the feed-through from ``ctx_abort[2]`` to
-``head_count[10]`` (+52.9 ps) and a path between flops of the list intake (+6.95 ps). With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing
-took 13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library
-asks 50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins
-+21.6 ps or more.
+The sort-only bin manager is laid out at its full store of 2,048 rays, with its 128 bins and three releases
+a cycle. Its layout ran with ``make pnr-bin_sort bin_sort_PNR_PARAMS= PNR_CORES=6`` on commit ``016eb5b``,
+whose bin manager RTL is that of release 1.0, with no other layout, synthesis or proof on the machine. Unit
+simulations and proofs of mutant rows ran beside it throughout, at a load of 5 to 22. The layout took 961 s
+after synthesis, and the proof of the routed netlist 1,602 s, in 2,677 s in all. The checker held about
+12.6 GB, and the machine up to 15.5 GB in samples every 20 s. The worst setup path runs from ``rst_n`` to
+``perf_packet`` (+56.3 ps), and the worst hold path from ``ray_data[367]`` to the list intake register
+(+9.9 ps).
+
+The first run at full size, with the 10 ps of ``HOLD_SLACK_MARGIN``, routed clean and met setup (+55.4 ps) in
+1,547 s, but one path from ``ray_data[80]`` to the list intake register missed hold at the fast corner by
+0.64 ps, so the unit keeps 20 ps of hold margin (see Settings). That run's proof was stopped before it ended.
+Before, the unit was laid out at half its store (``DEPTH=1024``), because at full size (439,908 cells after
+synthesis, before the waiting groups) its global placement was stopped by the machine running out of its
+24 GB while other layouts and proofs ran beside it. On commit ``e912f0c`` that half-store layout met setup
+by 57.7 ps and hold by 7.8 ps, with 448,171 cells after synthesis and 558,699 after layout, and its routed
+netlist was proved equal to its RTL in 687 s. With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing took
+13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library asks
+50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins with
+hold to spare.
 
 Equivalence
 ~~~~~~~~~~~
