@@ -31,10 +31,6 @@ rtl_hash_cmd = $(PYTHON) syn/rtl_hash.py --top $(call synth_top,$(1)) -f $(call 
 param_name = $(firstword $(subst =, ,$(1)))
 pnr_params = $(foreach param,$(call synth_params,$(1)),$(if $(filter $(call param_name,$(param))=%,$($(1)_PNR_PARAMS)),,$(param))) $($(1)_PNR_PARAMS)
 
-# Lay out the sort-only bin manager with half its store (1,024 entries, 128 bins and three releases a
-# cycle as built), because global placement at full size (439,908 cells) was stopped for lack of memory
-bin_sort_PNR_PARAMS := DEPTH=1024
-
 # Settings that synthesis takes from the flow's platform, so that both read the same slow corner
 SYNTH_FLOW_VARIABLES := WC_LIB_FILES TECH_LEF SC_LEF SET_RC_TCL DONT_USE_CELLS
 
