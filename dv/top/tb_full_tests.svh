@@ -230,12 +230,20 @@
 
   // Directions with signed zeros and denormals, axis-aligned through exact edges
   task automatic full_zero_dirs();
+    full_start("scene");
+    random_backpressure();
+    queue_zero_dirs();
+    wait_sent();
+    full_finish("full_zero_dirs");
+  endtask
+
+  // Axis-aligned rays with signed zero and denormal components, and scene rays with components
+  // replaced by them
+  function automatic void queue_zero_dirs();
     ray_t ray;
     fp32_t signed_zero[2];
     fp32_t denormal[4];
     real coord[$];
-    full_start("scene");
-    random_backpressure();
     signed_zero = '{FP_POS_ZERO, FP_NEG_ZERO};
     denormal = '{32'h0000_0001, 32'h8000_0001, 32'h007f_ffff, 32'h8040_0000};
     coord = '{-2.0, -1.5, -1.0, 0.0, 0.5, 1.0, 2.0, 0.25, -0.75};
@@ -271,9 +279,7 @@
       endcase
       if (ray_is_valid(ray)) u_ray.queue_ray(ray);
     end
-    wait_sent();
-    full_finish("full_zero_dirs");
-  endtask
+  endfunction
 
   // Non-opaque triangles and procedural leaves with verdicts after random delays
   task automatic full_verdicts();
@@ -1969,6 +1975,6 @@
       "full_motion": full_motion();
       "full_motion_steps": full_motion_steps();
       "full_motion_reset": full_motion_reset();
-      default: $fatal(1, "no full-build test %s", name);
+      default: run_qtri_test(name);
     endcase
   endtask

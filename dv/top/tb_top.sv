@@ -1534,6 +1534,7 @@ module tb_top;
   `include "tb_flush_tests.svh"
   `include "tb_release_tests.svh"
   `include "tb_motion_tests.svh"
+  `include "tb_qtri_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

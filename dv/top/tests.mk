@@ -92,6 +92,12 @@ $(eval $(call full_test,full_motion_steps,1 2,motion,$(SCENE_SMALL)))
 $(eval $(call full_test,full_motion_reset,1 2,motion,$(SCENE_SMALL)))
 $(eval $(call full_test,full_perf_sort,1,team,$(SCENE_SMALL) --bounces 2))
 $(eval $(call full_test,full_perf_box,1,team,))
+$(eval $(call full_test,full_qtri,1 2,mixed,--sphere-subdiv 2 --cube-cells 4 --quantized mixed))
+$(eval $(call full_test,full_qtri_errors,1,mixed,--sphere-subdiv 2 --cube-cells 4 --quantized mixed))
+$(eval $(call full_test,full_qtri_commit,1,mixed,--sphere-subdiv 2 --cube-cells 4 --quantized mixed))
+$(eval $(call full_test,full_qtri_edges,1,edges,--sphere-subdiv 2 --cube-cells 4 --quantized all))
+$(eval $(call full_test,full_qtri_reset,1,team,$(SCENE_SMALL) --quantized all))
+$(eval $(call full_test,full_qtri_load,1,nonopaque,--sphere-subdiv 2 --cube-cells 4 --quantized all))
 full_perf_sort_TIMEOUT := 1800
 full_perf_sort_ARGS += +perf_presort +perf_levels
 full_perf_box_TIMEOUT := 1800
