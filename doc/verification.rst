@@ -1374,6 +1374,83 @@ Some checks are weaker than the rules they stand for:
   progress message, and prints no more after 100. The test runner does not count these warnings, so such a
   violation later in a run would pass unseen.
 
+Quantized triangle leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of quantized leaves (``dv/top/tb_qtri_tests.svh``) run scenes that the generator builds with
+``--quantized``, and three small trees that the testbench writes itself. The root of each tree is a box node
+over a leaf of eight triangles in two quantized lines. The four triangles of a line span one triangle of
+the xy plane at two depths, two flat and two slanting between them, so that a ray along z meets all four.
+In tree A every triangle is opaque and the primitive indices of line 0 wrap past 2^32. In tree B every
+triangle of line 0 names vertex 6 or 7. Tree C puts an FP32 record, which a ray along z reaches first, beside
+the leaf of tree A. Before its traffic each test walks the scene and prints its quantized leaves by count,
+the FP32 leaves, the opacity of the quantized triangles, the indices that wrap or name vertex 6 or 7, and the
+instances that force opacity over quantized leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Requirement, invariant or corner case
+   * - ``full_qtri``
+     - The mixed scene with FP32 and quantized leaves. It must hold quantized leaves of every count from 1
+       to 8, FP32 leaves, opaque and non-opaque quantized triangles, and instances with FORCE_OPAQUE and
+       with FORCE_NON_OPAQUE over quantized leaves. The model is compared with the float64 hit list on
+       every ray (99% agreement, ``t`` within a relative 1e-4). Then the scene's rays run on four contexts
+       with backpressure everywhere, 2% invalid and verdicts after 1 to 80 cycles, and three more times
+       with the ray's FORCE_OPAQUE, FORCE_NON_OPAQUE and both added. There must be at least one candidate
+       and one closest hit on a quantized triangle, and every verdict must be taken within 41 cycles
+     - Closest hit bit for bit with mixed leaves; leaf counts 1 to 8; per-triangle OPAQUE bits under the
+       instance's and the ray's force flags; candidates and verdicts; the verdict bound
+   * - ``full_qtri_errors``
+     - One ray alone on a context that has just committed to tree A, with one SLVERR, then one DECERR, on
+       line 1 of the leaf after the model's hits on line 0. Then tree C with one DECERR, then one SLVERR,
+       on line 0 after the hit on the FP32 record. The ray must return FAULT, the line of the earlier steps
+       must be read and answered before the failing read, and the fault record must hold FILL, the
+       response given, the failed line's address and a count of one. Last, the mixed scene with random
+       errors on line reads, refills and spills, with every failed line read matched to a FAULT as in
+       ``full_errors``
+     - A fill error on either line of a two-line leaf after hits on earlier steps
+   * - ``full_qtri_commit``
+     - One ray with FORCE_NON_OPAQUE alone on a context that has just committed to tree A waits with its
+       verdict held on triangle 0 (primitive 0xFFFFFFFE). Line 0 must have been read once without error and
+       line 1 not at all. The context commits and the verdict goes, and line 0 must be read again after the
+       commit. Without an error the ray returns the model's result. With an SLVERR or a DECERR on that read
+       it returns FAULT and the record names line 0. The same runs on tree B, where the ray waits on
+       triangle 4 of line 1 and line 0 must not be read again after the commit. Then eight rays wait for
+       verdicts on tree A when their context is aborted: each must return ABORTED within 776 + 280 + 256
+       cycles of the ABORT write, the late verdicts are discarded, and eight more rays run. Last, 256 scene
+       rays on every context
+     - A commit between two steps of one quantized line; an abort while rays await verdicts on a quantized
+       triangle
+   * - ``full_qtri_edges``
+     - The edge scene with every leaf quantized (no FP32 leaf may remain). Every ray that float64 hits
+       through a shared edge or vertex must return HIT. The signed-zero and denormal directions of
+       ``full_zero_dirs`` follow
+     - Rays aimed at shared edges of a closed mesh whose triangles lie in different leaves never miss;
+       directions with signed zero or denormal components
+   * - ``full_qtri_reset``
+     - ``full_reset`` with three resets on the small team scene quantized throughout
+     - Reset in mid-traffic
+   * - ``full_qtri_load``
+     - ``full_abort_load`` on the non-opaque scene quantized throughout
+     - The verdict bound under quantized leaf traffic; an abort while rays await verdicts
+
+These tests are weaker than the rules in some ways:
+
+- The ports do not show which kind of leaf a triangle came from. A candidate or hit counts as quantized when
+  its primitive index belongs to a quantized triangle of the scene and to no FP32 record.
+- The commit and error steps tie line reads to a ray only by running that ray alone, on a context whose
+  lines a commit has just dropped, with the other contexts idle, as the motion tests do.
+- The checks that line 1 is not read while the ray waits for its verdict on line 0, and that line 0 is not
+  read again on tree B, rest on two rules of the interface specification: a ray waits for its verdict
+  before its next step, and the steps of a leaf go in triangle order.
+- ``full_qtri_reset`` and ``full_qtri_load`` reuse the bodies of the FP32 tests. Their deep-tree and
+  outside rays meet no quantized leaf.
+- No cover point of the top level names quantized leaves, because nothing at the top's ports tells a
+  quantized triangle from an FP32 one.
+
 Results
 ~~~~~~~
 

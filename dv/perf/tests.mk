@@ -4,14 +4,18 @@ PERF_OUT := $(BUILD)/perf
 
 # Sorting workloads: the centre 64 x 64 pixels of a 1,920 x 1,080 frame (frame, the measurement), the
 # tuning regions of the same frame centred in its left and right halves on the same rows (tune_left,
-# tune_right), or the whole room in a 64 x 64 frame (thumbnail), four diffuse bounce rays a primary hit
+# tune_right), or the whole room in a 64 x 64 frame (thumbnail), four diffuse bounce rays a primary hit.
+# frame_qtri is the frame with every BLAS and the TLAS's triangles in quantized leaves, a diagnostic
+# workload that the sorting target does not apply to.
 PERF_WORKLOAD ?= frame
 PERF_SCENE_frame := --frame 1920x1080 --region 64 --bounces 4
 PERF_SCENE_tune_left := --frame 1920x1080 --region 64 --region-at 448x508 --bounces 4
 PERF_SCENE_tune_right := --frame 1920x1080 --region 64 --region-at 1408x508 --bounces 4
 PERF_SCENE_thumbnail := --image 64 --bounces 4
+PERF_SCENE_frame_qtri := --frame 1920x1080 --region 64 --bounces 4 --quantized all
+PERF_TARGET_ARG := $(if $(filter frame_qtri,$(PERF_WORKLOAD)),,+perf_target)
 ifeq ($(PERF_SCENE_$(PERF_WORKLOAD)),)
-$(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame, tune_left, tune_right or thumbnail)
+$(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame, tune_left, tune_right, thumbnail or frame_qtri)
 endif
 
 ifneq ($(wildcard rtl/bhr_full.f),)
@@ -21,7 +25,7 @@ perf_sort_TOP := tb_top
 perf_sort_SEEDS := 1
 perf_sort_TIMEOUT := 14400
 perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,$(PERF_SCENE_$(PERF_WORKLOAD)))
-perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort +perf_target +perf_presort +perf_levels \
+perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort $(PERF_TARGET_ARG) +perf_presort +perf_levels \
   +scene=$(TB_OUT)/perf_sort/scene
 endif
 

@@ -71,6 +71,7 @@
 
   // Tree level of every line of the scene, and node-line reads by level
   int probe_level_of[addr_t];
+  logic probe_qtri_line[addr_t];
   longint probe_level_reads[PERF_LEVELS];
 
   // Issue stage of each cache bank, and the statistics module's figures at the end of the window
@@ -426,6 +427,8 @@
     longint distinct;
     longint cycles;
     longint level_reads[PERF_LEVELS];
+    longint qtri_reads;
+    longint qtri_distinct;
   } perf_sort_t;
 
   // A line of the tree to visit, with its depth and whether it lies in a BLAS. Declared here and not
@@ -443,6 +446,7 @@
     box_node_t node;
     inst_rec_t inst;
     probe_level_of.delete();
+    probe_qtri_line.delete();
     work.push_back('{ptr: tlas_root, depth: 0, blas: 1'b0});
     while (work.size() != 0) begin
       visit = work.pop_back();
@@ -455,6 +459,12 @@
           CHILD_TRI: begin
             for (int r = 0; r <= int'(node.child[c].count_m1); r++) begin
               probe_level_of[addr_t'(node.child[c].ptr + line_ptr_t'(r))] = 3;
+            end
+          end
+          CHILD_QTRI: begin
+            for (int r = 0; r <= int'(node.child[c].count_m1) / QTRI_PER_LINE; r++) begin
+              probe_level_of[addr_t'(node.child[c].ptr + line_ptr_t'(r))] = 3;
+              probe_qtri_line[addr_t'(node.child[c].ptr + line_ptr_t'(r))] = 1'b1;
             end
           end
           CHILD_INST: begin
@@ -758,6 +768,14 @@
     figures.distinct = probe_last_read.size();
     figures.cycles = cycle - start_cycle;
     figures.level_reads = probe_level_reads;
+    figures.qtri_reads = 0;
+    figures.qtri_distinct = 0;
+    foreach (probe_read_count[line]) begin
+      if (probe_qtri_line.exists(line)) begin
+        figures.qtri_reads += probe_read_count[line];
+        figures.qtri_distinct++;
+      end
+    end
     rays = longint'(stop[PERF_RAYS_ACCEPTED] - start[PERF_RAYS_ACCEPTED]);
     packets = longint'(stop[PERF_PACKETS] - start[PERF_PACKETS]);
     hits = longint'(stop[PERF_CACHE_HITS] - start[PERF_CACHE_HITS]);
@@ -806,6 +824,16 @@
            PERF_HOT_READS,
            hot_reads,
            root_reads
+           ));
+    end
+    if (probe_qtri_line.size() != 0) begin
+      note($sformatf(
+           "%s: %0d reads of %0d distinct quantized triangle lines of the %0d in the tree, %0.2f reads a line read",
+           mode,
+           figures.qtri_reads,
+           figures.qtri_distinct,
+           probe_qtri_line.size(),
+           (figures.qtri_distinct == 0) ? 0.0 : real'(figures.qtri_reads) / real'(figures.qtri_distinct)
            ));
     end
     note($sformatf(
@@ -1026,6 +1054,15 @@
                  presorted.level_reads[level], bypassed.level_reads[level])) : ""
              ));
       end
+    end
+    if (probe_qtri_line.size() != 0) begin
+      note($sformatf(
+           "quantized triangle lines: %0d reads sorted, %0d bypassed, %0.2f and %0.2f reads a line read",
+           sorted.qtri_reads,
+           bypassed.qtri_reads,
+           (sorted.qtri_distinct == 0) ? 0.0 : real'(sorted.qtri_reads) / real'(sorted.qtri_distinct),
+           (bypassed.qtri_distinct == 0) ? 0.0 : real'(bypassed.qtri_reads) / real'(bypassed.qtri_distinct)
+           ));
     end
     if ($test$plusargs("perf_target") && (cut < SORT_CUT_TARGET)) begin
       fail("sorting cut node-line reads by less than the target");
