@@ -1431,7 +1431,7 @@ instances that force opacity over quantized leaves.
      - Rays aimed at shared edges of a closed mesh whose triangles lie in different leaves never miss;
        directions with signed zero or denormal components
    * - ``full_qtri_reset``
-     - ``full_reset`` with three resets on the small team scene quantized throughout
+     - ``full_reset`` on the small team scene quantized throughout
      - Reset in mid-traffic
    * - ``full_qtri_load``
      - ``full_abort_load`` on the non-opaque scene quantized throughout

@@ -831,10 +831,11 @@
     int aimed;
     qtri_start();
     qtri_require_all();
+    aimed = 0;
+    foreach (brute[i]) if (brute[i].hit && ((brute[i].kind == KIND_EDGE) || (brute[i].kind == KIND_VERTEX))) aimed++;
+    note($sformatf("%0d rays aimed at shared edges and vertices that float64 hits", aimed));
     random_backpressure();
     queue_scene();
-    aimed = must_hit.size();
-    note($sformatf("%0d rays aimed at shared edges and vertices that float64 hits", aimed));
     if (aimed == 0) fail("no ray aimed at a shared edge");
     queue_zero_dirs();
     wait_sent();
@@ -846,7 +847,7 @@
 
   // Resets in mid-traffic on the small team scene quantized throughout
   task automatic full_qtri_reset();
-    full_reset(3);
+    full_reset();
     qtri_survey();
     qtri_require_all();
     qtri_count_seen();
