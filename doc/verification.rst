@@ -1431,7 +1431,9 @@ instances that force opacity over quantized leaves.
      - Rays aimed at shared edges of a closed mesh whose triangles lie in different leaves never miss;
        directions with signed zero or denormal components
    * - ``full_qtri_reset``
-     - ``full_reset`` on the small team scene quantized throughout
+     - ``full_reset`` on the small team scene quantized throughout, then two resets while eight rays of
+       every context wait for held verdicts on a quantized triangle of tree A. After the last reset every
+       context sends rays to tree A and then 256 scene rays
      - Reset in mid-traffic
    * - ``full_qtri_load``
      - ``full_abort_load`` on the non-opaque scene quantized throughout
@@ -1447,7 +1449,8 @@ These tests are weaker than the rules in some ways:
   read again on tree B, rest on two rules of the interface specification: a ray waits for its verdict
   before its next step, and the steps of a leaf go in triangle order.
 - ``full_qtri_reset`` and ``full_qtri_load`` reuse the bodies of the FP32 tests. Their deep-tree and
-  outside rays meet no quantized leaf.
+  outside rays meet no quantized leaf, and the resets of ``full_reset`` found no verdict pending in the runs
+  that were read, which is why ``full_qtri_reset`` adds its own resets with verdicts held.
 - No cover point of the top level names quantized leaves, because nothing at the top's ports tells a
   quantized triangle from an FP32 one.
 

@@ -845,9 +845,63 @@
     if (qtri_hits == 0) fail("no closest hit on a quantized triangle");
   endtask
 
+  // Resets while rays of every context wait for held verdicts on a quantized triangle, then new
+  // rays on the same tree and on the scene
+  task automatic qtri_reset_waiting();
+    longint fire;
+    int reset_cycles;
+    int waiting;
+    qtri_build_trees();
+    for (int round = 0; round < 2; round++) begin
+      for (int c = 0; c < NUM_CTX; c++) qtri_fresh_root(c, QTRI_ROOT_A, fire);
+      u_sink.hold_verdicts = '1;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int i = 0; i < QTRI_STEP_RAYS; i++) begin
+          u_ray.queue_ray(qtri_ray(c, 8'(1 << RAY_FLAG_FORCE_NON_OPAQUE)), 0, i == QTRI_STEP_RAYS - 1);
+        end
+      end
+      wait_sent();
+      waiting = 0;
+      for (int wait_cycles = 0; (wait_cycles < QTRI_STEP_LIMIT) && (waiting < NUM_CTX * QTRI_STEP_RAYS);
+           wait_cycles += 20) begin
+        repeat (20) @(posedge clk);
+        waiting = u_sink.verdicts.size();
+      end
+      repeat ($urandom_range(40, 1)) @(posedge clk);
+      reset_cycles = $urandom_range(24, RESET_MIN_CYCLES);
+      note($sformatf(
+           "reset of %0d cycles with %0d rays open and %0d verdicts held on a quantized triangle",
+           reset_cycles,
+           live.size(),
+           u_sink.verdicts.size()
+           ));
+      if (u_sink.verdicts.size() == 0) fail("no verdict held at the reset");
+      reset_block(reset_cycles);
+      u_sink.hold_verdicts = '0;
+      wait_init();
+      check_reset_regs();
+      full_setup();
+    end
+
+    // the same tree and the scene after the last reset
+    for (int c = 0; c < NUM_CTX; c++) begin
+      qtri_fresh_root(c, QTRI_ROOT_A, fire);
+      for (int i = 0; i < QTRI_STEP_RAYS; i++) begin
+        u_ray.queue_ray(qtri_ray(c, 8'(1 << RAY_FLAG_FORCE_NON_OPAQUE)), 0, i == QTRI_STEP_RAYS - 1);
+      end
+    end
+    wait_sent();
+    drain("reset step tree");
+    for (int c = 0; c < NUM_CTX; c++) qtri_fresh_root(c, scene_root(), fire);
+    queue_scene(0, 255, 1);
+    wait_sent();
+    full_finish("full_qtri_reset");
+  endtask
+
   // Resets in mid-traffic on the small team scene quantized throughout
   task automatic full_qtri_reset();
     full_reset();
+    qtri_reset_waiting();
     qtri_survey();
     qtri_require_all();
     qtri_count_seen();
