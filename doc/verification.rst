@@ -1607,6 +1607,14 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
    * - Whole-frame thumbnail, 64 x 64 pixels
      - ``make perf PERF_WORKLOAD=thumbnail``
      - ``--image 64 --bounces 4``
+   * - 1,920 x 1,080 frame, centre 64 x 64 pixels, every triangle leaf quantized (diagnostic)
+     - ``make perf PERF_WORKLOAD=frame_qtri``
+     - ``--frame 1920x1080 --region 64 --bounces 4 --quantized all``
+
+The quantized frame has the scene, rays and tree of the frame with every triangle leaf stored as quantized
+lines. Its run prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
+per quantized line read. The sorting target applies to the FP32 frame, so a cut below it does not fail this
+run.
 
 The driver's setting is chosen on two tuning regions of the same frame, the 64 x 64 pixel squares centred
 in its left and right halves on the rows of the centre region. They were named before any run on them and
