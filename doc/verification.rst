@@ -1611,8 +1611,9 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
      - ``make perf PERF_WORKLOAD=frame_qtri``
      - ``--frame 1920x1080 --region 64 --bounces 4 --quantized all``
 
-The quantized frame has the scene, rays and boxes of the frame with every triangle leaf stored as quantized
-lines. Its run prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
+The quantized frame has the rays of the frame and the shape of its tree, with every triangle leaf stored as
+quantized lines. Its vertices lie on the grids of the quantized BLASes, so 51 of its 1,448 box nodes have a
+plane one step away from the frame's, and its primitive indices are numbered by line. Its run prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
 per quantized line read. The sorting target applies to the FP32 frame, so a cut below it does not fail this
 run.
 
