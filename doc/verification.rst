@@ -1395,8 +1395,9 @@ instances that force opacity over quantized leaves.
      - Requirement, invariant or corner case
    * - ``full_qtri``
      - The mixed scene with FP32 and quantized leaves. It must hold quantized leaves of every count from 1
-       to 8, FP32 leaves, opaque and non-opaque quantized triangles, and instances with FORCE_OPAQUE and
-       with FORCE_NON_OPAQUE over quantized leaves. The model is compared with the float64 hit list on
+       to 8, FP32 leaves, opaque and non-opaque quantized triangles, triangles whose primitive index wraps
+       and triangles that name vertex 6 or 7, and instances with FORCE_OPAQUE and with FORCE_NON_OPAQUE over
+       quantized leaves. The model is compared with the float64 hit list on
        every ray (99% agreement, ``t`` within a relative 1e-4). Then the scene's rays run on four contexts
        with backpressure everywhere, 2% invalid and verdicts after 1 to 80 cycles, and three more times
        with the ray's FORCE_OPAQUE, FORCE_NON_OPAQUE and both added. There must be at least one candidate

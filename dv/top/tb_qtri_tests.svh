@@ -239,6 +239,8 @@
     if (qtri_opaque_bits[1] == 0) fail("no opaque quantized triangle");
     if (qtri_forced[0] == 0) fail("no FORCE_OPAQUE instance over quantized leaves");
     if (qtri_forced[1] == 0) fail("no FORCE_NON_OPAQUE instance over quantized leaves");
+    if (qtri_wraps == 0) fail("no quantized triangle whose primitive index wraps");
+    if (qtri_miss_index == 0) fail("no quantized triangle that names vertex 6 or 7");
   endfunction
 
   // Every BLAS and the TLAS quantized: no FP32 leaf may remain
