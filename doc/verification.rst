@@ -1471,8 +1471,8 @@ Some checks are weaker than the rules they stand for:
 - The runner reads a log after its run ends. Violations do not count towards ``TEST_ERROR_LIMIT``, so a run
   that violates a statement in every cycle is not stopped early, although the cap bounds what it prints.
 
-Quantized triangle leaves
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Tests of quantized triangle leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of quantized leaves (``dv/top/tb_qtri_tests.svh``) run scenes that the generator builds with
 ``--quantized``, and three small trees that the testbench writes itself. The root of each tree is a box node
