@@ -2,7 +2,7 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete cases
-through it. A second review of the plan added findings 13 to 17. Each finding below gives the failing case,
+through it. A second review of the plan added findings A to E. Each finding below gives the failing case,
 its severity, the fix now in the specification, and the test or run that covers it. A finding whose test does
 not exist yet says so.
 
@@ -74,7 +74,7 @@ not exist yet says so.
      - Four contexts with age limits 48, 32 and 16 cycles apart open 64 single-ray lists in 64 cycles, and with
        one release per cycle the last lists leave 50 cycles late.
      - high
-     - Two releases per cycle (three in the sort-only build, finding 15), age first. Releases never wait. A
+     - Two releases per cycle (three in the sort-only build, finding C), age first. Releases never wait. A
        commit releases the old epoch's lists.
      - ``bin_full`` and ``bin_sort`` (aligned deadlines, worst overshoot 19 and 9 cycles; every list due at
        once, 35 and 25 cycles; short limits on every context with the store full, the intake stalled and
@@ -86,7 +86,7 @@ not exist yet says so.
      - Per bank a box and a leaf ready queue. Both banks may deliver a box node in one cycle, through a
        box queue in front of the tester, and the leaf testers take one step per cycle. Tester input queues
        with credits taken by lookups and replays, two box credits at a time.
-     - ``full_perf_box`` (box tester busy on 85.2% of cycles), ``ncache_siblings`` and ``ncache_box_pair``.
+     - ``full_perf_box`` (box tester busy on 79.7% to 85.9% of cycles over seeds 1 to 3), ``ncache_siblings`` and ``ncache_box_pair``.
    * - 10
      - MSHRs split 16 per bank and held through replays sustain at most 0.13 lines per cycle per bank.
      - high
@@ -107,7 +107,7 @@ not exist yet says so.
        per cycle. The watermark takes the oldest requesting list among its first four entries.
      - ``bin_full`` and ``bin_sort`` (watermark releases oldest first) and ``make synth-bin_full``,
        ``make synth-bin_sort`` (``doc/timing.rst``).
-   * - 13
+   * - A
      - Sort-only: a context's ring is empty but ten old-epoch rays are still in bins. A commit moves the ring,
        the old rays' packet goes to the old ring and moves the shared pointer, and software reads an entry of
        the new ring that was never written.
@@ -115,7 +115,7 @@ not exist yet says so.
      - A commit that changes the ring base or size is held until the context is idle: both in-flight counts
        zero and the ring empty. The ring registers then change with the commit.
      - ``ctx_full`` and ``ctx_sort`` (commit with a ring change held until idle).
-   * - 14
+   * - B
      - A ray with origin (-2^-130, 0.5, 0) and direction (2^-130, 0, 1) hits the child box x 0 to 1, y 0 to 1,
        z 2 to 3 in float64, but the FP32 reciprocal of 2^-130 overflows to infinity and the child is culled.
      - high
@@ -123,14 +123,14 @@ not exist yet says so.
        the largest finite value, the smaller used for entry and the larger for exit.
      - ``box`` (directed denormal cases and the float64 slab check), and ``box_limits`` for the same check
        at the top of the FP32 range.
-   * - 15
+   * - C
      - Sort-only: contexts with different epoch bits use disjoint bins, so all 256 lists are open, and four
        lists expire in every cycle for 64 cycles. At two releases per cycle the last leaves 65 cycles late.
      - high
      - Three releases per cycle in the sort-only build; the last list of that pattern leaves about 22 cycles
        after its deadline.
      - ``bin_sort`` (aligned deadlines, worst overshoot 9 cycles; every list due at once, 25 cycles).
-   * - 16
+   * - D
      - An abort of a context with many open lists outranks age releases, so another context's expired list
        waits more than 60 cycles.
      - high
@@ -139,7 +139,7 @@ not exist yet says so.
        the cycle before eight lists of another context reach their limit, worst overshoot 3 cycles in
        both builds) and the top-level ``full_abort_age`` (at most 23 cycles over the limit over 13
        alignments, read by polling).
-   * - 17
+   * - E
      - Every commit empties the node cache for all contexts. A context whose scene fits in the cache refetches
        it at half speed, backs up, and fills the store, so the intake stalls for everyone.
      - high
@@ -180,7 +180,8 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        pick of a group whose first packet holds one ray). A copy of the RTL whose drain does not read the
        registered writes fails it. The chain proof (``bhr_bin.chain``) stops at 12
        cycles and does not reach the drain of a joined packet, which needs 17 and is reached by the cover
-       task ``bhr_bin.join_drained``.
+       task ``bhr_bin.join_drained``. A run to 17 cycles passed cycles 0 to 14 in 969 s, each cycle
+       about six times as long as the one before.
    * - 14
      - One write port for appends and links: at one ray a cycle, 15 of 16 cycles carry an append. A commit
        that releases 60 old-epoch lists that join (120 writes) starves the other contexts' links, the store
@@ -190,10 +191,11 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
      - high
      - The draft was withdrawn. The links keep a write port per release slot in flops, and the write
        select is registered so that it meets the clock.
-     - ``make synth-sort`` meets 400 MHz on the netlist as written (18 ps, commit ``bd34550``), and
-       ``make synth-full`` misses it by up to 48 ps at four registers of the release chains (see the
-       timing document, Whole builds). ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists
-       opened every cycle and released by age with no release waiting for a write port).
+     - The netlists as written meet 400 MHz between registers: ``make synth-bin_chain_full`` and
+       ``make synth-bin_chain_sort`` by 178 and 191 ps (commit ``bd34550``), ``make synth-full`` and
+       ``make synth-sort`` by 93 and 18 ps (commit ``35cddc9``, see the timing document, Whole builds and
+       Arrays). ``age_aligned`` and ``age_worst`` in ``bin_full`` and ``bin_sort`` (one-ray lists opened
+       every cycle and released by age with no release waiting for a write port).
    * - 15
      - Motion records interpolated in front of the row datapath: a line 1 taken at cycle 0 reaches the rows at
        cycles 9 to 11, and static records taken at cycles 4 and 7 put the second one's rows at 9 to 11 too,
@@ -226,3 +228,51 @@ release slot, and their writes are registered for a cycle. Findings 15 to 17 con
        infinities and NaNs in either matrix and equal matrices, against the vector generator),
        ``model_softfloat`` (the model's interpolation against softfloatpy) and ``full_motion`` (scene rays
        with times outside [0, 1]).
+
+Quantized-vertex triangle leaves were reviewed the same way, by a reviewer who had no part in the change and
+read the requirements, the plan and the specification of the time, but not the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A BLAS root's child 0 is of kind 6 over one line of four triangles, and a ray crosses triangle 2. The
+       box test of the time tests kinds 1 to 5 and treats kinds 6 and 7 as EMPTY, and the draft changed only
+       traversal and the triangle tester, so the child is culled and the ray returns MISS. The same happens
+       in a TLAS.
+     - high
+     - The box tester tests kind 6 exactly as TRIANGLE at both levels. Only kinds 0 and 7 are EMPTY, and
+       kinds 3 and 5 in a BLAS.
+     - ``box`` and ``box_limits`` (kind 6 and kind 7 children at both levels, each node beside a twin with
+       TRIANGLE in place of kind 6), and the top-level ``full_qtri`` and ``full_qtri_edges`` against the
+       model and the float64 hit list.
+   * - 19
+     - The draft decoded after the triangle tester's queue, adding about five cycles from pop to result.
+       With eight-triangle leaves keeping the queue full, the empty result cycle that the hit unit's
+       ``hold`` creates returns about five cycles later, so ``verdict_ready`` stays low about 46 cycles
+       against the specified 41.
+     - medium
+     - Pick and decode sit between the node cache's triangle output and the queue, and FP32 records pass
+       the same five stages. The time from a pop to its result, ``hold`` and the verdict bound are
+       unchanged, and the credit loop of 11 cycles stays within the queue's 16 credits.
+     - ``tri`` (FP32 and quantized records back to back, one triangle a cycle over every steady burst with
+       the credits returned as late as the node cache returns them), and the verdict bound checked in
+       ``full_qtri`` and ``full_qtri_load``.
+   * - 20
+     - The draft said four triangles cost one L2 read. A commit of the ray's context between step 0 and
+       step 1 clears the line's valid bit, step 1 reads the line again, and an SLVERR on that read ends the
+       ray with FAULT after a clean read of the same line. An eviction between steps reads it again too.
+     - medium
+     - Each step is its own lookup, a line costs one to four reads, and an error on any read of either line
+       ends the ray with FAULT. The interface specification's table of ordering and meeting points gains the
+       steps of one ray on one line.
+     - ``full_qtri_commit`` (a commit between two steps of one line, with and without an error on the read
+       after it), ``full_qtri_errors`` (SLVERR and DECERR on either line of a two-line leaf after hits on
+       earlier steps), and the quantized frame's reads per quantized line (Verification plan, Sorting
+       workload).

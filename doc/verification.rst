@@ -929,22 +929,22 @@ been run on their own here.
      - Killed by ``bin_full`` seed 1
    * - ``m091``
      - The drain reads the registered write of every entry but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m092``
      - The next pointer of a link write is all ones
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m093``
      - A follower write goes to every list but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m094``
      - The chain takes the next packet's size on every drained ray, not only the last
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m095``
      - Every joining slot takes its follower from the slots before it
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m096``
      - A registered link write goes to every entry but its own
-     - Not run
+     - Not run there, later killed by ``bin_full`` seed 1 (see below)
    * - ``m097``, ``m098``
      - The follower and link write valid bits are set in reset
      - Not run there, later killed by ``bin_full`` seed 1 (see below)
@@ -967,6 +967,46 @@ registered link or follower write belongs to a release linked in the cycle befor
 ``make mutants MUTANT_IDS="m079 m097 m098" MUTANT_TIMEOUT=900`` with ``JOBS=2`` on commit ``b7c890a`` killed
 all three by ``bin_full`` seed 1. The longer time limit was needed because the baseline's ``bin_sort``
 seed 1 ran out of 300 s on the loaded machine.
+
+The live rows of ``bhr_bin_chain`` were run again on commit ``0bebdf6``, whose chain RTL is that of
+``bd34550``, with ``make mutants MUTANT_IDS="m057 m079 m080 m081 m086 m089 ... m098"`` and ``JOBS=1``. All
+15 were killed by ``bin_full`` seed 1, their recorded killing run, in 39 s with the baseline, which passed.
+The text of every drawn line of the chain's 18 rows is still in the file, once each, so the runner applies
+each row to its line and no row has left the table since ``m083``, ``m085`` and ``m088`` (see Results). The
+equivalent rows ``m082``, ``m084`` and ``m087`` were not proved again in that run.
+
+``m128`` to ``m131`` come from the lines of commit ``bd34550``, which compare each slot with its chain's
+tail group from registers and read every slot's follower, drawn after the run above with ``--units bin
+--count 4 --lines`` over those lines, and committed before their first run. They were drawn as ``m116`` to
+``m119`` and take the numbers after the rows of the quantized triangle decode, which were drawn beside them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - ``m128``
+     - A chain's tail group keeps its follower when another context releases its list in the same cycle
+     - Survived its first run, then killed by ``bin_full`` seed 1 (``tail_taken``)
+   * - ``m129``
+     - A slot finds its list at the tail of its chain exactly where it is not
+     - Killed by ``bin_full`` seed 1
+   * - ``m130``
+     - A slot's follower takes the registered follower write of every other list
+     - Killed by ``bin_full`` seed 1
+   * - ``m131``
+     - The tail group loses its follower when a slot of another context releases any other list
+     - Killed by ``bin_full`` seed 1
+
+``m128`` needs three releases in one link cycle: a slot of context 1 releases the list that ends context
+0's chain, a later slot of context 1 appends another list behind it, and a still later slot appends to
+context 0's chain. The mutant then writes the list's follower from context 0's chain over the one that
+context 1's append wrote, and a later join into the list's group in context 1 links to a packet of context
+0. Every run of the bin benches passed with it. The ``tail_taken`` scenario of the bin benches sets it
+up, and the chain properties then fail (``a_chain_links``) in both builds.
+``make mutants MUTANT_IDS="m128 m129 m130 m131"`` with ``JOBS=1`` then killed all four by ``bin_full``
+seed 1, in 36 s with the baseline.
 
 Top-level testbench
 -------------------
@@ -1570,7 +1610,8 @@ of the 89 tests passed.
      - 0 on every seed (target 0)
    * - First new-epoch ray of the committing context after the COMMIT write (``sort_commit``,
        ``full_commit``)
-     - at most 3 cycles in the sort-only build, 2 in the full build (target 8)
+     - at most 3 cycles in the sort-only build, 2 in the full build (target 8). On commit ``0bebdf6`` the
+       full build gives at most 3 (2 for context 0, 3 for contexts 1 to 3, seeds 1 and 2)
    * - Commit from 4 to 15 cycles after the last ray of a threshold packet (``full_commit``)
      - every packet ray returned its old-epoch result
    * - Packet write after the age limit, write port free (``sort_age``)
@@ -2811,10 +2852,15 @@ testbench with the bin manager from just before the grouped release order, and t
 
 On seed 1 the grouped order costs 1.3 points, and on seeds 2 and 3 it gains 1.0 and 0.3. The tree of the
 85.1% run gives 82.1% on seed 1 when run again, so that figure is not reproduced, and the cause of the
-difference was not found. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the
-spread of one design across seeds. The lines filled in the window (the installs of the statistics module)
-and the busy MSHRs rise from each design to the next in every seed. The cause of the extra fills was not
-examined, and no defect was found.
+difference was not found. The figure was written with commit ``115988a``, which changed documents only.
+Its RTL differs from that of commit ``4e3ca49``, two commits before, only in a select of the scheduler's
+refill queue that gives the same value in every state, and ``4e3ca49`` merged testbench changes onto
+commit ``f24c48c``, whose RTL is the same. Those changes leave the draws of a short full-build test as they
+were (``full_commit`` seed 1 printed the same log on both trees), and the tree of the 85.1% run was not
+recorded. Over the three seeds the designs average 83.9%, 83.2% and 83.2%, well within the spread of one
+design across seeds. The lines filled in the window (the installs of the statistics module) and the busy
+MSHRs rise from each design to the next in every seed. The cause of the extra fills was not examined, and
+no defect was found.
 
 .. list-table::
    :header-rows: 1
@@ -3102,10 +3148,18 @@ through the join's link, in the 16th (``c_chain_join_drained``). A proof that re
 packet therefore needs 17 cycles, and the proof stops at 12. With the link writes registered and under a
 load of about 40 to 50, a run to 17 cycles with abc's bmc3 passed cycles 0 to 11 in 41 seconds and had not
 finished cycle 12 after 7 more minutes, and a run with the SMT engine (yices) passed cycles 0 to 12 in
-227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped, so the proof checks the
-links and chain registers after the first joins but not the drain of a joined packet, and a join that
-lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
-properties bound). Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
+227 seconds and had not finished cycle 13 after 8 more minutes. Both were stopped. On commit ``0bebdf6``,
+whose chain RTL is the same, under a load of about 10 to 18, the run to 17 cycles with bmc3 passed cycle 12
+after 27 s, cycle 13 after 166 s and cycle 14 after 969 s, each cycle five to six times as long as the one
+before. It was stopped 11 minutes into cycle 15, and at that rate cycles 15 and 16 would take hours. ``bhr_bin.chain`` itself passed in 9 s in the same tree. The
+task stays at 12 cycles, because ``make formal`` runs first in a CI run that must end within 90 minutes
+on two cores. The proof therefore checks the links and chain registers after the first joins but not the
+drain of a joined packet, and a join that lands late is caught in simulation (``join_pick`` in ``bin_full`` and ``bin_sort``, with the chain
+properties bound). A copy of the RTL in the build folder whose drain reads the next pointer and size from
+the arrays alone, without the registered writes, was run with ``bin_full`` seed 1 and ``+test=join_pick``. It
+passed the trials whose join was linked 17 to 1 cycles after the pick and failed the one linked in the
+cycle of the pick, first on ``a_chain_state`` of the chain properties and then on ``a_decide_front`` of
+``bhr_bin_chk``. Applied to copies of an earlier design, the mutants ``m081``, ``m083`` and ``m085`` were
 checked to fail the proof (``a_chain_join`` in cycle 9, ``a_chain_links`` in cycle 11). ``m083`` and
 ``m085`` have since left the table with their lines. The cover task removes the chain model's assertions,
 which the proof checks. ``bhr_bin.join_drained`` holds ``c_chain_join_drained`` on its own, at 17 cycles
@@ -3115,7 +3169,8 @@ FORMAL_TIMEOUT=2000``. On the first design with registered link writes (commit `
 cover task to 26 cycles reached ``c_chain_join_drained`` in the 16th cycle after 5 minutes 15 seconds
 under a load of about 20 to 40. On the present design ``bhr_bin.join_drained`` first ran out of its 1,800 s in
 the 16th cycle under a load of 50 to 70, and then passed in 231 s under a load of about 13, reaching
-``c_chain_join_drained`` in the 16th cycle.
+``c_chain_join_drained`` in the 16th cycle. On commit ``0bebdf6``, beside the deeper chain run above, it
+passed in 280 s and reached the cover in the same cycle.
 
 On the present design, ``make formal FORMAL_PROOFS="bhr_bin.chain bhr_bin.cover bhr_bin.bounded"`` with
 ``JOBS=2`` under a load of about 50 passed ``bhr_bin.chain`` in 312 s and ``bhr_bin.bounded`` in 433 s,
@@ -3350,11 +3405,11 @@ What the proofs leave out
   first packet can leave 12 cycles after reset and the first packet of two rays ends in cycle 14, so the
   bound holds a few packets at most. Each further cycle took ABC several times as long as the one
   before, and at 8 entries the 17th cycle did not finish in 300 seconds. Its properties are black-box: the
-  store's entries, the rays in and out and the packets. The list links themselves, the release chains'
-  internal order and the rule of ``bhr_bin_chk`` that every entry sits in exactly one list are checked
-  only in simulation. Aborts are not in the proof, and age releases need more cycles than the bound
-  (the age margin alone is 40 cycles), so only flush, threshold, high-water and commit releases are
-  reached.
+  store's entries, the rays in and out and the packets. The list links themselves and the rule of
+  ``bhr_bin_chk`` that every entry sits in exactly one list are checked only in simulation, and the
+  release chains' order only to the depth of ``bhr_bin.chain`` (see Results). Aborts are not in the
+  proof, and age releases need more cycles than the bound (the age margin alone is 40 cycles), so only
+  flush, threshold, high-water and commit releases are reached.
 - The MSHR table and the bank have no size parameters, so they are proved at full size and only to the
   depths in the table. The bank's proof uses two sets and 8 tags of each. A copy of the bank that
   installs into an empty or the pseudo-LRU way without looking for the line was checked to fail it in
