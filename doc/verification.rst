@@ -1752,7 +1752,7 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
 
 The quantized frame has the rays of the frame and the shape of its tree, with every triangle leaf stored as
 quantized lines. Its vertices lie on the grids of the quantized BLASes, so 51 of its 1,448 box nodes have a
-plane one step away from the frame's, and its primitive indices differ from the frame's. Its run prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
+plane one step away from the frame's, and its primitive indices differ from the frame's. Its run (test ``perf_qtri``) prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
 per quantized line read. The sorting target applies to the FP32 frame, so a cut below it does not fail this
 run.
 

@@ -14,19 +14,22 @@ PERF_SCENE_tune_right := --frame 1920x1080 --region 64 --region-at 1408x508 --bo
 PERF_SCENE_thumbnail := --image 64 --bounces 4
 PERF_SCENE_frame_qtri := --frame 1920x1080 --region 64 --bounces 4 --quantized all
 PERF_TARGET_ARG := $(if $(filter frame_qtri,$(PERF_WORKLOAD)),,+perf_target)
+PERF_RUN := $(if $(filter frame_qtri,$(PERF_WORKLOAD)),perf_qtri,perf_sort)
 ifeq ($(PERF_SCENE_$(PERF_WORKLOAD)),)
 $(error PERF_WORKLOAD is $(PERF_WORKLOAD), not frame, tune_left, tune_right, thumbnail or frame_qtri)
 endif
 
 ifneq ($(wildcard rtl/bhr_full.f),)
-PERF_TESTS += perf_sort
-perf_sort_F := dv/top/tb_full.f
-perf_sort_TOP := tb_top
-perf_sort_SEEDS := 1
-perf_sort_TIMEOUT := 14400
-perf_sort_PRE = $(call gen_scene,team,perf_sort/scene,$(PERF_SCENE_$(PERF_WORKLOAD)))
-perf_sort_ARGS = -GBUILD_SEL=0 +test=full_perf_sort $(PERF_TARGET_ARG) +perf_presort +perf_levels \
-  +scene=$(TB_OUT)/perf_sort/scene
+# The diagnostic workload runs under a name of its own, so that its result never stands for the
+# measurement's
+PERF_TESTS += $(PERF_RUN)
+$(PERF_RUN)_F := dv/top/tb_full.f
+$(PERF_RUN)_TOP := tb_top
+$(PERF_RUN)_SEEDS := 1
+$(PERF_RUN)_TIMEOUT := 14400
+$(PERF_RUN)_PRE = $(call gen_scene,team,$(PERF_RUN)/scene,$(PERF_SCENE_$(PERF_WORKLOAD)))
+$(PERF_RUN)_ARGS = -GBUILD_SEL=0 +test=full_perf_sort $(PERF_TARGET_ARG) +perf_presort +perf_levels \
+  +scene=$(TB_OUT)/$(PERF_RUN)/scene
 endif
 
 .PHONY: perf
