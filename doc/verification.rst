@@ -1511,6 +1511,87 @@ Some checks are weaker than the rules they stand for:
 - The runner reads a log after its run ends. Violations do not count towards ``TEST_ERROR_LIMIT``, so a run
   that violates a statement in every cycle is not stopped early, although the cap bounds what it prints.
 
+Tests of quantized triangle leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of quantized leaves (``dv/top/tb_qtri_tests.svh``) run scenes that the generator builds with
+``--quantized``, and three small trees that the testbench writes itself. The root of each tree is a box node
+over a leaf of eight triangles in two quantized lines. The four triangles of a line span one triangle of
+the xy plane at two depths, two flat and two slanting between them, so that a ray along z meets all four.
+In tree A every triangle is opaque and the primitive indices of line 0 wrap past 2^32. In tree B every
+triangle of line 0 names vertex 6 or 7. Tree C puts an FP32 record, which a ray along z reaches first, beside
+the leaf of tree A. Before its traffic each test walks the scene and prints its quantized leaves by count,
+the FP32 leaves, the opacity of the quantized triangles, the indices that wrap or name vertex 6 or 7, and the
+instances that force opacity over quantized leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Requirement, invariant or corner case
+   * - ``full_qtri``
+     - The mixed scene with FP32 and quantized leaves. It must hold quantized leaves of every count from 1
+       to 8, FP32 leaves, opaque and non-opaque quantized triangles, triangles whose primitive index wraps
+       and triangles that name vertex 6 or 7, and instances with FORCE_OPAQUE and with FORCE_NON_OPAQUE over
+       quantized leaves. The model is compared with the float64 hit list on
+       every ray (99% agreement, ``t`` within a relative 1e-4). Then the scene's rays run on four contexts
+       with backpressure everywhere, 2% invalid and verdicts after 1 to 80 cycles, and three more times
+       with the ray's FORCE_OPAQUE, FORCE_NON_OPAQUE and both added. There must be at least one candidate
+       and one closest hit on a quantized triangle, and every verdict must be taken within 41 cycles
+     - Closest hit bit for bit with mixed leaves; leaf counts 1 to 8; per-triangle OPAQUE bits under the
+       instance's and the ray's force flags; candidates and verdicts; the verdict bound
+   * - ``full_qtri_errors``
+     - One ray alone on a context that has just committed to tree A, with one SLVERR, then one DECERR, on
+       line 1 of the leaf after the model's hits on line 0. Then tree C with one DECERR, then one SLVERR,
+       on line 0 after the hit on the FP32 record. The ray must return FAULT, the line of the earlier steps
+       must be read and answered before the failing read, and the fault record must hold FILL, the
+       response given, the failed line's address and a count of one. Last, the mixed scene with random
+       errors on line reads, refills and spills, with every failed line read matched to a FAULT as in
+       ``full_errors``
+     - A fill error on either line of a two-line leaf after hits on earlier steps
+   * - ``full_qtri_commit``
+     - One ray with FORCE_NON_OPAQUE alone on a context that has just committed to tree A waits with its
+       verdict held on triangle 0 (primitive 0xFFFFFFFE). Line 0 must have been read once without error and
+       line 1 not at all. The context commits and the verdict goes, and line 0 must be read again after the
+       commit. Without an error the ray returns the model's result. With an SLVERR or a DECERR on that read
+       it returns FAULT and the record names line 0. The same runs on tree B, where the ray waits on
+       triangle 4 of line 1 and line 0 must not be read again after the commit. Then eight rays wait for
+       verdicts on tree A when their context is aborted: each must return ABORTED within 776 + 280 + 256
+       cycles of the ABORT write, the late verdicts are discarded, and eight more rays run. Last, 256 scene
+       rays on every context
+     - A commit between two steps of one quantized line; an abort while rays await verdicts on a quantized
+       triangle
+   * - ``full_qtri_edges``
+     - The edge scene with every leaf quantized (no FP32 leaf may remain). Every ray that float64 hits
+       through a shared edge or vertex must return HIT. The signed-zero and denormal directions of
+       ``full_zero_dirs`` follow
+     - Rays aimed at shared edges of a closed mesh whose triangles lie in different leaves never miss;
+       directions with signed zero or denormal components
+   * - ``full_qtri_reset``
+     - ``full_reset`` on the small team scene quantized throughout, then two resets while eight rays of
+       every context wait for held verdicts on a quantized triangle of tree A. After the last reset every
+       context sends rays to tree A and then 256 scene rays
+     - Reset in mid-traffic
+   * - ``full_qtri_load``
+     - ``full_abort_load`` on the non-opaque scene quantized throughout
+     - The verdict bound under quantized leaf traffic; an abort while rays await verdicts
+
+These tests are weaker than the rules in some ways:
+
+- The ports do not show which kind of leaf a triangle came from. A candidate or hit counts as quantized when
+  its primitive index belongs to a quantized triangle of the scene and to no FP32 record.
+- The commit and error steps tie line reads to a ray only by running that ray alone, on a context whose
+  lines a commit has just dropped, with the other contexts idle, as the motion tests do.
+- The checks that line 1 is not read while the ray waits for its verdict on line 0, and that line 0 is not
+  read again on tree B, rest on two rules of the interface specification: a ray waits for its verdict
+  before its next step, and the steps of a leaf go in triangle order.
+- ``full_qtri_reset`` and ``full_qtri_load`` reuse the bodies of the FP32 tests. Their deep-tree and
+  outside rays meet no quantized leaf, and the resets of ``full_reset`` found no verdict pending in the runs
+  that were read, which is why ``full_qtri_reset`` adds its own resets with verdicts held.
+- No cover point of the top level names quantized leaves, because nothing at the top's ports tells a
+  quantized triangle from an FP32 one.
+
 Results
 ~~~~~~~
 
@@ -1665,6 +1746,15 @@ pose and field of view with a 64 x 64 pixel frame over the whole room, traced wh
    * - Whole-frame thumbnail, 64 x 64 pixels
      - ``make perf PERF_WORKLOAD=thumbnail``
      - ``--image 64 --bounces 4``
+   * - 1,920 x 1,080 frame, centre 64 x 64 pixels, every triangle leaf quantized (diagnostic)
+     - ``make perf PERF_WORKLOAD=frame_qtri``
+     - ``--frame 1920x1080 --region 64 --bounces 4 --quantized all``
+
+The quantized frame has the rays of the frame and the shape of its tree, with every triangle leaf stored as
+quantized lines. Its vertices lie on the grids of the quantized BLASes, so 51 of its 1,448 box nodes have a
+plane one step away from the frame's, and its primitive indices differ from the frame's. Its run (test ``perf_qtri``) prints the same figures and, for each mode, the reads of quantized triangle lines and the reads
+per quantized line read. The sorting target applies to the FP32 frame, so a cut below it does not fail this
+run.
 
 The driver's setting is chosen on two tuning regions of the same frame, the 64 x 64 pixel squares centred
 in its left and right halves on the rows of the centre region. They were named before any run on them and
