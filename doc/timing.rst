@@ -900,7 +900,34 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Every row was laid out on the motion blur RTL, whose files are those of commit ``e912f0c``: the two rows of
+Six rows were laid out on the RTL of commit ``b8a7f51``, the present RTL. It adds quantized triangle leaves
+(triangle tester, box tester, node cache and scheduler), reads the adder's rounding mode without a copy in
+its stages (key generator, instance transformer, box and triangle testers), and the key generator's run takes
+its hold margin of 20 ps. They ran from the start with the committed settings, as ``make -k -j3 pnr-sched
+pnr-tri pnr-box PNR_CORES=2`` and ``make -k -j3 pnr-ncache pnr-key pnr-inst PNR_CORES=2`` at the same time,
+on a machine that also ran unit tests, proofs of mutant rows and the coverage builds. The machine held up to
+16.3 GB while the scheduler's proof ran.
+
+- Triangle tester: layout 473 s, proof 85 s. The pick and dequantization stages take it from 120,870 to
+  135,010 cells after synthesis. The worst setup path runs from the pick input (``tri_data[512]``) to the
+  decode's first register (+190.2 ps), and the worst hold path between two delay registers of the test
+  (+6.7 ps).
+- Box tester: layout 582 s, proof 64 s. The worst setup path lies inside a multiplier of the slab test
+  (+551.4 ps), and the worst hold path runs from the input queue to a scale register (+13.5 ps).
+- Node cache: layout 473 s, proof 57 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
+  (+252.9 ps), and the worst hold path is a bank's output request register (+6.3 ps).
+- Traversal scheduler: layout 849 s, proof 577 s beside the coverage builds. The two bits of the triangle
+  index in each slot's step take it from 263,087 to 265,601 cells after synthesis. The worst setup path
+  runs from ``rst_n`` to ``pkt_ready`` (+44.5 ps), and the worst hold path is a register of the box lane
+  (+6.8 ps).
+- Key generator: layout 235 s, proof 34 s. The worst setup path runs from ``rst_n`` to
+  ``perf_intake_stall[0]`` (+55.6 ps), and the worst hold path between two stages of the ray delay line
+  (+14.2 ps, against 1.2 ps with the 10 ps margin).
+- Instance transformer: layout 371 s, proof 75 s, with the cell counts of its run on the motion blur RTL.
+  The worst setup path lies inside a multiplier of the row transform (+573.2 ps), and the worst hold path
+  between the first two stages of the late delay line (+6.5 ps).
+
+The other rows were laid out on the motion blur RTL, whose files are those of commit ``e912f0c``: the two rows of
 the bin manager and the rows marked with that commit on it, the scheduler's row on the same RTL, and the
 rows of the context manager, ray setup, triangle tester, hit unit and memory port on commit ``2c23ba0``,
 whose RTL is the same (see below). The constraints are described under Unit budgets. The layouts ran with
@@ -930,9 +957,7 @@ instance transformer holds the 256 x 454 stash of each slot's line 0 and the int
 - Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
   to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
   build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
-  hold repair keeps, and detailed routing took it to 1.2 ps, against 4.3 ps in the earlier run. The key
-  generator's margin of 20 ps (see Settings) was set after this run, and ``make pnr-key`` has not been run
-  with it, so the row below gives the run with 10 ps.
+  hold repair kept then, and detailed routing took it to 1.2 ps, so the unit now keeps 20 ps (see above).
 
 Motion blur changed the shared package (``rtl/common/bhr_pkg.sv``) but no file of its own in the context
 manager, ray setup, triangle tester, hit unit and memory port, so these seven rows were laid out again
@@ -995,17 +1020,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (18 s)
    * - Key generator, both builds
      - ``make pnr-key``
-     - final, commit ``e912f0c``
+     - final, commit ``b8a7f51``
      - full
-     - 45,364
-     - 76,199
-     - 10,745, 50%
-     - 91.4
+     - 45,395
+     - 78,384
+     - 11,192, 52%
+     - 55.6
      - 0.0
-     - 1.2
+     - 14.2
      - 0
      - all
-     - equivalent (36 s)
+     - equivalent (34 s)
    * - Ray setup
      - ``make pnr-setup``
      - final, commit ``2c23ba0``
@@ -1021,7 +1046,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (15 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - final, commit ``e912f0c``
+     - final, commit ``b8a7f51``
      - full
      - 109,686
      - 158,161
@@ -1031,7 +1056,7 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - 6.5
      - 0
      - all
-     - equivalent (155 s)
+     - equivalent (75 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - final, commit ``2c23ba0``
@@ -1086,43 +1111,43 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (4 s)
    * - Node cache
      - ``make pnr-ncache``
-     - final, commit ``e912f0c``
+     - final, commit ``b8a7f51``
      - full
-     - 111,699
-     - 179,862
-     - 36,474, 46%
-     - 296.3
+     - 111,980
+     - 174,100
+     - 36,190, 45%
+     - 252.9
      - 0.0
-     - 7.3
+     - 6.3
      - 0
      - all
-     - equivalent (67 s)
+     - equivalent (57 s)
    * - Box tester
      - ``make pnr-box``
-     - final, commit ``e912f0c``
+     - final, commit ``b8a7f51``
      - full
-     - 178,088
-     - 246,651
-     - 34,906, 47%
-     - 554.5
+     - 178,126
+     - 244,354
+     - 34,685, 47%
+     - 551.4
      - 0.0
-     - 15.5
+     - 13.5
      - 0
      - all
-     - equivalent (118 s)
+     - equivalent (64 s)
    * - Triangle tester
      - ``make pnr-tri``
-     - final, commit ``2c23ba0``
+     - final, commit ``b8a7f51``
      - full
-     - 120,870
-     - 169,637
-     - 26,577, 46%
-     - 192.1
+     - 135,010
+     - 189,103
+     - 28,797, 46%
+     - 190.2
      - 0.0
-     - 7.3
+     - 6.7
      - 0
      - all
-     - equivalent (87 s)
+     - equivalent (85 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
      - final, commit ``e912f0c``
@@ -1151,17 +1176,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (1,602 s)
    * - Traversal scheduler
      - ``make pnr-sched``
-     - final, motion RTL
+     - final, commit ``b8a7f51``
      - full
-     - 263,087
-     - 397,817
-     - 65,398, 47%
-     - 44.6
+     - 265,601
+     - 403,990
+     - 65,692, 47%
+     - 44.5
      - 0.0
-     - 6.2
+     - 6.8
      - 0
      - all
-     - equivalent (261 s)
+     - equivalent (577 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
 corner, and its routed netlist is proved equal to its RTL. The
