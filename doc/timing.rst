@@ -927,10 +927,11 @@ on a machine that also ran unit tests, proofs of mutant rows and the coverage bu
   The worst setup path lies inside a multiplier of the row transform (+573.2 ps), and the worst hold path
   between the first two stages of the late delay line (+6.5 ps).
 
-The other rows were laid out on the motion blur RTL, whose files are those of commit ``e912f0c``: the two rows of
-the bin manager and the rows marked with that commit on it, the scheduler's row on the same RTL, and the
-rows of the context manager, ray setup, triangle tester, hit unit and memory port on commit ``2c23ba0``,
-whose RTL is the same (see below). The constraints are described under Unit budgets. The layouts ran with
+The other rows were laid out on the motion blur RTL, whose files are those of commit ``e912f0c``: the full
+build's bin manager on that commit, and the rows of the context manager, ray setup, hit unit and memory
+port on commit ``2c23ba0``, whose RTL is the same (see below). The sort-only bin manager's row is described
+at the end of this section. Their files are unchanged in the present RTL, apart from the shared package,
+which gained the formats of quantized triangle leaves that these units do not use. The constraints are described under Unit budgets. The layouts ran with
 three cores each (``PNR_CORES``, four for the scheduler) beside other layouts and tests. The hold repair margins of ``box`` and
 ``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
 margin do nothing in the other units. Both bin manager rows ran from the start with the committed
@@ -941,7 +942,7 @@ margin and missed hold at the fast corner by 1.6 ps, at the write-data pin of a 
 intake register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin
 of the sort-only build.
 
-The motion blur rows ran one at a time from the start with the committed settings, with three cores each
+On the motion blur RTL, the units that motion blur changed ran one at a time from the start with the committed settings, with three cores each
 (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. In that RTL the
 instance transformer holds the 256 x 454 stash of each slot's line 0 and the interpolation stages.
 
