@@ -46,7 +46,13 @@ the full build (0) or the sort-only build (1).
   only its own context's lines.
 - A box tester (one 4-wide node per cycle, exact dequantization, a slab test rounded outward so that no
   child that float64 hits is culled over the whole FP32 range), a watertight FP32 triangle tester (one
-  triangle per cycle, 39 cycles deep) and an instance transformer (a static instance every three cycles).
+  triangle per cycle, 39 cycles from its queue to its result) and an instance transformer (a static instance
+  every three cycles).
+- Quantized-vertex triangle leaves in the full build: a QTRIANGLE child names one to eight triangles, four
+  to a 64-byte line over a palette of six vertices stored as 16-bit offsets on a power-of-two grid from an
+  FP32 origin, with an OPAQUE bit per triangle and a primitive base. The triangle tester picks and
+  dequantizes one triangle a cycle in five stages ahead of its queue, and FP32 records pass the same
+  stages, so both kinds mix at one triangle per cycle. Each triangle is its own traversal step and lookup.
 - Motion blur in the full build: every ray carries an FP32 time, and motion instance records of two lines
   (the time-0 and time-1 matrices) are interpolated at the ray's time before the instance transform, one
   motion instance every four cycles. The sort-only build carries the time's bits as user bits.
@@ -111,12 +117,14 @@ baseline's 23 killing runs took 61 s, outside CI and with no other stage beside 
 
 A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of
 later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
-`e8a7e58`, the registered link writes of the release chains with `bd34550`, and motion blur with `2c83b90`.
-The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no RTL file.
+`e8a7e58`, the registered link writes of the release chains with `bd34550`, motion blur with `2c83b90`, and
+quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`. The present
+RTL is that of commit `b8a7f51`. The sorting figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps
+and whose key generator computes the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 84.0% on the present RTL (Verilator's run of seed 1 in `.ci/run` of commit `08ec434`, whose random draws differ from the simulator's); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.4% on the simulator's seed 1 (present RTL, commit `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (present RTL; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
@@ -128,29 +136,37 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles, seeds 1 and 2 (commit `0bebdf6`, whose bin manager RTL is that of `bd34550`; 4 / 3 in the third pattern on the RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=ncache_perf` |
+| Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (present RTL) | `make test TESTS=tri` |
+| Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (present RTL) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 99 of 99 / 47 of 47 test-plan cover points hit (`.ci/run` of commit `08ec434`) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`); the 4 rows drawn since over the release chains (`m116` to `m119`) killed, one of them by the bin benches' `tail_taken` case added for it (`make mutants MUTANT_IDS="m116 m117 m118 m119"`) | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: six on the present RTL (`tri`, `box`, `ncache`, `sched`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
+| Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,262 s (38 minutes), 299 passed, 0 failed (commit `08ec434`): `make formal` 138 s, then `make lint elab` 239 s, `make test` 511 s and `make mutants` 235 s beside `make coverage`, which ended 2,115 s after it started | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
-RTL the full build has 1,148,771 cells, 207,422 registers and 239 macros in 243,405 um2, and the sort-only
-build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both netlists as written meet 400 MHz
-(61 ps and 18 ps to spare). The sort-only build meets it by synthesis's own figure too (2 ps), and the full
-build misses it there by 150 ps on one output path (see Known issues). Both netlists pass one short
-top-level test each and leave reset with every control output known (`make gls`, `make gls-reset`), which
-refuse a netlist whose RTL hash differs from the tree's.
+RTL (run on commit `360bf7b`) the full build has 1,165,192 cells, 210,137 registers and 239 macros in
+245,934 um2, and the sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both
+netlists as written meet 400 MHz (64 ps and 18 ps to spare, with no failing endpoint). The sort-only build
+meets it by synthesis's own figure too (2 ps), and the full build misses it there by 140 ps on the paths from
+`rst_n` to four outputs (see Known issues). Both netlists pass one short top-level test each and leave reset
+with every control output known (`make gls`, `make gls-reset`, on the same commit), which refuse a netlist
+whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. On the present RTL every unit routes clean, meets
-setup at the slow corner and hold at the fast corner, and its routed netlist is proved equal to its RTL
-(`doc/timing.rst`, Layout). The scheduler's proof held up to 7.4 GB on this RTL and 12.1 GB on the RTL
-before motion blur, so run it with nothing heavy beside it (`make pnr-eq-sched` reruns it on an existing
-layout). The sort-only bin manager is laid out at half its store (`DEPTH=1024`), from the start with the committed settings. The layout reads a corrected
+tree, and proves each routed netlist equal to its RTL. Every unit routes clean, meets setup at the slow
+corner and hold at the fast corner, and its routed netlist is proved equal to its RTL (`doc/timing.rst`,
+Layout). The six units that the present RTL changed (triangle tester, box tester, node cache, scheduler, key
+generator and instance transformer) were laid out on it. The sort-only bin manager is laid out at its full
+store of 2,048 rays (commit `016eb5b`, whose bin manager RTL is the present one): layout 961 s and proof
+1,602 s, with the checker at about 12.6 GB, so run it with no other layout or proof beside it. The other
+six units were laid out on the motion blur RTL, whose files the present RTL keeps but for the shared
+package. The scheduler's proof held up to 7.4 GB on the motion blur RTL and 12.1 GB before it
+(`make pnr-eq-sched` reruns it on an existing layout). The layout reads a corrected
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
 router.
 
