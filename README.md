@@ -217,18 +217,26 @@ tester's depth (see Known issues).
   and 10 to 332 s for each of the other nine rows). The proofs on record avoid this while the
   sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
   `make mutants-record` is run and its record committed.
-- The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
-  placement once ran out of the machine's memory while other layouts ran beside it. On the present RTL the
-  full store fits placement (global and detailed placement in 208 s, the placer at 5.8 GB at most), but its clock
-  tree, routing and proof were not run (`doc/timing.rst`, Layout).
-- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 150 ps on one output
-  path, from the hit unit's candidate queue to `cand_data`, whose read pointer drives 56 loads through a
-  tree of inverters. The same path had 2 ps to spare on the same hit unit RTL in an earlier run, the netlist
-  as written meets the clock with 61 ps to spare, and the hit unit's layout meets its port budgets
-  (`doc/timing.rst`). Neither build has been laid out whole.
-- The key generator's layout meets hold at the fast corner with 1.2 ps to spare (4.3 ps before motion
-  blur). Detailed routing took the 10 ps left by hold repair down to 1.2 ps, so a small change could make it
-  negative. Its hold repair now keeps 20 ps, but the layout has not been run with that margin.
+- The sort-only bin manager's full-store layout ran beside unit simulations and proofs of mutant rows
+  (load 5 to 22), though with no other layout, synthesis or proof. Its first run missed hold at the fast
+  corner by 0.64 ps on one input path with 10 ps of hold margin, and the passing run keeps 20 ps.
+- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 140 ps on the paths
+  from `rst_n` to `m_axi_rready`, `hit_valid`, `verdict_ready` and `cand_valid`, which the estimate starts
+  604 ps late, after its clock tree. The path from the hit unit's candidate queue to `cand_data`, which
+  missed by 150 ps in the run before, now misses by 4 ps there. The netlist as written meets the clock
+  with 64 ps to spare, and the units' layouts meet their port budgets (`doc/timing.rst`). Neither build has
+  been laid out whole.
+- Quantized triangles whose vertices dequantize to an infinity or a NaN always miss, so the tester's
+  outputs cannot tell the two apart, and a fault that gives a NaN where the specification gives an
+  infinity would pass its tests. FP32 records pass the dequantization adders with -0 as the second operand,
+  which returns every value unchanged but a NaN, whose payload becomes the quiet NaN. A NaN vertex misses
+  either way (`doc/tri.rst`).
+- The top-level tests cannot tell a quantized triangle from an FP32 one at the ports, so they count a hit
+  or candidate as quantized by its primitive index, and they tie a line's reads to a ray only by running
+  that ray alone on a freshly committed context (`doc/verification.rst`, Tests of quantized triangle
+  leaves). The quantized frame's leaves hold one to three triangles, so its figure has no two-line leaf,
+  and its bounce rays start from hit points on the quantized geometry, so its rays differ slightly from
+  the FP32 frame's.
 - The instance transformer answers 43 cycles after its pop for every record, ten more than before motion
   blur and three more than the architecture's estimate, because the time-0 products wait for sub(1, t).
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
@@ -243,8 +251,5 @@ tester's depth (see Known issues).
   model result. A commit between the two steps must leave one read of line 1 before it and at least one
   after it, never two open at once, as the interface specification's ordering rules require
   (`doc/verification.rst`, Tests).
-- The simulator reports a violated `unique case` (no item matches) in the FP32 adder's rounding select up to
-  100 times in every full-build run. Its four items cover every value of the 2-bit select, so only an
-  unknown select, held by pipeline registers without reset, can match none. This was read from the code,
-  and the times of the reports were not checked. The test runner does not count such warnings, so a real
-  violation would pass unseen.
+- The test runner reads a run's log only after the run ends. Violation reports do not count toward the
+  error limit, so a flood of them is bounded only by the simulator's cap of 100 reports per statement.
