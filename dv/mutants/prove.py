@@ -415,7 +415,8 @@ def prove(row, out, checker=None):
     # Where it gives no answer, the open provers decide.
     proved = None
     if row["status"].startswith(FROM_RESET):
-        proved, log = prove_from_reset(row, folder, sources, number, blackboxes)
+        # An AIGER file cannot hold a black box, so the miter reads every module whole
+        proved, log = prove_from_reset(row, folder, sources, number, "")
     elif checker and not row["status"].startswith(BY_REGISTERS) and MACRO_SWITCH not in Path(row["file"]).read_text():
         proved, log = prove_checker(row, folder, sources, top, number, checker), "checker.log"
     if proved is None:
