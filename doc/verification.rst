@@ -485,7 +485,8 @@ reset,`` with the reason, and it is proved on a miter from reset. The harness
 both in the first cycle and drives them from the same free inputs afterwards, a reset included. It asserts
 that the outputs agree wherever the consumers read them, so a data output is compared only with its valid
 bit set. The runner writes the two copies of the mutated module under new names, maps the miter to an AIGER
-file with Yosys and runs ``dprove`` of ABC on it. ``dprove`` matches the registers of the two copies by
+file with Yosys and runs ``dprove`` of ABC on it. The miter reads every module whole, the FP32 library
+included, because an AIGER file cannot hold a black box. ``dprove`` matches the registers of the two copies by
 induction over the states reached from reset and proves what is left, and it answers equivalent, not
 equivalent or undecided. Only equivalent passes, so the proof is not bounded. Every register of both copies
 powers up at zero, so that the registers without reset start equal in the two designs. The proof does not
@@ -967,6 +968,74 @@ registered link or follower write belongs to a release linked in the cycle befor
 ``make mutants MUTANT_IDS="m079 m097 m098" MUTANT_TIMEOUT=900`` with ``JOBS=2`` on commit ``b7c890a`` killed
 all three by ``bin_full`` seed 1. The longer time limit was needed because the baseline's ``bin_sort``
 seed 1 ran out of 300 s on the loaded machine.
+
+Quantized triangle leaves
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``m116`` to ``m127`` come from the lines that quantized triangle leaves and the adder's rounding mode added
+or changed. They were drawn with ``--units tri fp --count 12 --shares tri=11 fp=1``, with ``--lines`` over
+the whole of ``rtl/tri/bhr_tri_decode.sv``, lines 19 and 89 to 107 of ``rtl/tri/bhr_tri.sv`` and lines 8,
+9, 219 and 230 of ``rtl/fp/bhr_fp_add.sv``, and with ``--tests tri=tri,full_scene fp=fp,full_scene``. Each
+row therefore also names ``full_scene``, the full build's scene test, which sends every triangle through the
+decode and its adders. The changed lines of the scheduler, the node cache and the box tester hold no
+candidate. Each of them is a field of a struct literal written over several lines, a condition split over
+two lines, a field copy that no operator applies to, or the continuation of a list. The ranges hold 19
+candidates, three of them control and 18 of them in the triangle tester, so the draw has three control
+rows, eleven rows in the decode and one in the adder. The table was committed before the first run. Every
+earlier row still finds its line, so no row has left the table.
+
+.. list-table:: ``make mutants MUTANT_IDS="m116 ... m127"``
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - ``m116``, ``m120``, ``m123``
+     - A vertex coordinate takes the sum of another axis
+     - Killed by ``tri`` seed 1
+   * - ``m117``
+     - An absent corner (vertex 6 or 7) picks all ones in place of zeros
+     - Survived, waived (its proof gave no answer)
+   * - ``m118``
+     - The OPAQUE bit of the fourth triangle of a line reads as 0
+     - Killed by ``tri`` seed 1
+   * - ``m119``
+     - Vertex 6 counts as present
+     - Killed by ``tri`` seed 1 (the tester checker's NaN vertices of a forced miss)
+   * - ``m121``
+     - Quantized records pass their offsets on, and FP32 records the scaled offsets of their bits
+     - Killed by ``tri`` seed 1
+   * - ``m122``
+     - The top bit of every offset is dropped
+     - Killed by ``tri`` seed 1
+   * - ``m124``
+     - Quantized records take -0 as the addend, and FP32 records the origin or the NaN of their bits
+     - Killed by ``tri`` seed 1
+   * - ``m125``, ``m127``
+     - The valid bit of the pick or the scale stage is set in reset
+     - Killed by ``tri`` seed 1 (the tester checker's queue entry before any line could arrive)
+   * - ``m126``
+     - An overflow rounds to infinity in every mode but round to nearest, which gives the largest finite
+       number
+     - Killed by ``fp`` seed 1
+
+The run took 308 seconds with ``JOBS=1`` on commit ``e20164f`` of a shared machine, 123 of them for the five
+passing runs of ``m117``, and the baseline passed both killing runs.
+
+``m117`` picks all ones in place of zeros for a corner that names vertex 6 or 7. Such a corner makes the
+triangle a forced miss, whose addends are all the quiet NaN, and the adder returns the quiet NaN whatever its
+other operand, so the picked value never reaches an output. The mutant differs from the design in the pick
+register, so no proof register for register applies. The miter ``bhr_tri_decode_miter`` holds both decodes
+with their adders and compares every output, the data where valid, over a window of 8 cycles, three more
+than the five registers from the inputs to the outputs. ``m116``, which is not equivalent, failed the same
+proof in 13 seconds. For ``m117`` the window proof (78,605 AND nodes) gave no answer within its 1,800
+seconds, still in the bounded check of the first 8 cycles, so ``m117`` is
+waived with that reason. It is the second of the two waivers that the table may hold.
+
+``make mutants-record`` proved the twelve earlier equivalent rows again on the present sources, one after
+another on three cores of a machine at a load of about 8, in 2 to 268 seconds each (``m040`` the longest,
+then ``m046`` with 97 and ``m111`` with 96). The figures of this section are of those runs. The whole table
+has not been run on the present RTL.
 
 Top-level testbench
 -------------------

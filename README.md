@@ -131,7 +131,7 @@ The present RTL is that of commit `e912f0c`, which differs from `2c83b90` in no 
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 99 of 99 / 47 of 47 test-plan cover points hit (`.ci/run` of commit `08ec434`) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 95 rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`) | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 107 rows. The 12 rows of the quantized triangle decode and the adder (`m116` to `m127`), run on their own on commit `e20164f`: 11 killed, 1 survivor (`m117`), waived after its equivalence proof gave no answer within 1,800 s. The 95 earlier rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`, RTL before quantized triangle leaves), and the 12 equivalent rows proved again on the present sources by `make mutants-record` | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL; the scheduler's proof ran alone (261 s), the sort-only bin manager at half its store | `make pnr-<unit>` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,262 s (38 minutes), 299 passed, 0 failed (commit `08ec434`): `make formal` 138 s, then `make lint elab` 239 s, `make test` 511 s and `make mutants` 235 s beside `make coverage`, which ended 2,115 s after it started | `.ci/run` |
@@ -197,8 +197,9 @@ tester's depth (see Known issues).
   Coverage).
 - An equivalence proof that the checker cannot finish within `MUTANT_EQ_WALL_S` (600 s) passes to eqy (600
   s) and then to the Yosys equivalence passes (up to 1,800 s), so on a loaded machine one equivalent row
-  can hold a job for over half an hour (`make mutants-record` took 2,114 s for `m046` at a load of 60,
-  and 10 to 332 s for each of the other nine rows). The proofs on record avoid this while the
+  can hold a job for over half an hour (`make mutants-record` once took 2,114 s for `m046` at a load of
+  60, and on the present sources 2 to 268 s for each of the twelve rows at a load of about 8). The proofs
+  on record avoid this while the
   sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
   `make mutants-record` is run and its record committed.
 - The sort-only bin manager is laid out at half its store (`DEPTH=1024`), because at full size its global
@@ -218,6 +219,10 @@ tester's depth (see Known issues).
 - The mutant `m103` (the filler of the time-0 rows' shift register in the instance transformer) is waived:
   the filler never reaches the row that is read, but the mutant differs in a register, and the equivalence
   checker gave no answer within its 600 s on a loaded machine.
+- The mutant `m117` (the value picked for an absent corner of a quantized triangle) is waived, the second
+  and last waiver that the table may hold: a forced miss adds the quiet NaN to every coordinate, so the
+  value never reaches an output, but the mutant differs in the pick register, and the window proof on its
+  miter gave no answer within 1,800 s.
 - The motion top-level tests tie a record's two steps to a ray only as far as the ports allow. The read
   address carries no ray, slot or context, and the node cache answers line 0 without a read, so a line-1
   read needs an error-free answer to line 0 of the same record, read after the last commit of the only
