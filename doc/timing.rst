@@ -7,13 +7,12 @@ the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at
 flow's 4,096-bit memory limit, with 239 macros in the full build on commit ``35cddc9`` (221 before motion
 blur) and 45 in the sort-only build.
 
-In their latest runs (commit ``35cddc9``) both builds meet 400 MHz on the netlist as written, the
-sort-only build with 18 ps and the full build with 93 ps to spare between registers, since the bin
-manager's release chains register their link writes (see Whole builds). Before that change both missed
-only in the release chains, by 301 and 266 ps. The full build's own figure misses by 150 ps on one output
-path of the hit unit. The RTL has since changed in the box tester and the node cache (the triangle pick and
-child kind 6), and neither build has been synthesized on it. Every unit is laid out on its own with the unit
-budgets on its ports (see Layout). Neither build has been laid out whole.
+In their latest runs (commit ``360bf7b``, the present RTL with quantized triangle leaves) both builds meet
+400 MHz on the netlist as written, the sort-only build with 18 ps and the full build with 64 ps to spare,
+since the bin manager's release chains register their link writes (see Whole builds). Before that change
+both missed only in the release chains, by 301 and 266 ps. The full build's own figure misses by 140 ps on
+paths from ``rst_n`` to four outputs. Every unit is laid out on its own with the unit budgets on its ports
+(see Layout). Neither build has been laid out whole.
 
 Running synthesis
 -----------------
@@ -330,6 +329,54 @@ inverters to 56 loads before the output's select. The same path had 2 ps to spar
 ``26b94e6``, whose hit unit RTL is the same, so the difference is synthesis's choice of buffer tree. The hit
 unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
 misses by 1 ps.
+
+Both builds were synthesized again on the present RTL (commit ``360bf7b``), which adds quantized triangle
+leaves and reads the adder's rounding mode without a copy in its stages, with ``SYNTH_THREADS=3`` and 2,
+beside layouts of six units and the coverage builds (133 s and 109 s). Their netlists passed ``make gls`` and
+``make gls-reset``. The sort-only build gave the figures of its run on commit ``35cddc9`` to the cell.
+
+.. list-table:: Both builds on the present RTL (commit ``360bf7b``)
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
+   * - Cells
+     - 1,165,192
+     - 668,593
+   * - Registers
+     - 210,137
+     - 80,106
+   * - Macros
+     - 239
+     - 45
+   * - Area
+     - 245,934
+     - 138,538
+   * - Worst slack, synthesis's own
+     - -140
+     - 2
+   * - Estimate, register to register
+     - 49
+     - 2
+   * - Netlist, worst slack
+     - 64
+     - 18
+   * - Netlist, register to register
+     - 64
+     - 18
+   * - Failing endpoints, in all and between registers
+     - 0, 0
+     - 0, 0
+
+The full build's own figure misses by 140 ps on the paths from ``rst_n`` to ``m_axi_rready``,
+``hit_valid``, ``verdict_ready`` and ``cand_valid``, which hold those outputs low in reset. The estimate
+starts them 604 ps after the edge, behind its own clock tree, where the layout of each unit times ``rst_n``
+from the tree that it builds. The path from the hit unit's candidate queue to ``cand_data`` misses by 4 ps
+there. The pick and dequantization stages add 16,421 cells to the full build.
 
 In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
 the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
