@@ -376,7 +376,8 @@ The full build's own figure misses by 140 ps on the paths from ``rst_n`` to ``m_
 ``hit_valid``, ``verdict_ready`` and ``cand_valid``, which hold those outputs low in reset. The estimate
 starts them 604 ps after the edge, behind its own clock tree, where the layout of each unit times ``rst_n``
 from the tree that it builds. The path from the hit unit's candidate queue to ``cand_data`` misses by 4 ps
-there. The pick and dequantization stages add 16,421 cells to the full build.
+there. The full build has 16,421 cells more than on the motion RTL, 14,140 of them in the triangle tester's
+pick and dequantization stages by the unit's own synthesis.
 
 In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
 the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
