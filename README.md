@@ -141,7 +141,7 @@ and whose key generator computes the same bins, and `make perf` was not run agai
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
 | Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 115 of 115 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves among them (present RTL, commit `360bf7b`, `JOBS=2`, 1,657 s beside layouts); 99 of 99 / 47 of 47 before (`.ci/run` of commit `08ec434`) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 111 rows. The 12 rows of the quantized triangle decode and the adder (`m116` to `m127`), run on their own on commit `e20164f`: 11 killed, 1 survivor (`m117`), waived after its equivalence proof gave no answer within 1,800 s. The 4 rows drawn over the release chains' tail group compare (`m128` to `m131`): killed, one of them by the bin benches' `tail_taken` case added for it. The 95 earlier rows: 82 killed, 12 equivalent by the proofs on record, 1 waived (`m103`), no survivor (`.ci/run` of commit `08ec434`, RTL before quantized triangle leaves), and the 12 equivalent rows proved again on the present sources by `make mutants-record` | `make mutants` |
+| Mutants | survivors proved equivalent, at most two waived | 111 rows on the present sources: 97 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`make mutants JOBS=3` on commit `4813668`, 167 s). `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: six on the present RTL (`tri`, `box`, `ncache`, `sched`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
