@@ -110,7 +110,7 @@ target would make:
   versions, is unchanged. The proofs and the test runs of those rows are then not run. A change to any of these inputs
   proves the row again in CI, and `make mutants-record` proves the equivalent rows and rewrites the record.
 
-With these cuts `make mutants` took 203 s on two cores with `JOBS=2` (390 s of CPU time), of which the
+With these cuts `make mutants` of 95 rows took 203 s on two cores with `JOBS=2` (390 s of CPU time), of which the
 baseline's 23 killing runs took 61 s, outside CI and with no other stage beside it.
 
 ## Measured results
@@ -139,13 +139,13 @@ and whose key generator computes the same bins, and `make perf` was not run agai
 | Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (present RTL) | `make test TESTS=tri` |
 | Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (present RTL) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 115 of 115 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves among them (present RTL, commit `360bf7b`, `JOBS=2`, 1,657 s beside layouts); 99 of 99 / 47 of 47 before (`.ci/run` of commit `08ec434`) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `08ec434`) | `make formal` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 115 of 115 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves among them (`.ci/run` of commit `81ecfbf`, present RTL) | `make coverage` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `81ecfbf`, present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 111 rows on the present sources: 97 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`make mutants JOBS=3` on commit `4813668`, 167 s). `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
-| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 235 s in `.ci/run` of commit `08ec434` (two cores, beside the coverage builds); 203 s wall and 390 s of CPU time alone (`taskset -c 4,5`, `JOBS=2`, commit `94db3d3`) | `make mutants` |
+| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 467 s in `.ci/run` of commit `81ecfbf` (two cores, beside the coverage builds), 111 rows; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
 | Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: six on the present RTL (`tri`, `box`, `ncache`, `sched`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,262 s (38 minutes), 299 passed, 0 failed (commit `08ec434`): `make formal` 138 s, then `make lint elab` 239 s, `make test` 511 s and `make mutants` 235 s beside `make coverage`, which ended 2,115 s after it started | `.ci/run` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,434 s (41 minutes), 309 passed, 0 failed (commit `81ecfbf`, present RTL): `make formal` 126 s, then `make lint elab` 184 s, `make test` 519 s and `make mutants` 467 s beside `make coverage`, which took 2,301 s; no other heavy work ran on the machine | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
@@ -204,8 +204,8 @@ tester's depth (see Known issues).
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
 - The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` ended
-  35 minutes after the first stage, while the other stages had ended after 16. Its 30 models took 2,464 s
-  of CPU time to build in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
+  38 minutes after the first stage, while the other stages had ended after 20. Its 30 models took 2,464 s
+  of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
   selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
   4.4 GB to compile, so two such compiles at once can run a small machine short of memory. `-O0` for the
