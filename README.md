@@ -203,8 +203,8 @@ tester's depth (see Known issues).
   0.024 um from its pins where the M4 rules ask 0.072 um, with a copy whose stripes start 0.048 um further
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
-- The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` ended
-  38 minutes after the first stage, while the other stages had ended after 20. Its 30 models took 2,464 s
+- The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` took
+  38 minutes, while the stages beside it took 20. Its 30 models took 2,464 s
   of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
   selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
