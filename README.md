@@ -154,7 +154,7 @@ RTL (run on commit `360bf7b`) the full build has 1,165,192 cells, 210,137 regist
 netlists as written meet 400 MHz (64 ps and 18 ps to spare, with no failing endpoint). The sort-only build
 meets it by synthesis's own figure too (2 ps), and the full build misses it there by 140 ps on the paths from
 `rst_n` to four outputs (see Known issues). Both netlists pass one short top-level test each and leave reset
-with every control output known (`make gls`, `make gls-reset`, on the same commit), which refuse a netlist
+with every control output known (`make gls`, `make gls-reset`, run on those netlists), which refuse a netlist
 whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
@@ -164,7 +164,7 @@ Layout). The six units that the present RTL changed (triangle tester, box tester
 generator and instance transformer) were laid out on it. The sort-only bin manager is laid out at its full
 store of 2,048 rays (commit `016eb5b`, whose bin manager RTL is the present one): layout 961 s and proof
 1,602 s, with the checker at about 12.6 GB, so run it with no other layout or proof beside it. The other
-six units were laid out on the motion blur RTL, whose files the present RTL keeps but for the shared
+seven units were laid out on the motion blur RTL, whose files the present RTL keeps but for the shared
 package. The scheduler's proof held up to 7.4 GB on the motion blur RTL and 12.1 GB before it
 (`make pnr-eq-sched` reruns it on an existing layout). The layout reads a corrected
 abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
