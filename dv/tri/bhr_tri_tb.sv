@@ -80,6 +80,24 @@ module bhr_tri_tb;
   int pop_run = 0;
   int longest_pop_run = 0;
 
+  // Expected result of a record, from the fields that follow its inputs
+  function automatic tri_res_t expected_of(item_head_t head, logic [31:0] prim_id, logic [31:0] hit,
+                                           logic [31:0] opaque, logic [31:0] front, logic [31:0] t,
+                                           logic [31:0] u, logic [31:0] v, logic [31:0] inst_id);
+    tri_res_t expected;
+    expected            = '0;
+    expected.slot       = SLOT_W'(head.slot);
+    expected.hit        = hit[0];
+    expected.opaque     = opaque[0];
+    expected.front_face = front[0];
+    expected.prim_id    = prim_id;
+    expected.inst_id    = inst_id;
+    expected.t          = t;
+    expected.u          = u;
+    expected.v          = v;
+    return expected;
+  endfunction
+
   task automatic read_test(int fd);
     test_rec_t rec;
     logic [31:0] vertex[9];
@@ -115,16 +133,7 @@ module bhr_tri_tb;
     rec.rec.prim_id         = prim_id;
     rec.rec.flags           = flags[7:0];
     rec.pick                = '0;
-    rec.expected            = '0;
-    rec.expected.slot       = SLOT_W'(rec.head.slot);
-    rec.expected.hit        = hit[0];
-    rec.expected.opaque     = opaque[0];
-    rec.expected.front_face = front[0];
-    rec.expected.prim_id    = prim_id;
-    rec.expected.inst_id    = inst_id;
-    rec.expected.t          = t;
-    rec.expected.u          = u;
-    rec.expected.v          = v;
+    rec.expected = expected_of(rec.head, prim_id, hit, opaque, front, t, u, v, inst_id);
     tests.push_back(rec);
   endtask
 
@@ -164,16 +173,7 @@ module bhr_tri_tb;
     end
     rec.pick.quant          = 1'b1;
     rec.pick.index          = index[QTRI_INDEX_W-1:0];
-    rec.expected            = '0;
-    rec.expected.slot       = SLOT_W'(rec.head.slot);
-    rec.expected.hit        = hit[0];
-    rec.expected.opaque     = opaque[0];
-    rec.expected.front_face = front[0];
-    rec.expected.prim_id    = prim_id;
-    rec.expected.inst_id    = inst_id;
-    rec.expected.t          = t;
-    rec.expected.u          = u;
-    rec.expected.v          = v;
+    rec.expected = expected_of(rec.head, prim_id, hit, opaque, front, t, u, v, inst_id);
     tests.push_back(rec);
     quant_tests++;
   endtask
