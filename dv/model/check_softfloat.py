@@ -763,22 +763,33 @@ def write_box_top(out, rng, count):
     return culled
 
 
+def triangle_ray(rng):
+    """A random ray, its origin as floats and its direction scaled to a largest component of 1."""
+    org = [random_float(rng, -2, 3) for _ in range(3)]
+    dir = direction(rng)
+    org_f = [f32_value(o) for o in org]
+    dir_f = [f32_value(d) for d in dir]
+    scale = max(abs(d) for d in dir_f)
+    return org, dir, org_f, [d / scale if scale else 0.0 for d in dir_f]
+
+
+def triangle_limits(rng):
+    """Random tmin and closest distance in order, and random ray and instance flags."""
+    tmin = rng.choice([0, random_float(rng, -6, -1) & 0x7FFFFFFF])
+    tc = rng.choice([POS_INF, random_float(rng, 0, 5) & 0x7FFFFFFF])
+    if lt(tc, tmin):
+        tmin, tc = tc, tmin
+    ray_flags = rng.getrandbits(6) if rng.random() < 0.5 else 0
+    inst_flags = rng.getrandbits(4) if rng.random() < 0.5 else 0
+    return tmin, tc, ray_flags, inst_flags
+
+
 def write_tri(out, rng, count):
     print(f"check_softfloat: triangle test, {count} triangles")
     for _ in range(count):
-        org = [random_float(rng, -2, 3) for _ in range(3)]
-        dir = direction(rng)
-        org_f = [f32_value(o) for o in org]
-        dir_f = [f32_value(d) for d in dir]
-        scale = max(abs(d) for d in dir_f)
-        dir_n = [d / scale if scale else 0.0 for d in dir_f]
+        org, dir, org_f, dir_n = triangle_ray(rng)
         line = tri_line(rng, org_f, dir_n)
-        tmin = rng.choice([0, random_float(rng, -6, -1) & 0x7FFFFFFF])
-        tc = rng.choice([POS_INF, random_float(rng, 0, 5) & 0x7FFFFFFF])
-        if lt(tc, tmin):
-            tmin, tc = tc, tmin
-        ray_flags = rng.getrandbits(6) if rng.random() < 0.5 else 0
-        inst_flags = rng.getrandbits(4) if rng.random() < 0.5 else 0
+        tmin, tc, ray_flags, inst_flags = triangle_limits(rng)
         s = ray_setup(org, dir)
         r = tri_test(line, s, tmin, tc, ray_flags, inst_flags)
         out.write(f"tri {line:0128x} {hex32(org)} {hex32(dir)} {tmin:08x} {tc:08x} {ray_flags:02x} {inst_flags:02x} "
@@ -964,20 +975,10 @@ def qtri_line(rng, ray_org_f, ray_dir_f, aimed):
 def write_qtri(out, rng, count):
     print(f"check_softfloat: quantized triangle lines, {count} triangles")
     for _ in range(count):
-        org = [random_float(rng, -2, 3) for _ in range(3)]
-        dir = direction(rng)
-        org_f = [f32_value(o) for o in org]
-        dir_f = [f32_value(d) for d in dir]
-        scale = max(abs(d) for d in dir_f)
-        dir_n = [d / scale if scale else 0.0 for d in dir_f]
+        org, dir, org_f, dir_n = triangle_ray(rng)
         j = rng.randrange(4)
         line = qtri_line(rng, org_f, dir_n, j)
-        tmin = rng.choice([0, random_float(rng, -6, -1) & 0x7FFFFFFF])
-        tc = rng.choice([POS_INF, random_float(rng, 0, 5) & 0x7FFFFFFF])
-        if lt(tc, tmin):
-            tmin, tc = tc, tmin
-        ray_flags = rng.getrandbits(6) if rng.random() < 0.5 else 0
-        inst_flags = rng.getrandbits(4) if rng.random() < 0.5 else 0
+        tmin, tc, ray_flags, inst_flags = triangle_limits(rng)
         s = ray_setup(org, dir)
         r, prim_id = qtri_test(line, j, s, tmin, tc, ray_flags, inst_flags)
         out.write(f"qtri {line:0128x} {j} {hex32(org)} {hex32(dir)} {tmin:08x} {tc:08x} {ray_flags:02x} "
