@@ -254,6 +254,18 @@ def watertight_rays(rng, verts, faces, centre, scale, count):
     return rays
 
 
+def mesh_ray(rng, stream, org, direction, inst_id):
+    """Write a ray through a closed mesh on a random level, with flags that keep every edge hit."""
+    level = rng.randrange(LEVELS)
+    slot = stream.new_slot()
+    ray_flags = rng.choice([0, 1 << rm.RAY_FLAG_FORCE_OPAQUE, 1 << 0])
+    inst_flags = rng.choice([0, 1 << rm.INST_FLAG_FLIP_FACING]) if level else 0
+    ray_in = {"org": org, "direction": direction, "tmin": rm.POS_ZERO,
+              "ray_flags": ray_flags, "inst_id": inst_id if level else 0xFFFFFFFF,
+              "inst_flags": inst_flags}
+    return level, slot, stream.write(level, slot, ray_in)
+
+
 def mesh_groups(rng, case, stream, count_meshes, rays_per_mesh, first_group):
     group = first_group
     for mesh_index in range(count_meshes):
@@ -262,14 +274,7 @@ def mesh_groups(rng, case, stream, count_meshes, rays_per_mesh, first_group):
         verts, centre, scale = place_mesh(rng, base_verts)
         tris = [make_tri(rng, [verts[i] for i in face]) for face in faces]
         for org, direction in watertight_rays(rng, verts, faces, centre, scale, rays_per_mesh):
-            level = rng.randrange(LEVELS)
-            slot = stream.new_slot()
-            ray_flags = rng.choice([0, 1 << rm.RAY_FLAG_FORCE_OPAQUE, 1 << 0])
-            inst_flags = rng.choice([0, 1 << rm.INST_FLAG_FLIP_FACING]) if level else 0
-            ray_in = {"org": org, "direction": direction, "tmin": rm.POS_ZERO,
-                      "ray_flags": ray_flags, "inst_id": 7 if level else 0xFFFFFFFF,
-                      "inst_flags": inst_flags}
-            ray = stream.write(level, slot, ray_in)
+            level, slot, ray = mesh_ray(rng, stream, org, direction, 7)
             group += 1
             for tri in tris:
                 case.emit(level, slot, ray, tri, rm.POS_INF, group)
@@ -660,14 +665,7 @@ def quant_mesh_groups(rng, case, stream, count_meshes, rays_per_mesh, first_grou
         records = {face: make_tri(rng, [verts[k] for k in faces[face]]) for face in as_record}
 
         for org, direction in watertight_rays(rng, verts, faces, offset, scale, rays_per_mesh):
-            level = rng.randrange(LEVELS)
-            slot = stream.new_slot()
-            ray_flags = rng.choice([0, 1 << rm.RAY_FLAG_FORCE_OPAQUE, 1 << 0])
-            inst_flags = rng.choice([0, 1 << rm.INST_FLAG_FLIP_FACING]) if level else 0
-            ray_in = {"org": org, "direction": direction, "tmin": rm.POS_ZERO,
-                      "ray_flags": ray_flags, "inst_id": 9 if level else 0xFFFFFFFF,
-                      "inst_flags": inst_flags}
-            ray = stream.write(level, slot, ray_in)
+            level, slot, ray = mesh_ray(rng, stream, org, direction, 9)
             group += 1
             for face in range(len(faces)):
                 if face in records:
