@@ -123,7 +123,8 @@ module bhr_sched_admit
     end
   end
 
-  // Decide the offer of each context a cycle ahead, and keep it only while the offer is unchanged
+  // Decide the offer of each context a cycle ahead, and keep it only while the offer is unchanged.
+  // A packet larger than the quota is taken while its context holds no slot, or it would never fit.
   function automatic logic [PKT_COUNT_W-1:0] clamp_room(logic signed [ROOM_W-1:0] room);
     if (room < 0) return '0;
     if (room > ROOM_MAX) return PKT_COUNT_W'(ROOM_MAX);
@@ -142,10 +143,13 @@ module bhr_sched_admit
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic signed [ROOM_W-1:0] left;
+        logic                     holds_none;
         logic                     fits_now;
         logic                     fits_after_beat;
         left = ROOM_W'(quota[c]) - ROOM_W'(in_use_kept[c]);
-        fits_now = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left) &&
+        holds_none = in_use_kept[c] == '0 && quota[c] != '0;
+        fits_now = pkt.head_count[c] != '0 &&
+            (pkt.head_count[c] <= clamp_room(left) || holds_none) &&
             pkt.head_count[c] <= shared_room;
         fits_after_beat = pkt.head_count[c] != '0 && pkt.head_count[c] <= clamp_room(left - 1'b1) &&
             pkt.head_count[c] <= shared_room;
