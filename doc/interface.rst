@@ -134,8 +134,8 @@ the transfer takes place.
      -
      - ``rid`` (6), ``rdata`` (128), ``rresp`` (2), ``rlast``, ``rvalid``, ``rready``
 
-Both builds have the same ports. In the sort-only build ``cand_valid`` and ``verdict_ready`` stay low and the
-AXI read channels stay idle.
+Both builds have the same ports. In the sort-only build ``cand_valid``, ``verdict_ready`` and ``m_axi_arvalid``
+stay low.
 
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -160,7 +160,7 @@ cycle in which ``ray_ready`` first rises.
    * - ``pready``, ``pslverr``, ``prdata``
      - ``pready`` low, so an APB access held on the port waits
      - ``pready`` rises in the same cycle, and a held access completes then
-   * - ``verdict_ready``
+   * - ``verdict_ready`` (full build)
      - low, so a verdict held on the port waits
      - rises at most one cycle later; a held verdict is taken and discarded, because no candidate is
        outstanding
@@ -402,7 +402,7 @@ origin, with one power-of-two scale per axis.
      - Origin x, y, z (FP32)
    * - 12, 13, 14
      - ``exp_x``, ``exp_y``, ``exp_z``
-     - Scale exponents, signed 8-bit; the scale of axis *a* is 2^``exp_a``
+     - Scale exponents, signed 8-bit; the scale of axis *a* is 2^``exp_a``, and a value below -126 acts as -126
    * - 15
      - reserved
      -
@@ -643,11 +643,12 @@ Registers
 
 The APB4 slave has a 4 KB space. Every access takes three cycles (setup, one wait state and access), with
 ``pready`` low in the first access cycle and high in the second, except during reset and initialization, when
-``pready`` stays low. Byte strobes apply to
-every writable register. ``pslverr`` is raised, and the write has no effect, for an access to an unmapped
-address, a write to a read-only register, a write to a context's shadow set while that context has a commit
-pending, and a write to RING_RPTR that moves it backward or past RING_WPTR. Reads of unmapped addresses
-return zero with ``pslverr``. The register header ``include/bhr_regs.h`` gives the same map.
+``pready`` stays low. Byte strobes apply to every writable register. Bits outside a register's fields read as
+zero and ignore writes, except the ignored low bits of TLAS_ROOT_LO and RING_BASE_LO, which read back as
+written. ``pslverr`` is raised, and the write has no effect, for an access to an unmapped address, a write to
+a read-only register, a write to a context's shadow set while that context has a commit pending, and a write
+to RING_RPTR that moves it backward or past RING_WPTR. Reads of unmapped addresses return zero with
+``pslverr``. The register header ``include/bhr_regs.h`` gives the same map.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -674,7 +675,7 @@ Global registers
      - SPILL_BASE_LO
      - RW
      - 0
-     - Spill area base, address bits 31:5 (bits 4:0 read as zero)
+     - Spill area base, address bits 31:5
    * - 0x014
      - SPILL_BASE_HI
      - RW
@@ -684,7 +685,7 @@ Global registers
      - SPILL_STRIDE
      - RW
      - 0x100
-     - Bytes per slot, bits 15:5 (bits 4:0 read as zero)
+     - Bytes per slot, bits 15:5
    * - 0x01C
      - STORE_HWM
      - RW
@@ -723,7 +724,7 @@ is nonzero.
    * - 0
      - rays accepted on the intake
    * - 1
-     - results taken on the hit return port
+     - results taken on the hit return port, each counted in the cycle after its handshake
    * - 2
      - cycles with ``ray_valid`` high and ``ray_ready`` low
    * - 3
@@ -749,7 +750,7 @@ Context registers
 ~~~~~~~~~~~~~~~~~
 
 Context *c* has a block at 0x100 + 0x100 *c*. The shadow set (offsets 0x00 to 0x40) is written by software
-and takes effect at a commit. The other registers act at once.
+and takes effect at a commit, and reads return the shadow value. The other registers act at once.
 
 .. list-table::
    :header-rows: 1
@@ -813,7 +814,7 @@ and takes effect at a commit. The other registers act at once.
      - RING_WATERMARK
      - shadow
      - 0
-     - Ring level at which the ring interrupt is raised; 0 disables it
+     - Ring level at which the ring interrupt is raised, bits 31:0; 0 disables it
    * - 0x50
      - QUOTA
      - RW
@@ -910,7 +911,8 @@ Abort
 
 Writing CMD.ABORT sets ABORT_BUSY. While it is set, every ray of the context that has not yet returned ends
 with status ABORTED, including rays accepted while it is set, except that a ray whose result is already on its
-way to the hit port may still return HIT, MISS, INVALID or FAULT. Rays in bins return without traversal and,
+way to the hit port may still return HIT, MISS, INVALID or FAULT. An invalid ray returns INVALID also while
+ABORT_BUSY is set. Rays in bins return without traversal and,
 in the sort-only build, without a packet. A ray waiting for a verdict stops waiting no later than 776 cycles
 after the write of CMD.ABORT completes, however many leaf results the other rays keep producing. The
 scheduler then ends it within 280 cycles, unless spill write responses arrive in every one of them, and its
@@ -1263,7 +1265,8 @@ beats are all sent before the next burst's first beat.
      - 1 + 3 *n* beats
 
 An SLVERR or DECERR response is handled as follows, and every error also updates the context's fault record.
-The record keeps the first fault's address, kind and response, and the count increments. The response in
+The record keeps the first fault's address, kind and response, and the count increments. A failed line read
+counts once for each ray that waited on it, in the record of that ray's context. The response in
 FAULT_INFO is the one that came back, 2 for SLVERR and 3 for DECERR, for FILL, REFILL, SPILL and PACKET faults
 alike. For a line read it is the response of the first beat with an error.
 
