@@ -147,6 +147,9 @@
 #define BHR_RING_SIZE_MAX       16u
 #define BHR_RING_ENTRY_BYTES    1024u
 
+/* RING_WATERMARK, ring level in bits 31:0; 0 disables the ring interrupt */
+#define BHR_RING_WATERMARK_MASK 0xFFFFFFFFu
+
 /* QUOTA, traversal slots */
 #define BHR_QUOTA_MASK          0x000001FFu
 #define BHR_QUOTA_RESET         64u
