@@ -40,9 +40,9 @@ The top-level parameter ``BUILD`` selects the build.
 Ports
 -----
 
-Every port is synchronous to ``clk``. A valid/ready transfer takes place in a cycle where both valid and
-ready are high at the rising edge. A source that raises valid keeps valid high and the data unchanged until
-the transfer takes place.
+Every port is synchronous to ``clk``, with the delays given under Port timing. A valid/ready transfer takes
+place in a cycle where both valid and ready are high at the rising edge. A source that raises valid keeps
+valid high and the data unchanged until the transfer takes place.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +182,36 @@ in-flight count. No result, candidate or memory request of a ray accepted before
 afterwards, so you must treat every tag outstanding at the reset as cancelled. AXI transactions outstanding
 across a reset belong to the memory system, which must be reset with the block and must not answer them
 afterwards. Registers return to their reset values.
+
+Port timing
+~~~~~~~~~~~
+
+The block is timed at 400 MHz (2,500 ps) with 50 ps of clock uncertainty, and the logic outside it takes
+60% of the cycle. Delays are counted from the rising edge of ``clk`` at the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Minimum delay
+   * - Inputs other than ``clk`` and ``rst_n``
+     - valid 1,500 ps after the edge
+     - stable until 50 ps after the edge
+   * - ``rst_n``
+     - valid 500 ps after the edge
+     - stable until 50 ps after the edge
+   * - Outputs
+     - required 1,500 ps before the next edge
+     - at least 50 ps from the port to the next register outside
+
+You must deliver ``rst_n`` earlier than the other inputs, because it reaches eleven outputs through one gate
+each, which holds them low from the first cycle of reset: ``ray_ready``, ``verdict_ready``, ``pready``,
+``hit_valid``, ``cand_valid``, ``irq``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+``m_axi_rready`` and ``m_axi_bready``. Such a path has 2,500 - 50 - 500 - 1,500 = 450 ps inside the block. If
+``rst_n`` arrives at 1,500 ps like the other inputs, that budget is -550 ps, so these outputs miss timing by
+at least 550 ps. Apart from these gates, ``rst_n`` drives only the register from which the rest of the block
+is reset.
 
 Ray format
 ~~~~~~~~~~
@@ -818,7 +848,8 @@ and takes effect at a commit. The other registers act at once.
      - QUOTA
      - RW
      - 64
-     - Most traversal slots the context may hold, bits 8:0
+     - Traversal slots the context may hold, bits 8:0. A larger packet enters only while the context holds
+       none, and 0 admits no packet
    * - 0x60
      - CMD
      - WO
@@ -1002,8 +1033,13 @@ order section of the Bin manager document. When only threshold releases and flus
 the packets of a (context, epoch, bin) are therefore the consecutive groups of threshold rays of that bin's
 arrival sequence, followed by the remainder at the flush.
 
-In the full build the packets of a context enter traversal only while the context has quota for all of the
-packet's rays. In the sort-only build each packet becomes one ring entry.
+In the full build a packet of a context enters traversal when enough slots are free and the packet fits in
+QUOTA less the slots that the context holds. A packet that does not fit enters while the context holds no slot
+and QUOTA is nonzero, so a packet larger than QUOTA enters alone and the context holds more slots than QUOTA
+until those rays free them. With QUOTA at 0 the packets of the context wait in the bin manager until QUOTA is
+raised or an abort returns their rays as ABORTED. Until then the rays count in INFLIGHT and keep entries of
+the ray store, which every context shares, so rays sent to such a context can fill the store and stall the
+intake of every context. In the sort-only build each packet becomes one ring entry.
 
 Arithmetic
 ----------

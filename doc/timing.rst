@@ -49,10 +49,12 @@ The top and every unit read the same constraints, ``syn/bhr_top.sdc``.
      - arrives at 500 ps (maximum) and 50 ps (minimum)
 
 Logic outside the block takes 60% of the cycle, so a path from a top port keeps 40% of it, less the
-uncertainty. The reset is synchronous but is not buffered before placement, so it is timed as data that
-arrives a fifth into the cycle. A unit's ports are timed as if they were ports of the top, so a path from a
-unit input straight to a unit output (a ready that depends on a valid, an event that copies a configuration
-bit) has no time at all in ``make synth-<unit>`` and always fails there.
+uncertainty. ``rst_n`` is timed as arriving a fifth into the cycle, because it drives the gates that hold
+eleven port controls low in reset, and a path through such a gate to an output has only what the input and
+output delays and the uncertainty leave (450 ps). Apart from these gates it drives only the top's reset
+register. A unit's ports are timed as if they were ports of the top, so a path from a unit input straight to
+a unit output (a ready that depends on a valid, an event that copies a configuration bit) has no time at all
+in ``make synth-<unit>`` and always fails there.
 
 Unit budgets
 ~~~~~~~~~~~~
