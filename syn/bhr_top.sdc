@@ -28,8 +28,8 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset is synchronous but unbuffered before placement, so it is timed as data that arrives a
-# fifth into the cycle
+# Time rst_n as arriving a fifth into the cycle, because it reaches the outputs through the gates that
+# hold the port controls low in reset. The data inputs' arrival would leave those paths -550 ps at the top.
 if {[llength $reset_port] > 0} {
   set_input_delay -max [expr {$clock_period * 0.2}] -clock clk $reset_port
   set_input_delay -min $io_min -clock clk $reset_port
