@@ -1975,6 +1975,7 @@
       "full_motion": full_motion();
       "full_motion_steps": full_motion_steps();
       "full_motion_reset": full_motion_reset();
+      "full_quota_small": full_quota_small();
       default: run_qtri_test(name);
     endcase
   endtask

@@ -1542,6 +1542,7 @@ module tb_top;
   `include "tb_release_tests.svh"
   `include "tb_motion_tests.svh"
   `include "tb_qtri_tests.svh"
+  `include "tb_quota_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection

@@ -98,6 +98,14 @@ $(eval $(call full_test,full_qtri_commit,1,mixed,--sphere-subdiv 2 --cube-cells 
 $(eval $(call full_test,full_qtri_edges,1,edges,--sphere-subdiv 2 --cube-cells 4 --quantized all))
 $(eval $(call full_test,full_qtri_reset,1,team,$(SCENE_SMALL) --quantized all))
 $(eval $(call full_test,full_qtri_load,1,nonopaque,--sphere-subdiv 2 --cube-cells 4 --quantized all))
+
+# The quota test writes its own small trees and needs no scene
+TESTS += full_quota_small
+full_quota_small_F := dv/top/tb_full.f
+full_quota_small_TOP := tb_top
+full_quota_small_SEEDS := 1 2
+full_quota_small_ARGS := -GBUILD_SEL=0 +test=full_quota_small
+
 full_perf_sort_TIMEOUT := 1800
 full_perf_sort_ARGS += +perf_presort +perf_levels
 full_perf_box_TIMEOUT := 1800
