@@ -1473,6 +1473,19 @@ Tests
        bound). The test prints the bound, the worst return time and when the last scene and spine rays
        returned
      - Progress of deep-tree rays beside scene traffic; a stack spill whose refill returns SLVERR
+   * - ``full_quota_small``
+     - Three cases, each after a reset on a random context with a tree of its own, a root box over one
+       opaque triangle that every ray hits, in bypass with age limit 0xFFFF. Eight rays with QUOTA 4
+       (threshold 8), then sixteen rays with QUOTA 15 (threshold 16), are accepted back to back, so that one
+       packet larger than QUOTA is released. Every ray must return HIT with the model's closest hit and the
+       float64 distance to the triangle's plane (relative 1e-4), and at least one read of the root must be
+       issued. The results must come within the ray bound of the interface specification (Traversal) for two
+       lookups, one box and one triangle result, with the allowances of ``full_deep_load`` and *L* taken as
+       120 cycles (4,606 cycles from the last ray's intake), and INFLIGHT must return to 0. With QUOTA 0,
+       eight rays must see no result, no AXI read and INFLIGHT 8 for 2,000 cycles, and all must return
+       within the same bound after QUOTA is raised to 1. The memory answers in 60 to 100 cycles
+     - Every accepted ray returns exactly one result when a packet is larger than its context's QUOTA; a
+       QUOTA of 0 holds the context's packets back
    * - ``full_flush_intake``, ``sort_flush_intake``
      - Age limit 0xFFFF. First, ten times, 24 rays of context 1 back to back with the FLUSH write of context
        1 completing while they pass the intake, from the last ray 5 cycles after the write to the first ray
@@ -1562,6 +1575,9 @@ Some checks are weaker than the rules they stand for:
   TLAS-only rays returned 2,041 to 2,130 cycles after their commit. Each makes 12 line reads (10 nodes and 2
   triangle records), which all missed after the commit dropped the context's lines, so the figure fits a
   chain of reads of 60 to 200 cycles and lies far below the scheduler's share alone.
+- The ports do not show the slots that a context holds. ``full_quota_small`` therefore cannot tell whether a
+  packet larger than QUOTA entered traversal whole or in parts, and no test checks that a later packet of
+  the context waits while an earlier one holds slots.
 - A motion record's two steps show at the ports only as two line reads. The read address channel carries the
   line and an MSHR number but no ray, slot or context, a line 0 held in the node cache is answered without a
   read, and rays of any context merge on one read. So a read of line 1 is tied to an error-free answer to line 0
@@ -1732,11 +1748,16 @@ of the 89 tests passed.
      - at most 18,233 cycles (bound of the interface specification with the testbench's allowances
        263,837 to 277,177 cycles, *L* 245 to 274 cycles); six refills answered SLVERR on seeds 1 and 2 and
        ended six rays with FAULT
+   * - Packets larger than QUOTA, from the last ray's intake or the QUOTA write to the last result
+       (``full_quota_small``, seeds 1 and 2)
+     - at most 360 cycles (bound 4,606) for 8 rays at QUOTA 4, 16 rays at QUOTA 15 and 8 rays raised from
+       QUOTA 0 to 1; no result, AXI read or change of INFLIGHT in 2,000 cycles at QUOTA 0
 
 The rows of ``full_abort_load``, ``sort_flush_intake``, ``full_flush_intake``, ``full_abort_age``,
 ``sort_commit_issue``, ``full_spill_late``, ``sort_open_lists``, ``full_open_lists``, ``full_deep_load``,
-``sort_reset``, ``full_reset`` and ``full_errors`` come from runs of those tests alone (``make test
-TESTS=...``), not from the run above. All but ``full_deep_load`` were run on the present design.
+``full_quota_small``, ``sort_reset``, ``full_reset`` and ``full_errors`` come from runs of those tests
+alone (``make test TESTS=...``), not from the run above. All but ``full_deep_load`` were run on the present
+design.
 
 Three failures of earlier runs came from the testbench. ``queue_scene`` read rays past the end of the scene's
 queue, which gives rays whose bits are unknown, and sent them; the testbench now refuses such a request and
