@@ -1072,10 +1072,57 @@ proof in 13 seconds. For ``m117`` the window proof (78,605 AND nodes) gave no an
 seconds, still in the bounded check of the first 8 cycles, so ``m117`` is
 waived with that reason. It is the second of the two waivers that the table may hold.
 
-``make mutants-record`` proved the twelve earlier equivalent rows again on the present sources, one after
-another on three cores of a machine at a load of about 8, in 2 to 268 seconds each (``m040`` the longest,
-then ``m046`` with 97 and ``m111`` with 96). The figures of this section are of those runs. The whole table
-has not been run on the present RTL.
+``make mutants-record`` proved the twelve earlier equivalent rows again on the sources of that time, one
+after another on three cores of a machine at a load of about 8, in 2 to 268 seconds each (``m040`` the
+longest, then ``m046`` with 97 and ``m111`` with 96). The figures of this section are of those runs. The
+scheduler's rows ``m045`` and ``m111`` have since been proved again (see Quota admission of the scheduler).
+
+Quota admission of the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler now also offers a context's packet while the context holds no slot and its QUOTA is nonzero, so
+that a packet larger than QUOTA is not held back for good. The change is confined to the offer decision of
+``bhr_sched_admit``. The keys of the two equivalent rows whose proofs read the scheduler's sources, ``m045``
+and ``m111``, changed with it, and every other key on record still matched. Both rows still find their
+drawn text once in their files. ``make mutants-record MUTANT_IDS="m045 m111" JOBS=2`` proved both again
+with the Yosys equivalence passes, ``m045`` in 45 s (38,410 equivalence cells, all proven) and ``m111`` in
+72 s (7,070 cells, all proven), 118 s for the whole command on a machine at a load of about 4.
+
+``m132`` and ``m133`` were drawn over the offer decision with ``python3 dv/mutants/draw.py --units sched
+--count 2 --lines rtl/sched/bhr_sched_admit.sv:139-164``, the register block that decides each context's
+offer, and the table was committed before their first run. The block holds five candidates, two of them
+control (the reset values of ``fits`` and ``shared_room``). The condition of ``fits_now``, which holds the
+new term, spans three lines and is no candidate. The new line that computes ``holds_none`` is a candidate
+but was not drawn. Each row names every test of the scheduler's ``tests.mk``.
+
+.. list-table:: ``make mutants MUTANT_IDS="m132 m133" JOBS=2`` on commit ``9e8bf05``
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - ``m132``
+     - A context's room adds the slots that it holds to QUOTA in place of subtracting them
+     - Killed by ``sched_traverse`` seed 1 (a take for context 3 with 8 slots held and 12 offered at QUOTA 16)
+   * - ``m133``
+     - The offer register of every context is set in reset
+     - Survived all 12 runs of the scheduler's tests
+
+The run took 26 s, and the baseline passed the killing run.
+
+The offer register is loaded in every cycle with a value that is low while the free-slot queue fills after
+reset, so ``m133`` differs from the design only in the first cycle after reset. There ``take[c]`` rises
+where ``head_count[c]`` is the same as in the last cycle of reset, and a bin manager acts on it only where
+that count is nonzero. The bench's stand-in for the bin manager shows a head count of zero in reset, as
+``bhr_bin`` does, and ``sched_reset`` shows a count of 1 for its stale packet from the first cycle after the
+reset, so ``take`` stays low and the bench's check that nothing is taken while the slots are set up never
+sees the fault. In a copy of the bench that showed a head count of 1 for every context through
+the reset, not committed, ``sched_reset`` failed that check in the first cycle after the reset on all three
+seeds with the mutant and passed all three with the design. The row is therefore not equivalent at the
+scheduler's ports and needs a scenario of the scheduler's bench that keeps a packet offered through a reset.
+No top-level test can show the fault, because every unit leaves reset in the same cycle and
+``bhr_bin_chain`` holds ``head_count`` at zero while in reset. The row stays live, and ``make mutants``
+fails on it until such a scenario is in the bench. The whole table has not been run on the present RTL.
 
 Top-level testbench
 -------------------
