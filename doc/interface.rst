@@ -943,14 +943,13 @@ Abort
 Writing CMD.ABORT sets ABORT_BUSY. While it is set, every ray of the context that has not yet returned ends
 with status ABORTED, including rays accepted while it is set, except that a ray whose result is already on its
 way to the hit port may still return HIT, MISS, INVALID or FAULT. An invalid ray returns INVALID also while
-ABORT_BUSY is set. Rays in bins return without traversal and,
-in the sort-only build, without a packet. A ray waiting for a verdict stops waiting no later than 776 cycles
-after the write of CMD.ABORT completes, however many leaf results the other rays keep producing. The
-scheduler then ends it within 280 cycles, unless spill write responses arrive in every one of them, and its
-result takes its turn at the hit port like any other. The verdict that later comes back for its slot is discarded. A candidate already
-queued for the candidate port may still be presented, and its verdict is discarded too. ABORT_BUSY clears
-when both in-flight counts of the context are zero. Packets of the context already being written to its ring
-complete normally.
+ABORT_BUSY is set. Rays in bins return without traversal and, in the sort-only build, without a packet. A ray
+waiting for a verdict stops waiting no later than 776 cycles after the write of CMD.ABORT completes, however
+many leaf results the other rays keep producing. The scheduler then ends it within 280 cycles, unless spill
+write responses arrive in every one of them, and its result takes its turn at the hit port like any other. The
+verdict that later comes back for its slot is discarded. A candidate already queued for the candidate port may
+still be presented, and its verdict is discarded too. ABORT_BUSY clears when both in-flight counts of the
+context are zero. Packets of the context already being written to its ring complete normally.
 
 Flush
 ~~~~~
