@@ -5,6 +5,8 @@ module bhr_sched_tb;
 
   localparam int SHOW_ERRORS = 12;
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int QUOTA_SMALL_CYCLES = 150000;
+  localparam int QUOTA_CHANGES_IN_FLIGHT = 5;
   localparam int ABORT_CTX = 2;
   localparam int STEP_SLACK = 12;
   localparam int RESET_CYCLES = 4;
@@ -97,6 +99,8 @@ module bhr_sched_tb;
   int            reset_at;
   int            lost_rays;
   int            rays_after_reset;
+  bit            quota_small_test;
+  int            watchdog_cycles;
 
   // Rays and what the model expects of them
 
@@ -128,6 +132,18 @@ module bhr_sched_tb;
   int            in_use           [  NUM_CTX];
   logic    [1:0] slot_ctx         [NUM_SLOTS];
   int            in_use_peak      [  NUM_CTX];
+
+  // Quotas as the scheduler applies them, and the slots of packets taken with none held
+  int            quota_before     [  NUM_CTX];
+  int            quota_ruling     [  NUM_CTX];
+  int            take_quota       [  NUM_CTX];
+  bit            stream_alone;
+  bit            ray_alone        [ MAX_RAYS];
+  bit            slot_alone       [NUM_SLOTS];
+  int            alone_held       [  NUM_CTX];
+  int            takes_over_quota [  NUM_CTX];
+  int            zero_quota_wait  [  NUM_CTX];
+  int            changes_in_flight;
 
   // Counters
   int            errors;
@@ -354,6 +370,15 @@ module bhr_sched_tb;
     end
   endfunction
 
+  // Quota changes of sched_quota_small: first cycle of the new quota, context, value
+  typedef struct {
+    int at;
+    int ctx;
+    int value;
+  } quota_change_t;
+
+  quota_change_t quota_changes[$];
+
   // Everything the stand-ins do, once a cycle
 
   int ready_draw[2];
@@ -366,13 +391,19 @@ module bhr_sched_tb;
         int id;
         id = packets[stream_ctx].pop_front();
         sent[id] = 1;
+        ray_alone[id] = stream_alone;
         in_use[stream_ctx]++;
-        if (in_use[stream_ctx] > quota[stream_ctx]) begin
+        if (stream_alone) alone_held[stream_ctx]++;
+
+        // Check that only a packet taken while its context held no slot goes over the quota
+        if (in_use[stream_ctx] > take_quota[stream_ctx] &&
+            in_use[stream_ctx] != alone_held[stream_ctx]) begin
           report($sformatf(
-                 "context %0d holds %0d slots over its quota %0d",
+                 "context %0d holds %0d slots over its quota %0d, %0d of a packet taken alone",
                  stream_ctx,
                  in_use[stream_ctx],
-                 quota[stream_ctx]
+                 take_quota[stream_ctx],
+                 alone_held[stream_ctx]
                  ));
         end
         if (in_use[stream_ctx] > in_use_peak[stream_ctx]) begin
@@ -381,20 +412,34 @@ module bhr_sched_tb;
         stream_left--;
         if (stream_left == 0) streaming = 0;
       end
+
+      // Check every offer against the quota of two cycles before, from which it was decided
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (pkt.head_count[c] != '0 && pkt.take[c]) begin
+          int offered;
+          offered = int'(pkt.head_count[c]);
+          if (quota_ruling[c] == 0) begin
+            report($sformatf("take of context %0d with %0d offered, quota 0", c, offered));
+          end else if (in_use[c] + offered > quota_ruling[c] && in_use[c] != 0) begin
+            report($sformatf(
+                   "take of context %0d with %0d held and %0d offered, quota %0d",
+                   c,
+                   in_use[c],
+                   offered,
+                   quota_ruling[c]
+                   ));
+          end
+        end
+      end
+
       if (!streaming) begin
         for (int k = 0; k < NUM_CTX; k++) begin
           int c;
           c = (next_ctx + k) % NUM_CTX;
           if (pkt.head_count[c] != '0 && pkt.take[c]) begin
-            if (in_use[c] + int'(pkt.head_count[c]) > quota[c]) begin
-              report($sformatf(
-                     "take of context %0d with %0d held and %0d offered, quota %0d",
-                     c,
-                     in_use[c],
-                     pkt.head_count[c],
-                     quota[c]
-                     ));
-            end
+            if (in_use[c] == 0 && int'(pkt.head_count[c]) > quota_ruling[c]) takes_over_quota[c]++;
+            stream_alone  = in_use[c] == 0;
+            take_quota[c] = quota_ruling[c];
             streaming   = 1;
             stream_ctx  = c;
             stream_size = packet_size[c].pop_front();
@@ -450,6 +495,7 @@ module bhr_sched_tb;
         qleaf_hit[s]   = 0;
         groups_mem[s]  = 0;
         slot_ctx[s]    = rays[id].ctx;
+        slot_alone[s]  = ray_alone[id];
         closest_t[s] <= rays[id].tmax;
       end
 
@@ -995,6 +1041,7 @@ module bhr_sched_tb;
         if (writes_out[s] == 0 && slot_held[s]) begin
           slot_held[s] = 0;
           in_use[slot_ctx[s]]--;
+          if (slot_alone[s]) alone_held[slot_ctx[s]]--;
         end
         slot_free.valid <= 1'b1;
         slot_free.data  <= SLOT_W'(s);
@@ -1028,6 +1075,7 @@ module bhr_sched_tb;
           if (writes_out[s] == 0 && freed[s] && slot_held[s]) begin
             slot_held[s] = 0;
             in_use[slot_ctx[s]]--;
+            if (slot_alone[s]) alone_held[slot_ctx[s]]--;
           end
         end
         spill.b_valid <= 1'b1;
@@ -1079,6 +1127,17 @@ module bhr_sched_tb;
       cfg.abort[ABORT_CTX] <= rst_n && cycle + 1 >= abort_start && cycle + 1 < abort_end;
     end
 
+    // Change a quota on schedule, whether or not its context has rays in flight
+    if (rst_n && quota_changes.size() != 0 && cycle + 1 >= quota_changes[0].at) begin
+      quota_change_t change;
+      change = quota_changes.pop_front();
+      if (in_use[change.ctx] != 0) changes_in_flight++;
+      $display("sched: cycle %0d, quota of context %0d from %0d to %0d with %0d slots held",
+               cycle + 1, change.ctx, quota[change.ctx], change.value, in_use[change.ctx]);
+      quota[change.ctx] = change.value;
+      cfg.global_cfg.quota[change.ctx] <= QUOTA_W'(change.value);
+    end
+
     if (rst_n) offer_packets();
     else pkt.head_count <= '0;
 
@@ -1102,6 +1161,13 @@ module bhr_sched_tb;
       end
     end
     match_faults();
+
+    // Count the cycles in which a packet waits behind a quota of 0, then age the quotas applied
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (rst_n && pkt.head_count[c] != '0 && quota_ruling[c] == 0) zero_quota_wait[c]++;
+      quota_ruling[c] = quota_before[c];
+      quota_before[c] = int'(cfg.global_cfg.quota[c]);
+    end
   end
 
   // What was in flight at the reset, kept to be sent again after it
@@ -1143,7 +1209,10 @@ module bhr_sched_tb;
       has_hit[s]    = 0;
       since_kind[s] = -1;
     end
-    for (int c = 0; c < NUM_CTX; c++) in_use[c] = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      in_use[c]     = 0;
+      alone_held[c] = 0;
+    end
     box_queue.delete();
     inst_queue.delete();
     leaf_queue.delete();
@@ -1205,7 +1274,9 @@ module bhr_sched_tb;
     stride_bytes     = (test_name == "overflow") ? 64 : 256;
     capacity         = stride_bytes / 32;
     rate_test        = test_name == "rate";
+    quota_small_test = test_name == "quota_small";
     quota            = rate_test ? '{64, 64, 64, 64} : '{96, 64, 64, 16};
+    watchdog_cycles  = quota_small_test ? QUOTA_SMALL_CYCLES : WATCHDOG_CYCLES;
     ready_percent    = rate_test ? 100 : 80;
     window_start     = 3000;
     window_end       = 13000;
@@ -1222,6 +1293,23 @@ module bhr_sched_tb;
     abort_end        = 6000;
     abort_placed     = 0;
     if (num_rays > MAX_RAYS) num_rays = MAX_RAYS;
+
+    // Set quotas below the packet sizes, one of them 0 until cycle 3,000, and change them later
+    quota_changes.delete();
+    if (quota_small_test) begin
+      quota = '{1, 4, 15, 0};
+      quota_changes = '{
+          '{at: 3000, ctx: 3, value: 6},
+          '{at: 5000, ctx: 2, value: 2},
+          '{at: 7000, ctx: 0, value: 0},
+          '{at: 8500, ctx: 0, value: 1},
+          '{at: 9000, ctx: 1, value: 2},
+          '{at: 11000, ctx: 2, value: 15},
+          '{at: 13000, ctx: 3, value: 16},
+          '{at: 15000, ctx: 1, value: 4},
+          '{at: 17000, ctx: 2, value: 40}
+      };
+    end
 
     build_scene(test_name == "errors");
     make_rays();
@@ -1268,9 +1356,17 @@ module bhr_sched_tb;
     fastest = '{1000, 1000, 1000};
     for (int s = 0; s < NUM_SLOTS; s++) since_kind[s] = -1;
     for (int c = 0; c < NUM_CTX; c++) begin
-      in_use[c]      = 0;
-      in_use_peak[c] = 0;
+      in_use[c]           = 0;
+      in_use_peak[c]      = 0;
+      quota_before[c]     = quota[c];
+      quota_ruling[c]     = quota[c];
+      take_quota[c]       = quota[c];
+      alone_held[c]       = 0;
+      takes_over_quota[c] = 0;
+      zero_quota_wait[c]  = 0;
     end
+    changes_in_flight  = 0;
+    stream_alone       = 0;
     streaming          = 0;
     next_ctx           = 0;
     pkt.valid          = 1'b0;
@@ -1305,7 +1401,7 @@ module bhr_sched_tb;
     rst_n <= 1'b1;
 
     // Run until every ray has finished and every slot is free again
-    while (cycle < WATCHDOG_CYCLES) begin
+    while (cycle < watchdog_cycles) begin
       bit all_done;
       @(posedge clk);
       all_done = 1;
@@ -1331,7 +1427,9 @@ module bhr_sched_tb;
     repeat (20) @(posedge clk);
 
     // Final accounting
-    if (cycle >= WATCHDOG_CYCLES) report("watchdog: rays still in traversal");
+    if (cycle >= watchdog_cycles) begin
+      report($sformatf("watchdog: rays still in traversal after %0d cycles", watchdog_cycles));
+    end
     for (int id = 0; id < num_rays; id++) begin
       if (!finished[id] && !lost[id]) begin
         report($sformatf(
@@ -1367,6 +1465,11 @@ module bhr_sched_tb;
              in_use_peak[0], in_use_peak[1], in_use_peak[2], in_use_peak[3], quota[0], quota[1],
              quota[2], quota[3]);
     $display("sched: %0d packets in %0d cycles", packets_started, cycle);
+    $display("sched: takes over the quota while holding no slot %0d %0d %0d %0d",
+             takes_over_quota[0], takes_over_quota[1], takes_over_quota[2], takes_over_quota[3]);
+    $display("sched: cycles with a packet held back by a quota of 0 %0d %0d %0d %0d",
+             zero_quota_wait[0], zero_quota_wait[1], zero_quota_wait[2], zero_quota_wait[3]);
+    $display("sched: %0d quota changes with rays in flight", changes_in_flight);
     $display("sched: motion records: %0d masks passed, %0d failed, %0d line 1 lookups, %0d BLAS",
              motion_passed, motion_failed, motion_second, blas_motion);
     $display("sched: %0d instance children reported in a BLAS, %0d rays aborted between two lines",
@@ -1437,7 +1540,26 @@ module bhr_sched_tb;
         report("the reset did not meet traffic on both sides");
       end
     end
-    if (in_use_peak[3] != quota[3]) report("the smallest quota was never reached");
+    if (!quota_small_test && in_use_peak[3] != quota[3]) begin
+      report("the smallest quota was never reached");
+    end
+    if (quota_small_test) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (takes_over_quota[c] == 0) begin
+          report($sformatf("context %0d never took a packet over its quota with no slot held", c));
+        end
+      end
+      if (zero_quota_wait[0] == 0 || zero_quota_wait[3] == 0) begin
+        report("a packet of context 0 or 3 never waited behind a quota of 0");
+      end
+      if (quota_changes.size() != 0 || changes_in_flight < QUOTA_CHANGES_IN_FLIGHT) begin
+        report($sformatf(
+               "%0d quota changes with rays in flight and %0d not made",
+               changes_in_flight,
+               quota_changes.size()
+               ));
+      end
+    end
 
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);

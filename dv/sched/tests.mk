@@ -50,3 +50,11 @@ TESTS += sched_issue_fair
 sched_issue_fair_F := dv/sched/sched_issue_tb.f
 sched_issue_fair_TOP := bhr_sched_issue_tb
 sched_issue_fair_SEEDS := 1 2
+
+# Quotas of 1, 4, 15 and 0 against packets of up to 16 rays, a quota of 0 raised later, and quota
+# changes while rays are in flight
+TESTS += sched_quota_small
+sched_quota_small_F := dv/sched/sched_tb.f
+sched_quota_small_TOP := bhr_sched_tb
+sched_quota_small_SEEDS := 1 2
+sched_quota_small_ARGS := +test=quota_small +rays=$(SCHED_RAYS)
