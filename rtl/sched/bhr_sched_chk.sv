@@ -71,6 +71,12 @@ module bhr_sched_chk
     input logic                                                pkt_sop,
     input logic                                                pkt_eop,
     input logic        [   PKT_COUNT_W-1:0]                    packet_left,
+    input logic        [         CTX_W-1:0]                    pkt_ctx,
+    input logic        [       NUM_CTX-1:0]                    take,
+    input logic        [       NUM_CTX-1:0][  PKT_COUNT_W-1:0] head_count,
+    input logic        [       NUM_CTX-1:0][      QUOTA_W-1:0] quota,
+    input logic        [               1:0]                    release_valid,
+    input logic        [               1:0][        CTX_W-1:0] release_ctx,
     input logic                                                order_in,
     input logic                                                order_ready,
     input logic                                                order_out,
@@ -769,6 +775,51 @@ module bhr_sched_chk
       pkt_valid && pkt_ready && pkt_eop |=> packet_left == '0)
   else $error("beats left after the last beat of a packet");
 
+  // Count the slots of each context from its beats to their release
+  logic [NUM_CTX-1:0][  QUOTA_W:0] held;
+  logic [NUM_CTX-1:0][QUOTA_W-1:0] quota_before;
+  logic [NUM_CTX-1:0][QUOTA_W-1:0] quota_ruling;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        held[c] <= held[c] + (QUOTA_W + 1)'(pkt_valid && pkt_ready && pkt_ctx == CTX_W'(c)) -
+            (QUOTA_W + 1)'(release_valid[0] && release_ctx[0] == CTX_W'(c)) -
+            (QUOTA_W + 1)'(release_valid[1] && release_ctx[1] == CTX_W'(c));
+      end
+    end
+  end
+
+  // Delay the quotas by the two cycles they take to reach an offer
+  always_ff @(posedge clk) begin
+    quota_before <= quota;
+    quota_ruling <= quota_before;
+  end
+
+  // Offer only with a nonzero quota, and only a packet that fits the quota left or finds no slot held
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_quota
+    a_quota_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[c] && head_count[c] != '0 |-> quota_ruling[c] != '0)
+    else
+      $error("packet of %0d rays of context %0d offered with quota 0", $sampled(head_count[c]), c);
+
+    a_quota_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[c] && head_count[c] != '0 |->
+        int'(held[c]) + int'(head_count[c]) <= int'(quota_ruling[c]) || held[c] == '0)
+    else
+      $error(
+          "packet of %0d rays of context %0d offered with %0d slots held, quota %0d",
+          $sampled(head_count[c]),
+          c,
+          $sampled(held[c]),
+          $sampled(quota_ruling[c])
+      );
+  end
+
   // Internal queues never overflow
   a_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) order_in |-> order_ready)
@@ -878,6 +929,12 @@ bind bhr_sched bhr_sched_chk u_sched_chk (
     .pkt_sop           (pkt.data.sop),
     .pkt_eop           (pkt.data.eop),
     .packet_left       (u_admit.packet_left),
+    .pkt_ctx           (pkt.data.ray.ctx),
+    .take              (pkt.take),
+    .head_count        (pkt.head_count),
+    .quota             (cfg.global_cfg.quota),
+    .release_valid     (release_valid),
+    .release_ctx       (release_ctx),
     .order_in          (u_admit.take_beat),
     .order_ready       (u_admit.order_ready),
     .order_out         (u_admit.setup_out_valid),
