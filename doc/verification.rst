@@ -3765,6 +3765,14 @@ by name with its reason.
      - A context with a packet waiting has all the slots of its quota
      - Full
      - ``bhr_sched_cover.sv``
+   * - ``sched_quota_over``
+     - A context that holds no slot has a packet larger than its quota taken
+     - Full
+     - ``bhr_sched_cover.sv``
+   * - ``sched_quota_zero``
+     - A context's packet waits, not taken, behind a quota of 0
+     - Full
+     - ``bhr_sched_cover.sv``
    * - ``sched_packet_passed``
      - A context's packet is passed over while another context's packet is taken
      - Full

@@ -41,16 +41,22 @@ module bhr_sched_cover
     input logic                                       qtri_next_line
 );
 
-  // Contexts at their quota with a packet waiting, and contexts passed over while another is taken
+  // Quota and pass-over conditions of the waiting packets
   logic quota_held;
   logic passed_over;
+  logic quota_over;
+  logic quota_zero;
 
   always_comb begin
     quota_held  = 1'b0;
     passed_over = 1'b0;
+    quota_over  = 1'b0;
+    quota_zero  = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (head_count[c] != '0 && int'(in_use[c]) >= int'(quota[c])) quota_held = 1'b1;
       if (head_count[c] != '0 && !take[c] && take != '0) passed_over = 1'b1;
+      if (take[c] && in_use[c] == '0 && int'(head_count[c]) > int'(quota[c])) quota_over = 1'b1;
+      if (head_count[c] != '0 && !take[c] && quota[c] == '0) quota_zero = 1'b1;
     end
   end
 
@@ -185,6 +191,12 @@ module bhr_sched_cover
 
   sched_quota_full :
   cover property (@(posedge clk) disable iff (!rst_n) quota_held);
+
+  sched_quota_over :
+  cover property (@(posedge clk) disable iff (!rst_n) quota_over);
+
+  sched_quota_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) quota_zero);
 
   sched_packet_passed :
   cover property (@(posedge clk) disable iff (!rst_n) pkt_valid && passed_over);
