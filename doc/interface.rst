@@ -818,7 +818,7 @@ and takes effect at a commit. The other registers act at once.
      - QUOTA
      - RW
      - 64
-     - Most traversal slots the context may hold, bits 8:0
+     - Traversal slots the context may hold, bits 8:0 (see Lists and releases)
    * - 0x60
      - CMD
      - WO
@@ -1002,8 +1002,10 @@ order section of the Bin manager document. When only threshold releases and flus
 the packets of a (context, epoch, bin) are therefore the consecutive groups of threshold rays of that bin's
 arrival sequence, followed by the remainder at the flush.
 
-In the full build the packets of a context enter traversal only while the context has quota for all of the
-packet's rays. In the sort-only build each packet becomes one ring entry.
+In the full build a packet of a context enters traversal only while the context has quota left for all of
+the packet's rays, or holds no traversal slot and has a nonzero QUOTA. A packet larger than QUOTA therefore
+enters alone, and a QUOTA of 0 holds back every packet of the context. In the sort-only build each packet
+becomes one ring entry.
 
 Arithmetic
 ----------

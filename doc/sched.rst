@@ -76,16 +76,19 @@ Ports
 Admission
 ---------
 
-A context's packet is offered (``take``) only when the whole packet fits, both in the context's quota and in
-the slots that are free. A slot counts against its context from the beat that takes it until it is free
-again, and it is free only when the hit unit has sent ``slot_free`` and every spill write of the slot has its
-response. The free-slot check also subtracts the beats still to come of the packet being taken and keeps two
-slots spare. A packet that another context started before its beats arrive can still find the slots short,
-and the scheduler then holds ``pkt.ready`` low until a slot frees.
+A context's packet is offered (``take``) only when the whole packet fits in the slots that are free, and
+either fits in the context's quota less the slots it holds, or the context holds no slot and its quota is
+nonzero. A packet larger than the quota left therefore waits until the context holds no slot, and a quota of 0
+holds every packet of the context back. A slot counts against its context from the beat that takes it until it
+is free again, and it is free only when the hit unit has sent ``slot_free`` and every spill write of the slot
+has its response. The free-slot check also subtracts the beats still to come of the packet being taken and
+keeps two slots spare. A packet that another context started before its beats arrive can still find the slots
+short, and the scheduler then holds ``pkt.ready`` low until a slot frees.
 
 The offer is decided a cycle ahead from the ``head_count`` of the previous cycle, and ``take[c]`` is high only
 while ``head_count[c]`` still equals that value. A new offer is therefore taken no earlier than the second
-cycle in which it is shown.
+cycle in which it is shown. The quotas are registered before that decision, so ``take`` follows the quotas
+of two cycles before.
 
 Free slots wait in the free-slot queue, and each beat takes the slot at its head, one per cycle. A slot joins
 the queue when it becomes free. In the cycle after the beat the scheduler writes the slot's state, sends
@@ -385,12 +388,14 @@ and a traversal model written from the traversal rules of the specification foll
 decisions. The testbench checks each lookup and procedural request against the model's sequence, with the
 line, the triangle index and the quantized bit of every triangle step and a zero ``tri_pick`` on every other
 step, the context carried by every lookup, the status of every finish, that every admitted ray finishes
-exactly once, the quotas, that spills and refills address the slot's groups in last-in first-out order, that
-no refill is read before the spill responses of its slot and no slot is reused with spill writes outstanding,
-and every fault record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
+exactly once, every offer against the admission rule and the slots that each context holds over its
+quota, that spills and refills address the slot's groups in last-in first-out order, that no refill is read
+before the spill responses of its slot and no slot is reused with spill writes outstanding, and every fault
+record. The bound checker (``bhr_sched_chk``) follows each slot through its phases and fails
 on a second operation in flight, checks stack depth and spill area bounds, the group count that a refill
 writes, RAM read and write collisions, the lookup handshakes and the internal queues, that nothing is admitted
-while the free-slot queue is being filled, that every push reaches only a queue with a bank for it, the fault
+while the free-slot queue is being filled, that every offer keeps to the admission rule by its own count of
+the slots of each context, that every push reaches only a queue with a bank for it, the fault
 marks of the event queue, the record line of every lookup, that ``more`` comes only for line 0 of a motion
 record and that line 1 is looked up only after it, one line further, that ``tri_pick`` is zero except on
 quantized steps and names the slot's index there, that a quantized leaf's triangles are looked up in order
@@ -421,6 +426,11 @@ two triangles of one quantized leaf.
        ``more`` from line 0 of a motion record, so that ray ends between the two lines
    * - ``sched_rate``
      - Every context at its quota with stand-in latencies of 20 to 30 cycles, 5,000 rays
+   * - ``sched_quota_small``
+     - Quotas of 1, 4, 15 and 0 against packets of 1 to 16 rays, the quota of 0 raised to 6 at cycle
+       3,000, and eight more quota changes up to cycle 17,000, among them a quota of 0 for 1,500 cycles
+       and quotas lowered below the slots held. Every ray must finish within 150,000 cycles, and every
+       context must take a packet larger than its quota while it holds no slot. Two seeds.
    * - ``sched_issue_fair``
      - The issue logic alone: box queue 0 and both leaf queues kept filled with both banks ready for 2,000
        cycles, where the pairing that sends two steps a cycle used to hold off leaf queue 0 for good, then
