@@ -7,11 +7,11 @@ the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at
 flow's 4,096-bit memory limit, with 239 macros in the full build on commit ``35cddc9`` (221 before motion
 blur) and 45 in the sort-only build.
 
-In their latest runs (commit ``360bf7b``, the present RTL with quantized triangle leaves) both builds meet
-400 MHz on the netlist as written, the sort-only build with 18 ps and the full build with 64 ps to spare,
-since the bin manager's release chains register their link writes (see Whole builds). Before that change
-both missed only in the release chains, by 301 and 266 ps. The full build's own figure misses by 140 ps on
-paths from ``rst_n`` to four outputs. Every unit is laid out on its own with the unit budgets on its ports
+In their latest runs (commit ``e746c43``, the present RTL) both builds meet 400 MHz on the netlist as
+written, the sort-only build with 18 ps and the full build with 103 ps to spare, since the bin manager's
+release chains register their link writes (see Whole builds). Before that change both missed only in the
+release chains, by 301 and 266 ps. The full build's own figure misses by 76 ps on paths from ``rst_n`` to
+four outputs. Every unit is laid out on its own with the unit budgets on its ports
 (see Layout). Neither build has been laid out whole.
 
 Running synthesis
@@ -332,12 +332,14 @@ inverters to 56 loads before the output's select. The same path had 2 ps to spar
 unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
 misses by 1 ps.
 
-Both builds were synthesized again on the present RTL (commit ``360bf7b``), which adds quantized triangle
-leaves and reads the adder's rounding mode without a copy in its stages, with ``SYNTH_THREADS=3`` and 2,
-beside layouts of six units and the coverage builds (133 s and 109 s). Their netlists passed ``make gls`` and
-``make gls-reset``. The sort-only build gave the figures of its run on commit ``35cddc9`` to the cell.
+Both builds were synthesized again on the present RTL (commit ``e746c43``), whose scheduler admits a
+packet larger than its context's quota while the context holds no slot, with ``SYNTH_THREADS=4`` and 3,
+beside unit simulations (about 60 s each). Their netlists passed ``make gls`` and ``make gls-reset``. The
+sort-only build, which has no scheduler, gave the figures of its run on commit ``35cddc9`` to the cell. On
+the RTL of commit ``360bf7b``, which adds quantized triangle leaves, the full build had 1,165,192 cells in
+245,934 um2, 49 ps by the estimate between registers and 64 ps on the netlist as written.
 
-.. list-table:: Both builds on the present RTL (commit ``360bf7b``)
+.. list-table:: Both builds on the present RTL (commit ``e746c43``)
    :header-rows: 1
 
    * - Figure
@@ -347,7 +349,7 @@ beside layouts of six units and the coverage builds (133 s and 109 s). Their net
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,165,192
+     - 1,164,879
      - 668,593
    * - Registers
      - 210,137
@@ -356,30 +358,32 @@ beside layouts of six units and the coverage builds (133 s and 109 s). Their net
      - 239
      - 45
    * - Area
-     - 245,934
+     - 245,816
      - 138,538
    * - Worst slack, synthesis's own
-     - -140
+     - -76
      - 2
    * - Estimate, register to register
-     - 49
+     - 34
      - 2
    * - Netlist, worst slack
-     - 64
+     - 103
      - 18
    * - Netlist, register to register
-     - 64
+     - 117
      - 18
    * - Failing endpoints, in all and between registers
      - 0, 0
      - 0, 0
 
-The full build's own figure misses by 140 ps on the paths from ``rst_n`` to ``m_axi_rready``,
-``hit_valid``, ``verdict_ready`` and ``cand_valid``, which hold those outputs low in reset. The estimate
-starts them 604 ps after the edge, behind its own clock tree, where the layout of each unit times ``rst_n``
-from the tree that it builds. The path from the hit unit's candidate queue to ``cand_data`` misses by 4 ps
-there. The full build has 16,421 cells more than on the motion RTL, 14,140 of them in the triangle tester's
-pick and dequantization stages by the unit's own synthesis.
+The full build's own figure misses by 76 ps on the paths from ``rst_n`` to ``hit_valid``,
+``m_axi_rready``, ``cand_valid`` and ``m_axi_awvalid``, which hold those outputs low in reset. The estimate
+starts them 522 ps after the edge, behind its own clock tree, where the layout of each unit times ``rst_n``
+from the tree that it builds. The path from the hit unit's candidate queue to ``cand_data`` misses by 13 ps
+there. The worst register-to-register path of the estimate runs from the reset register to the bin
+manager's ``u_bin.u_chain.record_open_q[2]`` (34 ps). The full build has 16,108 cells more than on the
+motion RTL, 14,140 of them in the triangle tester's pick and dequantization stages by the unit's own
+synthesis.
 
 In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
 the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
@@ -950,7 +954,14 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Six rows were laid out on the RTL of commit ``b8a7f51``, the present RTL. It adds quantized triangle leaves
+The traversal scheduler's row was laid out on the present RTL (commit ``2ec484f``, whose admission takes a
+packet larger than its context's quota while the context holds no slot) from the start with the committed
+settings, as ``make pnr-sched PNR_CORES=4``, beside unit simulations and synthesis of the sort-only build:
+layout 412 s, proof 568 s. It has 265,574 cells after synthesis. The worst setup path runs from ``rst_n``
+to ``pkt_ready`` (+45.7 ps), and the worst hold path from a refilled group register to a macro of the
+leaf lane's refill buffer (+5.2 ps).
+
+Five further rows were laid out on the RTL of commit ``b8a7f51``, whose files they keep. It adds quantized triangle leaves
 (triangle tester, box tester, node cache and scheduler), reads the adder's rounding mode without a copy in
 its stages (key generator, instance transformer, box and triangle testers), and the key generator's run takes
 its hold margin of 20 ps. They ran from the start with the committed settings, as ``make -k -j3 pnr-sched
@@ -966,10 +977,10 @@ on a machine that also ran unit tests, proofs of mutant rows and the coverage bu
   (+551.4 ps), and the worst hold path runs from the input queue to a scale register (+13.5 ps).
 - Node cache: layout 473 s, proof 57 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
   (+252.9 ps), and the worst hold path is a bank's output request register (+6.3 ps).
-- Traversal scheduler: layout 849 s, proof 577 s beside the coverage builds. The two bits of the triangle
-  index in each slot's step take it from 263,087 to 265,601 cells after synthesis. The worst setup path
-  runs from ``rst_n`` to ``pkt_ready`` (+44.5 ps), and the worst hold path is a register of the box lane
-  (+6.8 ps).
+- Traversal scheduler, on that RTL: layout 849 s, proof 577 s beside the coverage builds. The two bits of
+  the triangle index in each slot's step take it from 263,087 to 265,601 cells after synthesis. The worst
+  setup path runs from ``rst_n`` to ``pkt_ready`` (+44.5 ps), and the worst hold path is a register of the
+  box lane (+6.8 ps).
 - Key generator: layout 235 s, proof 34 s. The worst setup path runs from ``rst_n`` to
   ``perf_intake_stall[0]`` (+55.6 ps), and the worst hold path between two stages of the ray delay line
   (+14.2 ps, against 1.2 ps with the 10 ps margin).
@@ -1227,17 +1238,17 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (1,602 s)
    * - Traversal scheduler
      - ``make pnr-sched``
-     - final, commit ``b8a7f51``
+     - final, commit ``2ec484f``
      - full
-     - 265,601
-     - 403,990
-     - 65,692, 47%
-     - 44.5
+     - 265,574
+     - 403,265
+     - 65,592, 47%
+     - 45.7
      - 0.0
-     - 6.8
+     - 5.2
      - 0
      - all
-     - equivalent (577 s)
+     - equivalent (568 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
 corner, and its routed netlist is proved equal to its RTL. The
@@ -1372,7 +1383,10 @@ The table's runs used the netlists of ``make synth-full`` and ``make synth-sort`
 ``e8a7e58`` with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts.
 On commit ``26b94e6`` (the registered link writes of the release chains) all four runs passed again on the
 netlists of that commit, with the RTL hash checked before each run, and with the same cycle counts (3,864,
-546, 2,819 and 1,058). The times
+546, 2,819 and 1,058). On the present RTL (commit ``e746c43``) all four runs passed on the netlists of
+that commit, with the RTL hash checked before each run. ``full_scene`` then ran 3,818 cycles and compared 31
+closest hits, ``sort_basic`` ran 2,565 cycles, and the two reset runs 546 and 1,058 cycles, with the
+testbench of that commit. The times
 are wall time on a shared machine. Copies of the netlists with one control output's driver, or the input of
 the register behind ``ray_ready`` or ``irq``, tied to an unknown value failed ``make gls-reset``, and a copy
 with one bit of ``hit_data`` unknown failed ``make gls-sort``. ``make gls`` takes whatever netlist the last
