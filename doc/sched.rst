@@ -439,8 +439,12 @@ two triangles of one quantized leaf.
        with quantized steps met at every index. Two seeds.
    * - ``sched_reset``
      - A reset at cycle 4,000 under traffic, then in the first cycle after it a result on every result port,
-       a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer. The
-       rays in flight at the reset are dropped, and the rest must finish as the model expects. Three seeds.
+       a spill response and a refill beat for IDs that were outstanding, a packet beat and an offer of 1 for
+       contexts 1 and 3. Contexts 0 and 2 keep their waiting packets offered through that reset, and every
+       context through the reset at the start. ``take`` and ``pkt.ready`` must stay low from the second
+       cycle of each reset until the free-slot queue is filled, and each packet offered through a reset must
+       then be taken. The rays in flight at the reset are dropped, and the rest must finish as the model
+       expects. Three seeds.
 
 On the scene of the testbench, with its motion and quantized leaves, ``sched_rate`` measured 0.421 box
 steps and 0.869 leaf steps issued a cycle with 235 slots held on average. The scene has about two leaf

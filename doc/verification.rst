@@ -1095,7 +1095,7 @@ control (the reset values of ``fits`` and ``shared_room``). The condition of ``f
 new term, spans three lines and is no candidate. The new line that computes ``holds_none`` is a candidate
 but was not drawn. Each row names every test of the scheduler's ``tests.mk``.
 
-.. list-table:: ``make mutants MUTANT_IDS="m132 m133" JOBS=2`` on commit ``9e8bf05``
+.. list-table:: ``make mutants MUTANT_IDS="m132 m133" JOBS=2`` on the RTL of commit ``e746c43``
    :header-rows: 1
 
    * - Row
@@ -1103,26 +1103,39 @@ but was not drawn. Each row names every test of the scheduler's ``tests.mk``.
      - Result
    * - ``m132``
      - A context's room adds the slots that it holds to QUOTA in place of subtracting them
-     - Killed by ``sched_traverse`` seed 1 (a take for context 3 with 8 slots held and 12 offered at QUOTA 16)
+     - Killed by ``sched_traverse`` seed 1 (the checker's quota assertion, a packet of 12 rays of context 3
+       offered with 8 slots held at QUOTA 16)
    * - ``m133``
      - The offer register of every context is set in reset
-     - Survived all 12 runs of the scheduler's tests
+     - Killed by ``sched_reset`` seed 1 (the packet port offers room 2 cycles into the reset at the start,
+       with ``take`` high for all four contexts)
 
-The run took 26 s, and the baseline passed the killing run.
+The run took 28 s, and the baseline passed both killing runs. The first run of the two rows, on commit
+``9e8bf05``, killed ``m132`` with the same test and seed, and ``m133`` survived all 12 runs of the
+scheduler's tests.
 
-The offer register is loaded in every cycle with a value that is low while the free-slot queue fills after
-reset, so ``m133`` differs from the design only in the first cycle after reset. There ``take[c]`` rises
-where ``head_count[c]`` is the same as in the last cycle of reset, and a bin manager acts on it only where
-that count is nonzero. The bench's stand-in for the bin manager shows a head count of zero in reset, as
-``bhr_bin`` does, and ``sched_reset`` shows a count of 1 for its stale packet from the first cycle after the
-reset, so ``take`` stays low and the bench's check that nothing is taken while the slots are set up never
-sees the fault. In a copy of the bench that showed a head count of 1 for every context through
-the reset, not committed, ``sched_reset`` failed that check in the first cycle after the reset on all three
-seeds with the mutant and passed all three with the design. The row is therefore not equivalent at the
-scheduler's ports and needs a scenario of the scheduler's bench that keeps a packet offered through a reset.
+The offer register is loaded in every cycle after reset with a value that is low while the free-slot queue
+fills, so ``m133`` differs from the design only from the second cycle of a reset to the first cycle after
+it. There ``take[c]`` rises where ``head_count[c]`` is the same as in the cycle before, and a bin manager
+acts on it only where that count is nonzero. The bench's stand-in for the bin manager showed a head count of
+zero in reset, as ``bhr_bin`` does, and ``sched_reset`` showed a count of 1 for its stale packet from the
+first cycle after the reset, so no nonzero count stayed the same across the end of a reset and the fault
+went unseen.
+
+``sched_reset`` now keeps a waiting packet offered through both of its resets, for every context through the
+reset at the start and for contexts 0 and 2 through the reset at cycle 4,000. It checks that ``take`` and
+``pkt.ready`` stay low from the second cycle of each reset until the free-slot queue is filled, and that each
+packet offered through a reset is then taken and its rays finish. The first cycle of a reset is not checked,
+because ``take`` there still comes from the offer register loaded before the reset. With ``m133`` the test
+fails inside both resets and in the first cycle after each of them, where ``take`` is high for every context
+after the reset at the start and for contexts 0 and 2 after the reset at cycle 4,000. Seeds 2 and 3, run on
+the same mutated copy, fail at the same cycles. The check is confined to ``sched_reset``. The other tests
+show no packet in reset, so with ``m133`` their ``take`` rises after the reset only with a head count of
+zero, which a bin manager ignores.
+
 No top-level test can show the fault, because every unit leaves reset in the same cycle and
-``bhr_bin_chain`` holds ``head_count`` at zero while in reset. The row stays live, and ``make mutants``
-fails on it until such a scenario is in the bench. The whole table has not been run on the present RTL.
+``bhr_bin_chain`` holds ``head_count`` at zero while in reset. The whole table has not been run on the present
+RTL.
 
 Top-level testbench
 -------------------

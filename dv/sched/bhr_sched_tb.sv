@@ -102,6 +102,15 @@ module bhr_sched_tb;
   bit            quota_small_test;
   int            watchdog_cycles;
 
+  // Resets as the scheduler sees them, and the packets offered through them
+  logic [NUM_CTX-1:0] held_offers;
+  bit                 rst_before;
+  int                 reset_first;
+  int                 reset_last;
+  int                 resets_ended;
+  int                 resets_held;
+  int                 held_ray     [NUM_CTX];
+
   // Rays and what the model expects of them
 
   tb_ray_t       rays             [ MAX_RAYS];
@@ -360,11 +369,11 @@ module bhr_sched_tb;
     return beat;
   endfunction
 
-  // Offer each context's next packet once its previous one has left
-  function automatic void offer_packets();
+  // Offer each shown context's next packet once its previous one has left
+  function automatic void offer_packets(input logic [NUM_CTX-1:0] shown);
     for (int c = 0; c < NUM_CTX; c++) begin
       bit offered;
-      offered = packet_size[c].size() != 0 && !(streaming && stream_ctx == c) &&
+      offered = shown[c] && packet_size[c].size() != 0 && !(streaming && stream_ctx == c) &&
           !(abort_test && c == ABORT_CTX && (cycle + 1 >= abort_start && cycle + 1 < abort_end));
       pkt.head_count[c] <= offered ? PKT_COUNT_W'(packet_size[c][0]) : '0;
     end
@@ -385,6 +394,28 @@ module bhr_sched_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+
+    // Track each reset, and note the packets that stayed offered through it
+    if (!rst_n) begin
+      if (rst_before) reset_first = cycle;
+      reset_last = cycle;
+    end else if (!rst_before) begin
+      int held;
+      held = 0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        held_ray[c] = -1;
+        if (held_offers[c] && pkt.head_count[c] != '0) begin
+          held_ray[c] = packets[c][0];
+          held++;
+        end
+      end
+      resets_ended++;
+      if (held != 0) resets_held++;
+      $display("sched: reset of cycles %0d to %0d ended, %0d packets offered through it",
+               reset_first, reset_last, held);
+    end
+    rst_before = rst_n;
+
     if (rst_n) begin
       // Packets: a beat taken, or a packet started where its context has room
       if (pkt.valid && pkt.ready) begin
@@ -438,6 +469,11 @@ module bhr_sched_tb;
           c = (next_ctx + k) % NUM_CTX;
           if (pkt.head_count[c] != '0 && pkt.take[c]) begin
             if (in_use[c] == 0 && int'(pkt.head_count[c]) > quota_ruling[c]) takes_over_quota[c]++;
+            if (held_ray[c] >= 0) begin
+              $display("sched: cycle %0d, context %0d takes the %0d rays it offered in reset",
+                       cycle, c, int'(pkt.head_count[c]));
+              held_ray[c] = -1;
+            end
             stream_alone  = in_use[c] == 0;
             take_quota[c] = quota_ruling[c];
             streaming   = 1;
@@ -1138,12 +1174,13 @@ module bhr_sched_tb;
       cfg.global_cfg.quota[change.ctx] <= QUOTA_W'(change.value);
     end
 
-    if (rst_n) offer_packets();
-    else pkt.head_count <= '0;
+    // In reset only the contexts of held_offers show their waiting packets
+    offer_packets(rst_n ? '1 : held_offers);
 
     // Reset in mid-traffic, then inputs on every port in the first cycle after it
     if (reset_test && cycle + 1 == reset_at) begin
       rst_n <= 1'b0;
+      held_offers = 4'b0101;
       drop_traffic();
     end
     if (reset_test && cycle + 1 == reset_at + RESET_CYCLES) begin
@@ -1151,12 +1188,21 @@ module bhr_sched_tb;
       drive_stale();
     end
 
-    // Nothing is taken while the scheduler sets up its slots after the reset
-    if (reset_test && rst_n && cycle >= reset_at + RESET_CYCLES &&
-        cycle < reset_at + RESET_CYCLES + NUM_SLOTS / 2) begin
-      if (pkt.ready || pkt.take != '0) begin
+    // Check that nothing is taken in reset or while the slots are set up after it. The first cycle
+    // of a reset is skipped, because take there still comes from the offer made before it.
+    if (reset_test && cycle > reset_first && cycle <= reset_last + NUM_SLOTS / 2 &&
+        (pkt.ready || pkt.take != '0)) begin
+      if (!rst_n) begin
         report($sformatf(
-               "packet port offers room %0d cycles after the reset", cycle - reset_at - RESET_CYCLES
+               "packet port offers room %0d cycles into the reset, take %b",
+               cycle - reset_first,
+               pkt.take
+               ));
+      end else begin
+        report($sformatf(
+               "packet port offers room %0d cycles after the reset, take %b",
+               cycle - reset_last - 1,
+               pkt.take
                ));
       end
     end
@@ -1259,7 +1305,9 @@ module bhr_sched_tb;
     refill.ar_ready         <= 1'b1;
     pkt.valid               <= 1'b1;
     pkt.data                <= beat_of(0, 1, 1'b1, 1'b1, 1'b0);
-    pkt.head_count          <= '{default: PKT_COUNT_W'(1)};
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (!held_offers[c]) pkt.head_count[c] <= PKT_COUNT_W'(1);
+    end
   endfunction
 
 
@@ -1289,6 +1337,13 @@ module bhr_sched_tb;
     reset_at         = 4000;
     lost_rays        = 0;
     rays_after_reset = 0;
+    held_offers      = reset_test ? 4'b1111 : 4'b0000;
+    rst_before       = 1;
+    reset_first      = 0;
+    reset_last       = -1;
+    resets_ended     = 0;
+    resets_held      = 0;
+    held_ray         = '{default: -1};
     abort_start      = 3000;
     abort_end        = 6000;
     abort_placed     = 0;
@@ -1444,6 +1499,9 @@ module bhr_sched_tb;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (in_use[c] != 0) report($sformatf("context %0d still holds %0d slots", c, in_use[c]));
+      if (held_ray[c] >= 0) begin
+        report($sformatf("packet of context %0d offered through the reset was never taken", c));
+      end
     end
     match_faults();
     foreach (expected_faults[i]) begin
@@ -1538,6 +1596,10 @@ module bhr_sched_tb;
                rays_after_reset);
       if (lost_rays == 0 || rays_after_reset < num_rays / 4) begin
         report("the reset did not meet traffic on both sides");
+      end
+      if (resets_ended != 2 || resets_held != resets_ended) begin
+        report($sformatf("%0d of %0d resets kept a packet offered through them", resets_held,
+                         resets_ended));
       end
     end
     if (!quota_small_test && in_use_peak[3] != quota[3]) begin
