@@ -360,7 +360,9 @@ Reset
 
 Reset clears every slot's busy bit and spill count, every queue, the quota counts, the lane pipelines, the
 lookup skid buffers and the spill and refill IDs. After reset the scheduler spends 128 cycles filling the
-free-slot queue, two slots a cycle. Until then ``pkt.ready`` and ``take`` are low, and results that arrive
+free-slot queue, two slots a cycle. Until then ``pkt.ready`` and ``take`` are low, except that ``take`` can
+still follow an offer decided before the reset in the first cycle of the reset, when ``pkt.ready`` is already
+low and the bin manager is in reset too. Results that arrive
 (``box_res``, ``leaf_done``, ``inst_res``, ``fill_fault``, ``slot_free``) are dropped. Spill write responses
 and refill read beats are taken only for an ID that has a request outstanding, so a response to a request
 made before the reset is dropped as well.
