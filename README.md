@@ -37,7 +37,8 @@ the full build (0) or the sort-only build (1).
   queue of lists in opening order), flush and commit, and never wait for downstream space. Released
   packets of one bin wait together in their context's chain, so they leave one after another, and no
   packet is passed by more than twice the store's size in rays.
-- 256 traversal slots with per-context quotas, a free-slot queue, split box and leaf ready queues kept as
+- 256 traversal slots with per-context quotas (a packet larger than its context's quota enters while the
+  context holds no slot, and a quota of 0 holds the context's packets back), a free-slot queue, split box and leaf ready queues kept as
   queues of slot numbers in RAM, and an 8-entry short stack per slot that spills and refills four entries at
   a time.
 - A 32 KB 4-way node cache in two banks with 32 shared MSHRs that merge waiting rays. Each bank takes a
@@ -95,7 +96,7 @@ target would make:
   pre-step it runs only the first (`doc/verification.rst`, Coverage).
 - In CI, `make test` leaves to `make coverage` the runs that coverage makes, which it lists in
   `build/coverage/covered.tsv` (`TEST_COVERED`). These are the first seed of each test that coverage runs,
-  86 of the 216 runs of `make test`, and Verilator runs them with assertions and coverage on. The
+  99 of the 238 runs of `make test`, and Verilator runs them with assertions and coverage on. The
   simulator's four-state run of these seeds is dropped, so an unknown value that only the simulator would
   report goes unseen there. `make test` on its own runs every seed in the simulator.
 - Each mutant runs first the test and seed that killed it in the last recorded run (`dv/mutants/kills.tsv`)
@@ -118,14 +119,16 @@ baseline's 23 killing runs took 61 s, outside CI and with no other stage beside 
 A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of
 later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
 `e8a7e58`, the registered link writes of the release chains with `bd34550`, motion blur with `2c83b90`, and
-quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`. The present
-RTL is that of commit `b8a7f51`. The sorting figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps
+quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`, and the
+scheduler's admission of a packet larger than its context's quota with `2ec484f`. The present RTL is that of
+commit `e746c43`, which changes against `b8a7f51` only the scheduler's offer decision and its bound checker. A
+figure of the RTL of `b8a7f51` that no scheduler run enters is that of the present RTL too. The sorting figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps
 and whose key generator computes the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.4% on the simulator's seed 1 (present RTL, commit `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
-| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (present RTL; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.7% in Verilator's run of seed 1 (`.ci/run` of commit `3017ce0`, present RTL); 83.4% on the simulator's seed 1 (RTL of `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (RTL of `e912f0c`; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
 | The same, whole-frame thumbnail of 64 x 64 pixels, earlier setting, before the grouped release order | at least 30% | -10.6%; presorted: -8.6% (RTL of `cdb5df8`) | `make perf PERF_WORKLOAD=thumbnail` |
@@ -136,23 +139,23 @@ and whose key generator computes the same bins, and `make perf` was not run agai
 | Age overshoot at the top level, sort-only, cycles with the write port busy excluded | at most 40 cycles | at most 24 cycles (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=sort_age` |
 | Worst age overshoot in the bin manager's benches, full / sort-only: aligned deadlines, every list due at once, store full with the drain stopped, abort against age | at most 40 cycles | 19 / 9, 35 / 25, 4 / 4, 3 / 3 cycles, seeds 1 and 2 (commit `0bebdf6`, whose bin manager RTL is that of `bd34550`; 4 / 3 in the third pattern on the RTL of `e8a7e58`) | `make test TESTS="bin_full bin_sort"` |
 | Node cache read bandwidth, every lookup a miss, 100-cycle memory | 16 bytes per cycle | 15.97 (RTL of `8828ae5`, and again on the motion RTL, commit `0e1fc8a`) | `make test TESTS=ncache_perf` |
-| Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (present RTL) | `make test TESTS=tri` |
-| Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (present RTL) | `make perf PERF_WORKLOAD=frame_qtri` |
+| Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (RTL of `b8a7f51`, whose triangle tester the present RTL keeps) | `make test TESTS=tri` |
+| Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (RTL of `b8a7f51`) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 115 of 115 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves among them (`.ci/run` of commit `81ecfbf`, present RTL) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `81ecfbf`, present RTL) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 111 rows on the present sources: 97 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`make mutants JOBS=3` on commit `4813668`, 167 s). `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
-| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 467 s in `.ci/run` of commit `81ecfbf` (two cores, beside the coverage builds), 111 rows; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: six on the present RTL (`tri`, `box`, `ncache`, `sched`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
-| Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 2,434 s (41 minutes), 309 passed, 0 failed (commit `81ecfbf`, present RTL): `make formal` 126 s, then `make lint elab` 184 s, `make test` 519 s and `make mutants` 467 s beside `make coverage`, which took 2,301 s; no other heavy work ran on the machine | `.ci/run` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `3017ce0`, present RTL) | `make coverage` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `3017ce0`, present RTL) | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `3017ce0`, 583 s on two cores). `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
+| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: the scheduler on the present RTL (commit `2ec484f`, WC +45.7 ps, BC +5.2 ps, proof 568 s), five on the RTL of `b8a7f51` (`tri`, `box`, `ncache`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
+| Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (RTL of `b8a7f51`, whose key generator the present RTL keeps); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`, present RTL): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
-RTL (run on commit `360bf7b`) the full build has 1,165,192 cells, 210,137 registers and 239 macros in
-245,934 um2, and the sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both
-netlists as written meet 400 MHz (64 ps and 18 ps to spare, with no failing endpoint). The sort-only build
-meets it by synthesis's own figure too (2 ps), and the full build misses it there by 140 ps on the paths from
+RTL (run on commit `e746c43`) the full build has 1,164,879 cells, 210,137 registers and 239 macros in
+245,816 um2, and the sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both
+netlists as written meet 400 MHz (103 ps and 18 ps to spare, with no failing endpoint). The sort-only build
+meets it by synthesis's own figure too (2 ps), and the full build misses it there by 76 ps on the paths from
 `rst_n` to four outputs (see Known issues). Both netlists pass one short top-level test each and leave reset
 with every control output known (`make gls`, `make gls-reset`, run on those netlists), which refuse a netlist
 whose RTL hash differs from the tree's.
@@ -160,8 +163,10 @@ whose RTL hash differs from the tree's.
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
 tree, and proves each routed netlist equal to its RTL. Every unit routes clean, meets setup at the slow
 corner and hold at the fast corner, and its routed netlist is proved equal to its RTL (`doc/timing.rst`,
-Layout). The six units that the present RTL changed (triangle tester, box tester, node cache, scheduler, key
-generator and instance transformer) were laid out on it. The sort-only bin manager is laid out at its full
+Layout). The scheduler was laid out on the present RTL (commit `2ec484f`, layout 412 s and proof 568 s on
+four cores beside unit simulations). The five other units that quantized triangle leaves changed (triangle
+tester, box tester, node cache, key generator and instance transformer) were laid out on the RTL of
+`b8a7f51`, whose files the present RTL keeps. The sort-only bin manager is laid out at its full
 store of 2,048 rays (commit `016eb5b`, whose bin manager RTL is the present one): layout 961 s and proof
 1,602 s, with the checker at about 12.6 GB, so run it with no other layout or proof beside it. The other
 seven units were laid out on the motion blur RTL, whose files the present RTL keeps but for the shared
@@ -180,8 +185,8 @@ tester's depth (see Known issues).
 
 - Sorting does not reach its target. On the centre 64 x 64 pixels of a 1,920 x 1,080 frame of the team
   scene, with the driver's setting for bounce rays chosen on two tuning regions of the same frame (hash mask
-  0x01F000: octant and face, threshold 16), sorting reads 14.7% fewer node lines than bypass on the present
-  RTL (`make perf`; 14.9% before the registered link writes and motion blur). The same rays presorted by the
+  0x01F000: octant and face, threshold 16), sorting reads 14.7% fewer node lines than bypass on the RTL of
+  `e912f0c` (`make perf`; 14.9% before the registered link writes and motion blur). The same rays presorted by the
   model's bin in windows of 1,024 read 15.1% fewer, which is the cut that the key allows in the store's
   window, and the design comes within 0.4 points of it. No key tried on
   the tuning regions allowed 30% on both: the best presorted cuts were 34.2% and 20.7%, and origin bits over
@@ -204,7 +209,7 @@ tester's depth (see Known issues).
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
 - The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` took
-  38 minutes, while the stages beside it took 20. Its 30 models took 2,464 s
+  50 minutes, while the stages beside it took 26. Its 30 models took 2,464 s
   of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
   selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
@@ -221,12 +226,11 @@ tester's depth (see Known issues).
 - The sort-only bin manager's full-store layout ran beside unit simulations and proofs of mutant rows
   (load 5 to 22), though with no other layout, synthesis or proof. Its first run missed hold at the fast
   corner by 0.64 ps on one input path with 10 ps of hold margin, and the passing run keeps 20 ps.
-- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 140 ps on the paths
-  from `rst_n` to `m_axi_rready`, `hit_valid`, `verdict_ready` and `cand_valid`, which the estimate starts
-  604 ps late, after its clock tree. The path from the hit unit's candidate queue to `cand_data`, which
-  missed by 150 ps in the run before, now misses by 4 ps there. The netlist as written meets the clock
-  with 64 ps to spare, and the units' layouts meet their port budgets (`doc/timing.rst`). Neither build has
-  been laid out whole.
+- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 76 ps on the paths
+  from `rst_n` to `hit_valid`, `m_axi_rready`, `cand_valid` and `m_axi_awvalid`, which the estimate starts
+  522 ps late, after its clock tree. The path from the hit unit's candidate queue to `cand_data` misses by
+  13 ps there. The netlist as written meets the clock with 103 ps to spare, and the units' layouts meet
+  their port budgets (`doc/timing.rst`). Neither build has been laid out whole.
 - Quantized triangles whose vertices dequantize to an infinity or a NaN always miss, so the tester's
   outputs cannot tell the two apart, and a fault that gives a NaN where the specification gives an
   infinity would pass its tests. FP32 records pass the dequantization adders with -0 as the second operand,
@@ -256,5 +260,13 @@ tester's depth (see Known issues).
   model result. A commit between the two steps must leave one read of line 1 before it and at least one
   after it, never two open at once, as the interface specification's ordering rules require
   (`doc/verification.rst`, Tests).
+- A packet's wait for admission into traversal has no bound. It waits for free slots, and a packet larger
+  than its context's quota waits until the context holds no slot, while smaller packets of other contexts can
+  take the slots that free first. This was found by reasoning over the admission, and no test measures the
+  wait (`doc/sched.rst`, Admission).
+- The top-level tests cannot see how many slots a context holds. `full_quota_small` shows that every ray of
+  a packet larger than QUOTA returns its model result and that a QUOTA of 0 holds a packet until QUOTA is
+  raised. The admission rule itself is checked by the scheduler's bench and its bound checker
+  (`sched_quota_small`).
 - The test runner reads a run's log only after the run ends. Violation reports do not count toward the
   error limit, so a flood of them is bounded only by the simulator's cap of 100 reports per statement.
