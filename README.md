@@ -116,14 +116,15 @@ baseline's 23 killing runs took 61 s, outside CI and with no other stage beside 
 
 ## Measured results
 
-A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of
-later RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
+A figure given with the RTL of a commit was last written into this table on that RTL, and no figure of later
+RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
 `e8a7e58`, the registered link writes of the release chains with `bd34550`, motion blur with `2c83b90`, and
 quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`, and the
 scheduler's admission of a packet larger than its context's quota with `2ec484f`. The present RTL is that of
 commit `e746c43`, which changes against `b8a7f51` only the scheduler's offer decision and its bound checker. A
-figure of the RTL of `b8a7f51` that no scheduler run enters is that of the present RTL too. The sorting figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps
-and whose key generator computes the same bins, and `make perf` was not run again on the present RTL.
+figure of a unit other than the scheduler on the RTL of `b8a7f51` holds for the present RTL. The sorting
+figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps and whose key generator computes
+the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
