@@ -14,7 +14,6 @@
   addr_t quota_root = '1;
   longint quota_root_reads;
   longint quota_reads;
-  logic quota_watch[logic [TAG_W-1:0]];
   hit_t quota_hits[logic [TAG_W-1:0]];
   ray_t quota_sent[logic [TAG_W-1:0]];
   int quota_ctx = -1;
@@ -33,7 +32,7 @@
     end
     if (rst_n && hit_valid && hit_ready) begin
       if (int'(taken.ctx) == quota_ctx) quota_ctx_results++;
-      if (quota_watch.exists(taken.tag)) quota_hits[taken.tag] = taken;
+      if (quota_sent.exists(taken.tag)) quota_hits[taken.tag] = taken;
     end
   end
 
@@ -167,7 +166,6 @@
     u_apb.errors = 0;
 
     // one packet's rays back to back
-    quota_watch.delete();
     quota_hits.delete();
     quota_sent.delete();
     quota_ctx = ctx;
@@ -179,7 +177,6 @@
       tags.push_back(queue_watched(ray));
       ray.tag = tags[$];
       quota_sent[tags[$]] = ray;
-      quota_watch[tags[$]] = 1'b1;
     end
     wait_accepted(tags, QUOTA_ACCEPT_LIMIT, all_in);
     if (!all_in) begin
