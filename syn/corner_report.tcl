@@ -2,12 +2,13 @@
 
 set report_file [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
-# Write setup at the slow corner and hold at the fast corner
+# Write setup and hold at both corners
 puts $report_file "setup wns WC [format %.2f [worst_slack -max -corner WC]]"
 puts $report_file "setup tns WC [format %.2f [total_negative_slack -max -corner WC]]"
 puts $report_file "hold wns BC [format %.2f [worst_slack -min -corner BC]]"
 puts $report_file "hold tns BC [format %.2f [total_negative_slack -min -corner BC]]"
 puts $report_file "hold wns WC [format %.2f [worst_slack -min -corner WC]]"
+puts $report_file "setup wns BC [format %.2f [worst_slack -max -corner BC]]"
 
 # Count the signal nets with more than one pin that have no routed wire
 set block [ord::get_db_block]

@@ -38,11 +38,12 @@ def read_corners(path):
     figures = {}
     for line in path.read_text().splitlines():
         match = re.fullmatch(r"(setup wns WC|setup tns WC|hold wns BC|hold tns BC|hold wns WC"
-                             r"|signal nets|unrouted nets) (-?[0-9.]+)", line.strip())
+                             r"|setup wns BC|signal nets|unrouted nets) (-?[0-9.]+)", line.strip())
         if not match:
             raise ReportError(f"cannot parse '{line}' in {path}")
         figures[match.group(1)] = float(match.group(2))
-    for key in ("setup wns WC", "setup tns WC", "hold wns BC", "unrouted nets"):
+    for key in ("setup wns WC", "setup tns WC", "hold wns BC", "hold wns WC", "setup wns BC",
+                "unrouted nets"):
         if key not in figures:
             raise ReportError(f"no '{key}' in {path}")
     return figures
@@ -68,6 +69,8 @@ def unit_figures(build, unit, design):
         "setup_wns": corners["setup wns WC"],
         "setup_tns": corners["setup tns WC"],
         "hold_wns": corners["hold wns BC"],
+        "hold_wns_wc": corners["hold wns WC"],
+        "setup_wns_bc": corners["setup wns BC"],
         "drc": metric(route, "detailedroute__route__drc_errors", route_path),
         "unrouted": corners["unrouted nets"],
     }
@@ -89,7 +92,7 @@ def main():
     arguments = parser.parse_args()
 
     print(f"{'unit':<10} {'cells':>8} {'macros':>6} {'area_um2':>9} {'util':>5} {'wns_WC':>8} "
-          f"{'tns_WC':>9} {'hold_BC':>8} {'drc':>5} {'unrouted':>8} result")
+          f"{'tns_WC':>9} {'hold_BC':>8} {'hold_WC':>8} {'wns_BC':>8} {'drc':>5} {'unrouted':>8} result")
     failed = False
     for pair in arguments.units:
         unit, _, design = pair.partition(":")
@@ -100,11 +103,13 @@ def main():
             failed = True
             continue
         passed = (figures["setup_wns"] >= 0 and figures["hold_wns"] >= 0
+                  and figures["hold_wns_wc"] >= 0 and figures["setup_wns_bc"] >= 0
                   and figures["drc"] == 0 and figures["unrouted"] == 0)
         failed = failed or not passed
         print(f"{unit:<10} {figures['cells']:>8.0f} {figures['macros']:>6.0f} {figures['area']:>9.0f} "
               f"{figures['utilization'] * 100:>4.0f}% {figures['setup_wns']:>8.1f} "
-              f"{figures['setup_tns']:>9.1f} {figures['hold_wns']:>8.1f} {figures['drc']:>5.0f} "
+              f"{figures['setup_tns']:>9.1f} {figures['hold_wns']:>8.1f} {figures['hold_wns_wc']:>8.1f} "
+              f"{figures['setup_wns_bc']:>8.1f} {figures['drc']:>5.0f} "
               f"{figures['unrouted']:>8.0f} {'passed' if passed else 'failed'}")
     return 1 if failed else 0
 
