@@ -563,6 +563,8 @@ module bhr_bin_lists
 
   // Pick up to RELEASES lists, the due lists first in deadline order
   logic [     RELEASES-1:0][CLASSES*LISTS-1:0] grant;
+  logic [     RELEASES-1:0]                    granted;
+  logic [     RELEASES-1:0][      CLASSES-1:0] grant_class;
   logic [      CLASSES-1:0]                    overflow;
   logic [CLASSES*LISTS-1:0]                    request;
 
@@ -577,6 +579,8 @@ module bhr_bin_lists
   ) u_pick (
       .request(request),
       .grant(grant),
+      .granted(granted),
+      .segment(grant_class),
       .overflow(overflow)
   );
 
@@ -590,14 +594,14 @@ module bhr_bin_lists
       pick_reason_d[p] = REASON_AGE;
       for (int c = 0; c < CLASSES; c++) begin
         pick_onehot_d[p] |= grant[p][c*LISTS+:LISTS];
-        if (grant[p][c*LISTS+:LISTS] != '0) begin
+        if (grant_class[p][c]) begin
           if (c == CLASS_ABORT) pick_reason_d[p] = REASON_ABORT;
           else if (c == CLASS_HWM) pick_reason_d[p] = REASON_HWM;
           else if (c == CLASS_FLUSH) pick_reason_d[p] = REASON_FLUSH;
           else if (c == CLASS_COMMIT) pick_reason_d[p] = REASON_COMMIT;
         end
       end
-      pick_valid_d[p] = pick_onehot_d[p] != '0;
+      pick_valid_d[p] = granted[p];
     end
   end
 

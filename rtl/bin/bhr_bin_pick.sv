@@ -6,6 +6,8 @@ module bhr_bin_pick #(
 ) (
     input  logic [   WIDTH-1:0]            request,
     output logic [   PICKS-1:0][WIDTH-1:0] grant,
+    output logic [   PICKS-1:0]            granted,
+    output logic [   PICKS-1:0][SEGMENTS-1:0] segment,
     output logic [SEGMENTS-1:0]            overflow
 );
 
@@ -63,6 +65,17 @@ module bhr_bin_pick #(
 
   for (genvar p = 1; p < PICKS; p++) begin : g_grant
     assign grant[p] = request & below[p-1] & ~below[p];
+  end
+
+  // Read whether each pick is granted, and in which segment, from the counts at the segment ends,
+  // which is far shallower than an OR over the grants
+  for (genvar p = 0; p < PICKS; p++) begin : g_granted
+    assign granted[p] = running[p][WIDTH-1];
+    assign segment[p][0] = running[p][SEGMENT_W-1];
+
+    for (genvar s = 1; s < SEGMENTS; s++) begin : g_segment
+      assign segment[p][s] = running[p][(s+1)*SEGMENT_W-1] && !running[p][s*SEGMENT_W-1];
+    end
   end
 
   for (genvar s = 0; s < SEGMENTS; s++) begin : g_overflow
