@@ -97,8 +97,8 @@ synth-%: $(SYNTH_OUT)/flow.env
 	@echo "synth $*: passed, reports in $(SYNTH_OUT)/$*"
 
 # Layout of every lint unit but the shared primitives and the FP32 library, two at a time on four
-# cores each, then the equivalence of each routed netlist with its RTL
-PNR_UNITS ?= ctx key bin_full bin_sort sched setup ncache box tri inst hit_full hit_sort mem_full mem_sort
+# cores each, then the equivalence of each routed netlist with its RTL. The longest layouts start first.
+PNR_UNITS ?= bin_sort sched ctx key bin_full setup ncache box tri inst hit_full hit_sort mem_full mem_sort
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_THREADS ?= 4
@@ -167,9 +167,10 @@ PNR_FLOW_TARGET ?= finish
 # they go one folder below it, and only its exit code 0 passes. Where the reference has x values (such as
 # the read data that the RAM models spoil outside a read), undriven nets or case directives, synthesis
 # was free to choose their values, so the job takes them as don't care, as gatesyn help ref advises.
-# Where the walk over the stages passes its share of time or memory, or the kernel ends it for lack of
-# memory, the checker starts again without the stages. The result then says so, so that a proof stopped
-# for lack of memory is told from one that the design fails.
+# The proofs of make pnr run one at a time, because the largest takes over half of the machine's memory,
+# and the time given is that of the proof alone. Where the walk over the stages passes its share of time
+# or memory, or the kernel ends it for lack of memory, the checker starts again without the stages. The
+# result then says so, so that a proof stopped for lack of memory is told from one that the design fails.
 pnr-eq-%: $(SYNTH_OUT)/flow.env
 	@top=$(call synth_top,$*); eq=$(PNR_OUT)/$*/eq; \
 	  netlist=$(PNR_OUT)/$*/results/asap7/$$top/$*/6_final.v; \
@@ -200,9 +201,11 @@ pnr-eq-%: $(SYNTH_OUT)/flow.env
 	    echo "hints: ['in/stages']"; \
 	    echo "budget_wall_s: $(EQ_WALL_S)"; \
 	    echo "threads: $(EQ_THREADS)"; } > $$eq/job.yaml; \
-	  start=$$(date +%s); status=0; \
-	  (cd $$eq && eqcheck --config job.yaml > eq.log 2>&1) || status=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
+	  status=0; rm -f $$eq/seconds.txt; \
+	  (cd $$eq && flock $(abspath $(PNR_OUT))/eq.lock sh -c 'start=$$(date +%s); status=0; \
+	    eqcheck --config job.yaml > eq.log 2>&1 || status=$$?; \
+	    echo $$(( $$(date +%s) - start )) > seconds.txt; exit $$status') || status=$$?; \
+	  seconds=$$(cat $$eq/seconds.txt 2>/dev/null || echo unknown); \
 	  if [ $$status = 0 ]; then echo "equivalent ($$seconds s)" > $$eq/result.txt; \
 	  else note=; grep -q '^eqcheck: ladder left out' $$eq/eq.log && note=', without the stages'; \
 	    echo "failed, exit $$status ($$seconds s)$$note" > $$eq/result.txt; tail -5 $$eq/eq.log; fi; \
