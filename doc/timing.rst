@@ -883,10 +883,12 @@ FP32 adder on its own through the same steps, but it was not run with the presen
 ``tools/README.rst`` lists the steps.
 
 A unit passes when every signal net is routed, the router reports no DRC violation, the worst setup slack
-at the slow corner (WC) and the worst hold slack at the fast corner (BC) after the clock tree are not
-negative at 2,500 ps with 50 ps of uncertainty, and the equivalence proof ends with a pass. The figures
-come from ``syn/pnr_summary.py``, which reads the flow's metrics and the corner report that
-``syn/corner_report.tcl`` writes after the flow's final report. A missing report or figure fails the unit.
+and the worst hold slack after the clock tree are not negative at either corner, slow (WC) or fast (BC),
+at 2,500 ps with 50 ps of uncertainty, and the equivalence proof ends with a pass. The figures come from
+``syn/pnr_summary.py``, which reads the flow's metrics and the corner report that
+``syn/corner_report.tcl`` writes after the flow's final report. For each unit it prints the worst and
+total setup slack at WC, the worst hold slack at BC and at WC, and the worst setup slack at BC. A missing
+report or figure fails the unit.
 
 Settings
 ~~~~~~~~
@@ -1251,7 +1253,8 @@ micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left 
      - equivalent (568 s)
 
 Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
-corner, and its routed netlist is proved equal to its RTL. The
+corner, and its routed netlist is proved equal to its RTL. These rows were laid out before the summary
+checked hold at the slow corner and setup at the fast corner, so the table gives neither. The
 worst setup paths are feed-throughs and paths from a register to an output,
 which now keep their budgets with the clock tree's insertion delay of 400 to 500 ps on both ends. In the
 earlier variants of the constraints, that delay was taken from the 950 ps of a register-to-output path
@@ -1323,8 +1326,8 @@ such as a read of only the fields needed (the group count and the spill count) f
 fields. That was not done, because the proof decides as the RTL stands.
 
 At the fast corner the timer passes over some timing arcs of the XOR and XNOR cells, because the platform's
-fast-corner library describes them in groups that the slow-corner library lacks. Hold through those cells is
-therefore not fully covered.
+fast-corner library describes them in groups that the slow-corner library lacks. Setup and hold through
+those cells at the fast corner are therefore not fully covered.
 
 Netlist simulation
 ------------------

@@ -147,7 +147,7 @@ the same bins, and `make perf` was not run again on the present RTL.
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `3017ce0`, present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `3017ce0`, 583 s on two cores). `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative slack (setup WC, hold BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14: the scheduler on the present RTL (commit `2ec484f`, WC +45.7 ps, BC +5.2 ps, proof 568 s), five on the RTL of `b8a7f51` (`tri`, `box`, `ncache`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 with setup checked at WC and hold at BC only: the scheduler on the present RTL (commit `2ec484f`, WC +45.7 ps, BC +5.2 ps, proof 568 s), five on the RTL of `b8a7f51` (`tri`, `box`, `ncache`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (RTL of `b8a7f51`, whose key generator the present RTL keeps); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`, present RTL): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
@@ -162,19 +162,20 @@ with every control output known (`make gls`, `make gls-reset`, run on those netl
 whose RTL hash differs from the tree's.
 
 `make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. Every unit routes clean, meets setup at the slow
-corner and hold at the fast corner, and its routed netlist is proved equal to its RTL (`doc/timing.rst`,
-Layout). The scheduler was laid out on the present RTL (commit `2ec484f`, layout 412 s and proof 568 s on
-four cores beside unit simulations). The five other units that quantized triangle leaves changed (triangle
-tester, box tester, node cache, key generator and instance transformer) were laid out on the RTL of
-`b8a7f51`, whose files the present RTL keeps. The sort-only bin manager is laid out at its full
-store of 2,048 rays (commit `016eb5b`, whose bin manager RTL is the present one): layout 961 s and proof
-1,602 s, with the checker at about 12.6 GB, so run it with no other layout or proof beside it. The other
-seven units were laid out on the motion blur RTL, whose files the present RTL keeps but for the shared
-package. The scheduler's proof held up to 7.4 GB on the motion blur RTL and 12.1 GB before it
-(`make pnr-eq-sched` reruns it on an existing layout). The layout reads a corrected
-abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
-router.
+tree, and proves each routed netlist equal to its RTL. A unit fails on negative setup or hold slack at
+either corner. Every unit routes clean, meets setup at the slow corner and hold at the fast corner, and its
+routed netlist is proved equal to its RTL (`doc/timing.rst`, Layout). Hold at the slow corner and setup at
+the fast corner were not checked in these runs. The scheduler was laid out on the present RTL (commit
+`2ec484f`, layout 412 s and proof 568 s on four cores beside unit simulations). The five other units
+that quantized triangle leaves changed (triangle tester, box tester, node cache, key generator and
+instance transformer) were laid out on the RTL of `b8a7f51`, whose files the present RTL keeps. The
+sort-only bin manager is laid out at its full store of 2,048 rays (commit `016eb5b`, whose bin manager
+RTL is the present one): layout 961 s and proof 1,602 s, with the checker at about 12.6 GB, so run it
+with no other layout or proof beside it. The other seven units were laid out on the motion blur RTL,
+whose files the present RTL keeps but for the shared package. The scheduler's proof held up to 7.4 GB
+on the motion blur RTL and 12.1 GB before it (`make pnr-eq-sched` reruns it on an existing layout). The
+layout reads a corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too
+close to its pins for the router.
 
 Release 1.0 is commit `08ec434`. On its RTL, which is that of commit `e912f0c`, every unit passes
 `make pnr-<unit>`, and `make synth-full`, `make synth-sort`, `make gls` and `make gls-reset` pass (run on
