@@ -367,7 +367,11 @@ from registered state: per list compares of the deadline's low byte with the old
 cycles, the abort levels of the cycle before, the registered watermark compare and the oldest
 requesting list from the opening-order queue. In *d* + 2 the picker selects
 up to ``releases_per_cycle`` lists with a Kogge-Stone prefix of saturating request counts, kept as
-thermometer bit planes. In *d* + 3 the lists are read by index, checked and linked. A pick whose list
+thermometer bit planes. For each pick it also gives whether the pick is granted and which release class
+holds it, read from the counts at the ends of the classes, and the lists take the pick's valid bit and
+reason from these. An OR over every grant bit of a class gives the same, but it is a far deeper function
+of the same counts, and the equivalence proof of the routed sort-only bin manager could not decide it
+within an hour. In *d* + 3 the lists are read by index, checked and linked. A pick whose list
 closed or was reopened in the two cycles before is dropped, and the picker masks the lists being
 released in its own and the next cycle.
 
