@@ -9,6 +9,11 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 
+# The timer gives a slack of 1e30 ps or more where a corner times no path at all, as when no clock was
+# created, so a slack this large fails the unit instead of passing it
+NO_PATH_SLACK = 1e6
+SLACK_KEYS = ("setup wns WC", "setup tns WC", "hold wns BC", "hold tns BC", "hold wns WC", "setup wns BC")
+
 
 class ReportError(Exception):
     pass
@@ -38,14 +43,21 @@ def read_corners(path):
     figures = {}
     for line in path.read_text().splitlines():
         match = re.fullmatch(r"(setup wns WC|setup tns WC|hold wns BC|hold tns BC|hold wns WC"
-                             r"|setup wns BC|signal nets|unrouted nets) (-?[0-9.]+)", line.strip())
+                             r"|setup wns BC|signal nets|unrouted nets) (-?[0-9]+(\.[0-9]+)?)",
+                             line.strip())
         if not match:
             raise ReportError(f"cannot parse '{line}' in {path}")
-        figures[match.group(1)] = float(match.group(2))
+        key = match.group(1)
+        if key in figures:
+            raise ReportError(f"'{key}' twice in {path}")
+        figures[key] = float(match.group(2))
     for key in ("setup wns WC", "setup tns WC", "hold wns BC", "hold wns WC", "setup wns BC",
                 "unrouted nets"):
         if key not in figures:
             raise ReportError(f"no '{key}' in {path}")
+    for key in SLACK_KEYS:
+        if key in figures and abs(figures[key]) >= NO_PATH_SLACK:
+            raise ReportError(f"no timed path for '{key}' in {path}")
     return figures
 
 
@@ -58,8 +70,13 @@ def unit_figures(build, unit, design):
     finish = read_json(finish_path)
     route = read_json(route_path)
     corners = read_corners(reports / "6_corners.rpt")
-    if not (reports / "5_route_drc.rpt").is_file():
-        raise ReportError(f"missing {reports / '5_route_drc.rpt'}")
+    drc_path = reports / "5_route_drc.rpt"
+    if not drc_path.is_file():
+        raise ReportError(f"missing {drc_path}")
+
+    # Take a violation in the router's final report as one, whatever count the metrics give
+    if drc_path.read_text().strip():
+        raise ReportError(f"violations listed in {drc_path}")
     return {
         "cells": metric(finish, "finish__design__instance__count__stdcell", finish_path)
         + metric(finish, "finish__design__instance__count__macros", finish_path),
