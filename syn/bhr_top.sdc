@@ -44,6 +44,13 @@ if {$unit_budgets} {
   if {[llength $top_input_names] > 0} {
     set top_ports [get_ports -quiet $top_input_names]
   }
+
+  # Stop on a top input name that matches no port, which would otherwise get the looser unit budget
+  foreach name $top_input_names {
+    if {[llength [get_ports -quiet $name]] == 0} {
+      error "no port matches the top input $name"
+    }
+  }
   set unit_inputs [delete_from_list $data_inputs $top_ports]
   set top_inputs [delete_from_list $data_inputs $unit_inputs]
   set_output_delay -max $unit_output_max -clock clk [all_outputs]
