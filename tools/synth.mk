@@ -96,9 +96,12 @@ synth-%: $(SYNTH_OUT)/flow.env
 	@mv $(SYNTH_OUT)/$*/rtl.sha256.new $(SYNTH_OUT)/$*/rtl.sha256
 	@echo "synth $*: passed, reports in $(SYNTH_OUT)/$*"
 
-# Layout of every lint unit but the shared primitives and the FP32 library, two at a time on four
-# cores each, then the equivalence of each routed netlist with its RTL. The longest layouts start first.
-PNR_UNITS ?= bin_sort sched ctx key bin_full setup ncache box tri inst hit_full hit_sort mem_full mem_sort
+# Layout of every lint unit but the shared primitives, the FP32 library and the bin manager's formal size,
+# two at a time on four cores each, then the equivalence of each routed netlist with its RTL. The longest
+# layouts start first.
+PNR_SKIP := common common_macros fp bin_small
+PNR_FIRST := bin_sort sched
+PNR_UNITS ?= $(PNR_FIRST) $(filter-out $(PNR_SKIP) $(PNR_FIRST),$(LINT_UNITS))
 PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_THREADS ?= 4
