@@ -36,6 +36,13 @@ hit_sort_CORE_UTILIZATION = 5
 # Place a pin on every track, because units have more ports than their area gives room for
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Place the ports of a unit's feed-through together. In the sort-only bin manager the pin placer put
+# ctx_abort on the bottom edge and head_count on the top, 569 um apart, and the 250 ps feed-through
+# between them missed by 72.7 ps after every repair.
+bin_sort_FEED_THROUGH_PINS = ctx_abort* head_count*
+export FEED_THROUGH_PINS = $($(FLOW_VARIANT)_FEED_THROUGH_PINS)
+export PRE_IO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))pin_groups.tcl
+
 # Macros of the RAM wrappers, which have no GDS in the platform
 MACRO_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef) \
   $(wildcard $(PLATFORM_DIR)/lef/fakeregfile*.lef))
