@@ -888,7 +888,30 @@ at 2,500 ps with 50 ps of uncertainty, and the equivalence proof ends with a pas
 ``syn/pnr_summary.py``, which reads the flow's metrics and the corner report that
 ``syn/corner_report.tcl`` writes after the flow's final report. For each unit it prints the worst and
 total setup slack at WC, the worst hold slack at BC and at WC, and the worst setup slack at BC. A missing
-report or figure fails the unit.
+report or figure, or a line of the corner report that it cannot read, fails the unit.
+
+The corner report also holds five counts, and each must be 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - What is counted
+   * - ``open nets``
+     - Nets that the router's wiring check finds open, including nets that are routed only in part
+   * - ``unclocked register pins``
+     - Register and latch clock pins that no clock reaches, or whose clock is held constant
+   * - ``unconstrained endpoints``
+     - Outputs and register data pins that no path check times
+   * - ``inputs without delay``
+     - Inputs other than the clock that lack a minimum or maximum input delay
+   * - ``outputs without delay``
+     - Outputs that lack a minimum or maximum output delay
+
+The last four come from the timer's ``check_setup``, one check at a time, and its listing of the
+pins or ports behind each count is written to ``6_check_setup.rpt`` beside the corner report. Outputs
+tied to a constant are not counted. The summary prints the open nets (``opens``) and the sum of the
+other four (``gaps``), followed by a line for each count that is not 0.
 
 Settings
 ~~~~~~~~

@@ -87,5 +87,6 @@ export MACRO_HOLD_REPAIR_MARGIN = $(or $($(FLOW_VARIANT)_MACRO_HOLD_REPAIR_MARGI
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_hold_margin.tcl
 export PRE_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))macro_hold_check.tcl
 
-# Setup at the slow corner, hold at the fast corner and unrouted nets, after the flow's final report
+# Setup at the slow corner, hold at the fast corner, unrouted and open nets and gaps in the constraints,
+# after the flow's final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))corner_report.tcl

@@ -29,6 +29,52 @@ foreach net [$block getNets] {
 }
 puts $report_file "signal nets $signal_nets"
 puts $report_file "unrouted nets $unrouted"
+
+# Count the nets with an open in the router's own wiring check, which also sees a partly routed net
+source [file join [file dirname [file normalize [info script]]] .. tools route_opens.tcl]
+puts $report_file "open nets [open_net_count]"
+
+# Count the gaps in the constraints that check_setup finds, one check at a time. Each gap is a
+# "Warning: There is (are) N ..." line followed by its N pins or ports, and any other line stops the
+# report. The listing is kept in 6_check_setup.rpt.
+proc constraint_gap_count {check listing} {
+  sta::redirect_string_begin
+  set status [catch {check_setup -verbose $check} clean]
+  set text [sta::redirect_string_end]
+  if {$status} {
+    error "check_setup $check failed: $clean"
+  }
+  puts $listing "check_setup $check"
+  puts -nonewline $listing $text
+
+  set stated 0
+  set listed 0
+  foreach line [split $text "\n"] {
+    if {[string trim $line] eq ""} {
+      continue
+    }
+    if {[regexp {^Warning: There (is|are) ([0-9]+) [^ ].*\.$} $line -> verb count]} {
+      incr stated $count
+    } elseif {[regexp {^  \S} $line] && $stated > $listed} {
+      incr listed
+    } else {
+      error "check_setup $check printed a line that the report cannot read: $line"
+    }
+  }
+
+  # Take the listing as the count only where it agrees with the warnings and the return value
+  if {$listed != $stated || $clean ne [expr {$stated == 0}]} {
+    error "check_setup $check stated $stated gaps, listed $listed and returned '$clean'"
+  }
+  return $stated
+}
+
+set listing [open $::env(REPORTS_DIR)/6_check_setup.rpt w]
+puts $report_file "unclocked register pins [constraint_gap_count -no_clock $listing]"
+puts $report_file "unconstrained endpoints [constraint_gap_count -unconstrained_endpoints $listing]"
+puts $report_file "inputs without delay [constraint_gap_count -no_input_delay $listing]"
+puts $report_file "outputs without delay [constraint_gap_count -no_output_delay $listing]"
+close $listing
 close $report_file
 
 # Write the worst paths of each check at its corner

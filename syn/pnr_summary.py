@@ -14,6 +14,11 @@ PLATFORM = "asap7"
 NO_PATH_SLACK = 1e6
 SLACK_KEYS = ("setup wns WC", "setup tns WC", "hold wns BC", "hold tns BC", "hold wns WC", "setup wns BC")
 
+# Counts of the wiring and constraint checks, each of which must be 0 for the unit to pass
+FAULT_KEYS = ("open nets", "unclocked register pins", "unconstrained endpoints", "inputs without delay",
+              "outputs without delay")
+COUNT_KEYS = ("signal nets", "unrouted nets") + FAULT_KEYS
+
 
 class ReportError(Exception):
     pass
@@ -41,10 +46,11 @@ def read_corners(path):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     figures = {}
+    slack_pattern = "|".join(SLACK_KEYS)
+    count_pattern = "|".join(COUNT_KEYS)
     for line in path.read_text().splitlines():
-        match = re.fullmatch(r"(setup wns WC|setup tns WC|hold wns BC|hold tns BC|hold wns WC"
-                             r"|setup wns BC|signal nets|unrouted nets) (-?[0-9]+(\.[0-9]+)?)",
-                             line.strip())
+        match = (re.fullmatch(rf"({slack_pattern}) (-?[0-9]+(\.[0-9]+)?)", line.strip())
+                 or re.fullmatch(rf"({count_pattern}) ([0-9]+)", line.strip()))
         if not match:
             raise ReportError(f"cannot parse '{line}' in {path}")
         key = match.group(1)
@@ -52,7 +58,7 @@ def read_corners(path):
             raise ReportError(f"'{key}' twice in {path}")
         figures[key] = float(match.group(2))
     for key in ("setup wns WC", "setup tns WC", "hold wns BC", "hold wns WC", "setup wns BC",
-                "unrouted nets"):
+                "unrouted nets") + FAULT_KEYS:
         if key not in figures:
             raise ReportError(f"no '{key}' in {path}")
     for key in SLACK_KEYS:
@@ -90,6 +96,7 @@ def unit_figures(build, unit, design):
         "setup_wns_bc": corners["setup wns BC"],
         "drc": metric(route, "detailedroute__route__drc_errors", route_path),
         "unrouted": corners["unrouted nets"],
+        "faults": {key: corners[key] for key in FAULT_KEYS},
     }
 
 
@@ -109,7 +116,8 @@ def main():
     arguments = parser.parse_args()
 
     print(f"{'unit':<10} {'cells':>8} {'macros':>6} {'area_um2':>9} {'util':>5} {'wns_WC':>8} "
-          f"{'tns_WC':>9} {'hold_BC':>8} {'hold_WC':>8} {'wns_BC':>8} {'drc':>5} {'unrouted':>8} result")
+          f"{'tns_WC':>9} {'hold_BC':>8} {'hold_WC':>8} {'wns_BC':>8} {'drc':>5} {'unrouted':>8} "
+          f"{'opens':>5} {'gaps':>5} result")
     failed = False
     for pair in arguments.units:
         unit, _, design = pair.partition(":")
@@ -119,15 +127,22 @@ def main():
             print(f"{unit:<10} failed: {error}{route_note(arguments.build, unit, design)}")
             failed = True
             continue
+        faults = figures["faults"]
         passed = (figures["setup_wns"] >= 0 and figures["hold_wns"] >= 0
                   and figures["hold_wns_wc"] >= 0 and figures["setup_wns_bc"] >= 0
-                  and figures["drc"] == 0 and figures["unrouted"] == 0)
+                  and figures["drc"] == 0 and figures["unrouted"] == 0
+                  and all(count == 0 for count in faults.values()))
+        gaps = sum(count for key, count in faults.items() if key != "open nets")
         failed = failed or not passed
         print(f"{unit:<10} {figures['cells']:>8.0f} {figures['macros']:>6.0f} {figures['area']:>9.0f} "
               f"{figures['utilization'] * 100:>4.0f}% {figures['setup_wns']:>8.1f} "
               f"{figures['setup_tns']:>9.1f} {figures['hold_wns']:>8.1f} {figures['hold_wns_wc']:>8.1f} "
               f"{figures['setup_wns_bc']:>8.1f} {figures['drc']:>5.0f} "
-              f"{figures['unrouted']:>8.0f} {'passed' if passed else 'failed'}")
+              f"{figures['unrouted']:>8.0f} {faults['open nets']:>5.0f} {gaps:>5.0f} "
+              f"{'passed' if passed else 'failed'}")
+        for key, count in faults.items():
+            if count:
+                print(f"{unit:<10} {key}: {count:.0f}")
     return 1 if failed else 0
 
 
