@@ -1,8 +1,9 @@
 # Open nets by the router's wiring check
 
 # Count the nets that laypnr's check_wiring finds open. It lists each fault as KIND NET LAYER (X, Y)
-# and ends with a DRT-9905 total. Dead ends, rings and joints are listed but not counted. A line of
-# another form, or a total that differs from the listing or the return value, stops the report.
+# and ends with a DRT-9905 total, which a line of its run time can follow. Dead ends, rings and joints
+# are listed but not counted. A line of another form, or a total that differs from the listing or the
+# return value, stops the report.
 proc open_net_count {} {
   utl::redirectStringBegin
   set status [catch {check_wiring -verbose} faults]
@@ -26,6 +27,8 @@ proc open_net_count {} {
         dict set open_nets $net 1
       }
     } elseif {$total eq "" && [regexp {^\[INFO DRT-9905\] check_wiring: ([0-9]+) faults?\.$} $line -> total]} {
+      continue
+    } elseif {[regexp {^\[INFO LPN-0001\] check_wiring: } $line]} {
       continue
     } else {
       error "check_wiring printed a line that the report cannot read: $line"
