@@ -35,8 +35,8 @@ source [file join [file dirname [file normalize [info script]]] .. tools route_o
 puts $report_file "open nets [open_net_count]"
 
 # Count the gaps in the constraints that check_setup finds, one check at a time. Each gap is a
-# "Warning: There is (are) N ..." line followed by its N pins or ports, and any other line stops the
-# report. The listing is kept in 6_check_setup.rpt.
+# "Warning: There is (are) N ..." line followed by its N pins or ports. Information lines are passed
+# over, and any other line stops the report. The listing is kept in 6_check_setup.rpt.
 proc constraint_gap_count {check listing} {
   sta::redirect_string_begin
   set status [catch {check_setup -verbose $check} clean]
@@ -50,7 +50,7 @@ proc constraint_gap_count {check listing} {
   set stated 0
   set listed 0
   foreach line [split $text "\n"] {
-    if {[string trim $line] eq ""} {
+    if {[string trim $line] eq "" || [regexp {^\[INFO [A-Z]+-[0-9]+\] } $line]} {
       continue
     }
     if {[regexp {^Warning: There (is|are) ([0-9]+) [^ ].*\.$} $line -> verb count]} {
