@@ -7,11 +7,11 @@ the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at
 flow's 4,096-bit memory limit, with 239 macros in the full build on commit ``35cddc9`` (221 before motion
 blur) and 45 in the sort-only build.
 
-In their latest runs (commit ``e746c43``, the present RTL) both builds meet 400 MHz on the netlist as
-written, the sort-only build with 18 ps and the full build with 103 ps to spare, since the bin manager's
+In their latest runs (commit ``ceb7b6a``, the present RTL) both builds meet 400 MHz on the netlist as
+written, the sort-only build with 127 ps and the full build with 51 ps to spare, since the bin manager's
 release chains register their link writes (see Whole builds). Before that change both missed only in the
-release chains, by 301 and 266 ps. The full build's own figure misses by 76 ps on paths from ``rst_n`` to
-four outputs. Every unit is laid out on its own with the unit budgets on its ports
+release chains, by 301 and 266 ps. The full build's own figure misses by 113 ps, on the hit unit's paths to
+``cand_data``. Every unit is laid out on its own with the unit budgets on its ports
 (see Layout). Neither build has been laid out whole.
 
 Running synthesis
@@ -332,14 +332,14 @@ inverters to 56 loads before the output's select. The same path had 2 ps to spar
 unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
 misses by 1 ps.
 
-Both builds were synthesized again on the present RTL (commit ``e746c43``), whose scheduler admits a
-packet larger than its context's quota while the context holds no slot, with ``SYNTH_THREADS=4`` and 3,
-beside unit simulations (about 60 s each). Their netlists passed ``make gls`` and ``make gls-reset``. The
-sort-only build, which has no scheduler, gave the figures of its run on commit ``35cddc9`` to the cell. On
-the RTL of commit ``360bf7b``, which adds quantized triangle leaves, the full build had 1,165,192 cells in
-245,934 um2, 49 ps by the estimate between registers and 64 ps on the netlist as written.
+Both builds were synthesized again on the present RTL (commit ``ceb7b6a``), whose release picker gives
+each pick's valid bit and reason from its counts, by ``make synth`` with ``JOBS=3`` beside two layouts.
+Their netlists passed ``make gls`` and ``make gls-reset``. On the RTL before that change (commit
+``e746c43``) the full build had 1,164,879 cells in 245,816 um2, -76 ps by its own figure, 34 ps by the
+estimate between registers and 103 ps on the netlist as written, and the sort-only build 668,593 cells,
+2 ps and 18 ps.
 
-.. list-table:: Both builds on the present RTL (commit ``e746c43``)
+.. list-table:: Both builds on the present RTL (commit ``ceb7b6a``)
    :header-rows: 1
 
    * - Figure
@@ -349,8 +349,8 @@ the RTL of commit ``360bf7b``, which adds quantized triangle leaves, the full bu
      - ``make synth-full``
      - ``make synth-sort``
    * - Cells
-     - 1,164,879
-     - 668,593
+     - 1,164,711
+     - 671,537
    * - Registers
      - 210,137
      - 80,106
@@ -358,35 +358,34 @@ the RTL of commit ``360bf7b``, which adds quantized triangle leaves, the full bu
      - 239
      - 45
    * - Area
-     - 245,816
-     - 138,538
+     - 245,711
+     - 138,604
    * - Worst slack, synthesis's own
-     - -76
-     - 2
+     - -113
+     - 8
    * - Estimate, register to register
-     - 34
-     - 2
+     - -18
+     - 9
    * - Netlist, worst slack
-     - 103
-     - 18
+     - 51
+     - 127
    * - Netlist, register to register
-     - 117
-     - 18
+     - 51
+     - 127
    * - Failing endpoints, in all and between registers
      - 0, 0
      - 0, 0
 
-The full build's own figure misses by 76 ps on the paths from ``rst_n`` to ``hit_valid``,
-``m_axi_rready``, ``cand_valid`` and ``m_axi_awvalid``, which hold those outputs low in reset. The estimate
-starts them 522 ps after the edge, behind its own clock tree, where the layout of each unit times ``rst_n``
-from the tree that it builds. The path from the hit unit's candidate queue to ``cand_data`` misses by 13 ps
-there. The worst register-to-register path of the estimate runs from the reset register to the bin
-manager's ``u_bin.u_chain.record_open_q[2]`` (34 ps). The full build has 16,108 cells more than on the
-motion RTL, 14,140 of them in the triangle tester's pick and dequantization stages by the unit's own
-synthesis.
+The full build's own figure misses by 113 ps on the paths from the hit unit's candidate queue
+(``u_out_fifo`` read pointer) to ``cand_data``, and by 50 ps and 39 ps on the paths from ``rst_n`` to
+``hit_valid`` and ``m_axi_awvalid``, which the estimate starts 459 ps after the edge, behind its own clock
+tree. Its worst register-to-register path runs between two registers of a list queue of the scheduler
+(-18.5 ps). Neither unit changed, and on commit ``e746c43`` the same estimate gave -13 ps on ``cand_data``
+and met between registers, so the difference is synthesis's choice of structure in the whole build. The
+layouts of the hit unit and the scheduler time these paths with their budgets and meet them (see Layout).
 
-In the sort-only build the latest path by the layout estimate is the drain's read of a next pointer in
-the bin manager (``u_bin.u_chain.chain_head[6]`` to ``u_bin.u_chain.chain_size[3]``, 2 ps). A run of that
+In the sort-only build the latest path by the layout estimate runs from the reset register to
+``m_axi_rready`` (8 ps). A run of that
 build on
 commit ``08d8af9``, in which the slots still compared themselves with the tail group in slot order, missed
 by 198 ps on the netlist as written, with 75 failing endpoints, all in the release chains (``carry_head_q``,
@@ -944,9 +943,16 @@ Settings
      - No hold repair follows detailed routing, which took 10 to 13 ps from the hold slack of the repaired
        paths. In the box tester it left two paths between slab stages at -3.2 ps with 10 ps, in the key
        generator 1.2 ps, and in the sort-only bin manager at its full store one input path at -0.64 ps.
+   * - ``FEED_THROUGH_PINS``
+     - ``ctx_abort*`` and ``head_count*`` for ``bin_sort``, none elsewhere
+     - The listed ports are placed as one group (``syn/pin_groups.tcl``, before pin placement). Without
+       it the sort-only bin manager's ``ctx_abort`` pins lay on the bottom edge and its ``head_count``
+       pins on the top, 569 um apart, and the feed-through between them missed its 250 ps by 72.7 ps
+       after every repair.
    * - ``NUM_CORES``
-     - 4 (``PNR_CORES``), 2 in the runs below
-     - Two layouts run at a time (``PNR_JOBS``). The flow itself runs one stage at a time.
+     - 4 (``PNR_CORES``)
+     - Two layouts run at a time (``PNR_JOBS``), and the proofs one at a time. The flow itself runs one
+       stage at a time.
    * - ``ADDITIONAL_LEFS``
      - the platform's RAM macros, with a corrected abstract of ``fakeregfile_128x64``
      - The stock abstract cannot be routed within the M4 rules (see Macro abstract).
@@ -979,343 +985,220 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-The traversal scheduler's row was laid out on the present RTL (commit ``2ec484f``, whose admission takes a
-packet larger than its context's quota while the context holds no slot) from the start with the committed
-settings, as ``make pnr-sched PNR_CORES=4``, beside unit simulations and synthesis of the sort-only build:
-layout 412 s, proof 568 s. It has 265,574 cells after synthesis. The worst setup path runs from ``rst_n``
-to ``pkt_ready`` (+45.7 ps), and the worst hold path from a refilled group register to a macro of the
-leaf lane's refill buffer (+5.2 ps).
-
-Five further rows were laid out on the RTL of commit ``b8a7f51``, whose files they keep. It adds quantized triangle leaves
-(triangle tester, box tester, node cache and scheduler), reads the adder's rounding mode without a copy in
-its stages (key generator, instance transformer, box and triangle testers), and the key generator's run takes
-its hold margin of 20 ps. They ran from the start with the committed settings, as ``make -k -j3 pnr-sched
-pnr-tri pnr-box PNR_CORES=2`` and ``make -k -j3 pnr-ncache pnr-key pnr-inst PNR_CORES=2`` at the same time,
-on a machine that also ran unit tests, proofs of mutant rows and the coverage builds. The machine held up to
-16.3 GB while the scheduler's proof ran.
-
-- Triangle tester: layout 473 s, proof 85 s. The pick and dequantization stages take it from 120,870 to
-  135,010 cells after synthesis. The worst setup path runs from the pick input (``tri_data[512]``) to the
-  decode's first register (+190.2 ps), and the worst hold path between two delay registers of the test
-  (+6.7 ps).
-- Box tester: layout 582 s, proof 64 s. The worst setup path lies inside a multiplier of the slab test
-  (+551.4 ps), and the worst hold path runs from the input queue to a scale register (+13.5 ps).
-- Node cache: layout 473 s, proof 57 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
-  (+252.9 ps), and the worst hold path is a bank's output request register (+6.3 ps).
-- Traversal scheduler, on that RTL: layout 849 s, proof 577 s beside the coverage builds. The two bits of
-  the triangle index in each slot's step take it from 263,087 to 265,601 cells after synthesis. The worst
-  setup path runs from ``rst_n`` to ``pkt_ready`` (+44.5 ps), and the worst hold path is a register of the
-  box lane (+6.8 ps).
-- Key generator: layout 235 s, proof 34 s. The worst setup path runs from ``rst_n`` to
-  ``perf_intake_stall[0]`` (+55.6 ps), and the worst hold path between two stages of the ray delay line
-  (+14.2 ps, against 1.2 ps with the 10 ps margin).
-- Instance transformer: layout 371 s, proof 75 s, with the cell counts of its run on the motion blur RTL.
-  The worst setup path lies inside a multiplier of the row transform (+573.2 ps), and the worst hold path
-  between the first two stages of the late delay line (+6.5 ps).
-
-The other rows were laid out on the motion blur RTL, whose files are those of commit ``e912f0c``: the full
-build's bin manager on that commit, and the rows of the context manager, ray setup, hit unit and memory
-port on commit ``2c23ba0``, whose RTL is the same (see below). The sort-only bin manager's row is described
-at the end of this section. Their files are unchanged in the present RTL, apart from the shared package,
-which gained the formats of quantized triangle leaves that these units do not use. The constraints are described under Unit budgets. The layouts ran with
-three cores each (``PNR_CORES``, four for the scheduler) beside other layouts and tests. The hold repair margins of ``box`` and
-``bin_sort`` (see Settings) were set for their last runs, and the hooks that add and remove the macro
-margin do nothing in the other units. Both bin manager rows ran from the start with the committed
-settings, one after the other, with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a
-machine that also ran other layouts and tests. Each gave the figures of its run on commit ``bd34550`` to
-the cell. The full build's layout took 707 s. On commit ``bd34550`` it had first run without the macro
-margin and missed hold at the fast corner by 1.6 ps, at the write-data pin of a store macro fed by the
-intake register (setup +23.6 ps, routed netlist proved equal to its RTL in 164 s), so it took the margin
-of the sort-only build.
-
-On the motion blur RTL, the units that motion blur changed ran one at a time from the start with the committed settings, with three cores each
-(``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``), on a machine that also ran other work. In that RTL the
-instance transformer holds the 256 x 454 stash of each slot's line 0 and the interpolation stages.
-
-- Instance transformer: layout 460 s, proof 155 s. The worst setup path lies inside a multiplier of the row
-  transform (+573.2 ps), and the worst path to a port runs from the record track to ``inst_credit``
-  (+579.3 ps). The worst hold path runs between the first two stages of the late delay line (+6.5 ps).
-- Box tester: layout 527 s, proof 118 s. The proof was held back while the traversal scheduler's proof had
-  the machine, and then ran with ``make pnr-eq-box``. The worst setup path lies between two stages of a plane's dequantization in the slab test
-  (+554.5 ps), and the worst hold path runs from the input queue to a scale register (+15.5 ps).
-- Node cache: layout 361 s, proof 67 s. The worst setup path runs from ``rst_n`` to ``lookup_ready``
-  (+296.3 ps), and the worst hold path from a bank's output request to the triangle output register
-  (+7.3 ps).
-- Key generator: layout 164 s, proof 36 s. The worst setup path is the feed-through from ``init_done[3]``
-  to ``perf_intake_stall[1]`` (+91.4 ps). The worst hold path runs between the first two stages of the full
-  build's ray delay line (+1.2 ps). After global routing the worst hold slack was 10.0 ps, the margin that
-  hold repair kept then, and detailed routing took it to 1.2 ps, so the unit now keeps 20 ps (see above).
-
-Motion blur changed the shared package (``rtl/common/bhr_pkg.sv``) but no file of its own in the context
-manager, ray setup, triangle tester, hit unit and memory port, so these seven rows were laid out again
-on the package of the motion RTL (commit ``2c23ba0``, whose RTL is that of commit ``e912f0c``). They ran
-one at a time with three cores each (``PNR_CORES=3 PNR_THREADS=3 EQ_THREADS=3``) on a machine that also
-ran tests and other layouts. Each gave the figures of its earlier run on commit ``e8a7e58`` to the cell
-and to the 0.1 ps, so only the proof times in the table are new. The layouts took the times below.
-
-.. list-table:: Layout times on commit ``2c23ba0``
-   :header-rows: 1
-
-   * - Target
-     - Layout
-   * - ``make pnr-tri``
-     - 309 s
-   * - ``make pnr-hit_full``
-     - 333 s
-   * - ``make pnr-hit_sort``
-     - 77 s
-   * - ``make pnr-mem_full``
-     - 59 s
-   * - ``make pnr-mem_sort``
-     - 77 s
-   * - ``make pnr-ctx``
-     - 127 s
-   * - ``make pnr-setup``
-     - 115 s
+Every row was laid out from the start on the present RTL with the committed settings. Eleven rows ran
+in one ``make pnr`` with ``PNR_UNITS`` naming them, one layout at a time on two cores (``PNR_JOBS=1
+PNR_CORES=2``), on commit ``79f5249``, whose layout scripts are those of the present commit. The sort-only
+bin manager ran as ``make pnr-bin_sort`` on commit ``e068a75``, which added its pin group, and reached its
+final report after the corner report's present checks were in place. These twelve rows therefore passed
+every check of the present ``make pnr``, open nets and constraint gaps included, and each gave the figures
+of its earlier run on the same RTL to the cell and to the 0.1 ps. The scheduler and the full build's bin
+manager ran on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, before the open-net and
+constraint checks were added. These two were not laid out again after that. The proofs ran one at a time, beside other layouts.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
-micrometres, and slacks are in ps. "Routed" is "all" when no signal net is left without wire.
+micrometres, and slacks are in ps. Every row routes every signal net with no router DRC violation. The
+layout time follows synthesis, and the proof time is that of the proof alone. Both are from the runs with
+four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin managers).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Target
-     - Run
-     - Size
      - Cells after synthesis
      - Cells after layout
      - Area, utilization
      - WC setup WNS
      - WC setup TNS
      - BC hold WNS
-     - Router DRC violations
-     - Routed
+     - WC hold WNS
+     - BC setup WNS
+     - Layout
      - Equivalence
    * - Context manager, both builds
      - ``make pnr-ctx``
-     - final, commit ``2c23ba0``
-     - full
      - 42,831
      - 64,460
      - 7,857, 51%
      - 63.1
      - 0.0
      - 7.3
-     - 0
-     - all
-     - equivalent (18 s)
+     - 20.9
+     - 277.2
+     - 123 s
+     - equivalent (17 s)
    * - Key generator, both builds
      - ``make pnr-key``
-     - final, commit ``b8a7f51``
-     - full
      - 45,395
      - 78,384
      - 11,192, 52%
      - 55.6
      - 0.0
      - 14.2
-     - 0
-     - all
-     - equivalent (34 s)
+     - 29.2
+     - 156.5
+     - 120 s
+     - equivalent (27 s)
    * - Ray setup
      - ``make pnr-setup``
-     - final, commit ``2c23ba0``
-     - full
      - 39,042
      - 54,305
      - 6,761, 48%
      - 732.0
      - 0.0
      - 8.8
-     - 0
-     - all
-     - equivalent (15 s)
+     - 24.3
+     - 830.6
+     - 100 s
+     - equivalent (14 s)
    * - Instance transformer
      - ``make pnr-inst``
-     - final, commit ``b8a7f51``
-     - full
      - 109,686
      - 158,161
      - 27,314, 46%
      - 573.2
      - 0.0
      - 6.5
-     - 0
-     - all
-     - equivalent (75 s)
+     - 26.1
+     - 750.9
+     - 214 s
+     - equivalent (46 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
-     - final, commit ``2c23ba0``
-     - full
      - 76,262
      - 121,654
      - 19,440, 48%
      - 81.8
      - 0.0
      - 7.6
-     - 0
-     - all
-     - equivalent (43 s)
+     - 22.4
+     - 167.2
+     - 281 s
+     - equivalent (33 s)
    * - Hit unit, sort-only build
      - ``make pnr-hit_sort``
-     - final, commit ``2c23ba0``
-     - full
      - 9,824
      - 13,484
      - 768, 5%
      - 68.0
      - 0.0
      - 7.8
-     - 0
-     - all
+     - 35.3
+     - 162.2
+     - 69 s
      - equivalent (1 s)
    * - Memory port, full build
      - ``make pnr-mem_full``
-     - final, commit ``2c23ba0``
-     - full
      - 2,973
      - 5,112
      - 546, 55%
      - 131.9
      - 0.0
      - 9.6
-     - 0
-     - all
+     - 28.7
+     - 193.1
+     - 63 s
      - equivalent (1 s)
    * - Memory port, sort-only build
      - ``make pnr-mem_sort``
-     - final, commit ``2c23ba0``
-     - full
      - 12,023
      - 19,401
      - 3,300, 47%
      - 25.3
      - 0.0
      - 8.6
-     - 0
-     - all
-     - equivalent (4 s)
+     - 23.5
+     - 146.8
+     - 90 s
+     - equivalent (5 s)
    * - Node cache
      - ``make pnr-ncache``
-     - final, commit ``b8a7f51``
-     - full
      - 111,980
      - 174,100
      - 36,190, 45%
      - 252.9
      - 0.0
      - 6.3
-     - 0
-     - all
-     - equivalent (57 s)
+     - 22.3
+     - 317.8
+     - 229 s
+     - equivalent (49 s)
    * - Box tester
      - ``make pnr-box``
-     - final, commit ``b8a7f51``
-     - full
      - 178,126
      - 244,354
      - 34,685, 47%
      - 551.4
      - 0.0
      - 13.5
-     - 0
-     - all
-     - equivalent (64 s)
+     - 39.5
+     - 755.8
+     - 313 s
+     - equivalent (90 s)
    * - Triangle tester
      - ``make pnr-tri``
-     - final, commit ``b8a7f51``
-     - full
      - 135,010
      - 189,103
      - 28,797, 46%
      - 190.2
      - 0.0
      - 6.7
-     - 0
-     - all
-     - equivalent (85 s)
+     - 27.3
+     - 219.9
+     - 262 s
+     - equivalent (75 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
-     - final, commit ``e912f0c``
-     - full
-     - 235,460
-     - 307,612
-     - 61,472, 44%
-     - 22.3
+     - 236,311
+     - 307,150
+     - 61,404, 44%
+     - 26.6
      - 0.0
-     - 6.8
-     - 0
-     - all
-     - equivalent (133 s)
+     - 7.8
+     - 13.7
+     - 118.6
+     - 601 s
+     - equivalent (160 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
-     - final, commit ``016eb5b``
-     - full
-     - 608,856
-     - 827,991
-     - 144,039, 45%
-     - 56.3
+     - 608,883
+     - 829,786
+     - 144,349, 45%
+     - 29.1
      - 0.0
-     - 9.9
-     - 0
-     - all
-     - equivalent (1,602 s)
+     - 9.7
+     - 27.7
+     - 29.1BC
+     - 1,747 s
+     - equivalent (1,661 s)
    * - Traversal scheduler
      - ``make pnr-sched``
-     - final, commit ``2ec484f``
-     - full
      - 265,574
      - 403,265
      - 65,592, 47%
      - 45.7
      - 0.0
      - 5.2
-     - 0
-     - all
-     - equivalent (568 s)
+     - 15.5
+     - 124.6
+     - 571 s
+     - equivalent (891 s)
 
-Every row routes every net with no DRC violation, meets setup at the slow corner and hold at the fast
-corner, and its routed netlist is proved equal to its RTL. These rows were laid out before the summary
-checked hold at the slow corner and setup at the fast corner, so the table gives neither. The
-worst setup paths are feed-throughs and paths from a register to an output,
-which now keep their budgets with the clock tree's insertion delay of 400 to 500 ps on both ends. In the
-earlier variants of the constraints, that delay was taken from the 950 ps of a register-to-output path
-(``tri`` missed by 103.7 ps, ``bin_full`` by 31.7 ps and ``sched`` by 67.0 ps), and then, with the
-ports timed from the tree, from the limit of every feed-through (``sched`` -441.2 ps, ``bin_full``
--334.5 ps). Timed from the clock port, ``rst_n`` forced hold buffers for the whole insertion delay onto
-every path from the reset, which in the node cache used up the router's buffer limit and in ``sched`` and
-``bin_full`` then missed setup on paths from ``rst_n`` to an output.
 
-The scheduler's row was laid out from the start on the motion RTL with ``make pnr-synth-sched`` and
-``make pnr-layout-sched`` (layout 1,241 s on four cores, beside other layouts and simulations). Its proof
-then ran alone on the machine with ``make pnr-eq-sched`` and proved the routed netlist equal to its RTL in
-261 s, through the stages of synthesis. The checker held up to 7.4 GB and the machine up to 10.7 GB in
-samples every 20 s. On the RTL before motion blur (``e8a7e58``) the same proof took 942 s and held up to
-12.1 GB. Earlier proofs of the routed netlist had shared the machine with layouts and proofs of other units
-and were ended for lack of memory, after which the checker found no partner for 1,602 registers without the
-stages and ended with no answer.
+The worst setup paths are feed-throughs and paths from a register to an output, which keep their budgets
+with the clock tree's insertion delay of 400 to 500 ps on both ends (see Unit budgets). The scheduler's
+runs from ``rst_n`` to ``pkt_ready`` and the sort-only bin manager's from ``rst_n`` to ``head_count[17]``. Inside
+the units, the worst setup paths lie in a multiplier of the slab test (``box``) and of the row transform
+(``inst``). Hold is closest in the scheduler (+5.2 ps, a refilled group register to a macro of the leaf
+lane's refill buffer) and on delay-line and queue registers elsewhere, with the hold repair margins of
+Settings.
 
 The sort-only bin manager is laid out at its full store of 2,048 rays, with its 128 bins and three releases
-a cycle. Its layout ran with ``make pnr-bin_sort bin_sort_PNR_PARAMS= PNR_CORES=6`` on commit ``016eb5b``,
-whose bin manager RTL is that of release 1.0, with no other layout, synthesis or proof on the machine. Unit
-simulations and proofs of mutant rows ran beside it throughout, at a load of 5 to 22. The layout took 961 s
-after synthesis, and the proof of the routed netlist 1,602 s, in 2,677 s in all. The checker held about
-12.6 GB, and the machine up to 15.5 GB in samples every 20 s. The worst setup path runs from ``rst_n`` to
-``perf_packet`` (+56.3 ps), and the worst hold path from ``ray_data[367]`` to the list intake register
-(+9.9 ps).
+a cycle. Its global routing held about 9 GB and its proof about 12 GB, so you should run it with no other
+proof beside it. ``make pnr`` runs the proofs one at a time for that reason. A full ``make pnr`` writes
+about 65 GB of layout databases into ``build/syn/pnr``, of which the sort-only bin manager takes 23 GB and
+the scheduler 9 GB.
 
-The first run at full size, with the 10 ps of ``HOLD_SLACK_MARGIN``, routed clean and met setup (+55.4 ps) in
-1,547 s, but one path from ``ray_data[80]`` to the list intake register missed hold at the fast corner by
-0.64 ps, so the unit keeps 20 ps of hold margin (see Settings). That run's proof was stopped before it ended.
-Before, the unit was laid out at half its store (``DEPTH=1024``), because at full size (439,908 cells after
-synthesis, before the waiting groups) its global placement was stopped by the machine running out of its
-24 GB while other layouts and proofs ran beside it. On commit ``e912f0c`` that half-store layout met setup
-by 57.7 ps and hold by 7.8 ps, with 448,171 cells after synthesis and 558,699 after layout, and its routed
-netlist was proved equal to its RTL in 687 s. With the 10 ps of ``HOLD_SLACK_MARGIN`` alone, routing took
-13.2 ps of hold slack at the write-data pins of the store's ``fakeram7_256x256`` macros, whose library asks
-50 ps of hold, and four of them missed by up to 3.2 ps. The macro margin of 30 ps leaves those pins with
-hold to spare.
 
 Equivalence
 ~~~~~~~~~~~
@@ -1328,6 +1211,14 @@ they are free, and the netlist must agree whatever an x holds. The RAM wrapper's
 read data in every cycle that does not follow a read, so every unit with RAMs gets the don't-care claim,
 which is weaker. With the x values free, the node cache's proof ended with no answer (exit 2) after
 1,706 s, and again after 3,376 s with the reset named.
+
+The sort-only bin manager's proof could not decide the release picker's valid and reason registers while
+the lists took them from an OR over each pick's grant bits. On the RTL before commit ``f008a86``, the proof
+of its routed netlist ran out of its wall budget of 3,600 s (``EQ_WALL_S``) with three points open, two
+bits of the pick valid register and one of the reason register, with no other layout or proof on the
+machine. The picker now gives each pick's valid bit and class from its running counts at the class ends,
+which are the same functions (``doc/bin.rst``, Timing). The proof of the synthesized netlist then passed
+in about 1,500 s beside a layout, and that of the routed netlist in 1,661 s.
 
 The checker first follows the stages that synthesis writes, from the netlist back to the RTL. This walk
 needs far more memory than the netlist suggests where the reference is large. In the traversal scheduler
@@ -1409,7 +1300,7 @@ The table's runs used the netlists of ``make synth-full`` and ``make synth-sort`
 ``e8a7e58`` with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts.
 On commit ``26b94e6`` (the registered link writes of the release chains) all four runs passed again on the
 netlists of that commit, with the RTL hash checked before each run, and with the same cycle counts (3,864,
-546, 2,819 and 1,058). On the present RTL (commit ``e746c43``) all four runs passed on the netlists of
+546, 2,819 and 1,058). On the present RTL (commit ``ceb7b6a``) all four runs passed on the netlists of
 that commit, with the RTL hash checked before each run. ``full_scene`` then ran 3,818 cycles and compared 31
 closest hits, ``sort_basic`` ran 2,565 cycles, and the two reset runs 546 and 1,058 cycles, with the
 testbench of that commit. The times

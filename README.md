@@ -121,10 +121,12 @@ RTL is given for it unless its row says so. The bin manager's grouped release or
 `e8a7e58`, the registered link writes of the release chains with `bd34550`, motion blur with `2c83b90`, and
 quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`, and the
 scheduler's admission of a packet larger than its context's quota with `2ec484f`. The present RTL is that of
-commit `e746c43`, which changes against `b8a7f51` only the scheduler's offer decision and its bound checker. A
-figure of a unit other than the scheduler on the RTL of `b8a7f51` holds for the present RTL. The sorting
-figures are of the RTL of `e912f0c`, whose bin manager the present RTL keeps and whose key generator computes
-the same bins, and `make perf` was not run again on the present RTL.
+commit `f008a86`, which changes against `b8a7f51` only the scheduler's offer decision and its bound checker,
+and the bin manager's release picker, which now gives each pick's valid bit and reason from its counts. The
+picker's outputs are the same functions as before (`doc/bin.rst`, Timing). A figure of a unit other than the
+scheduler and the bin manager on the RTL of `b8a7f51` holds for the present RTL. The sorting figures are of
+the RTL of `e912f0c`, whose bin manager picks the same lists as the present one and whose key generator
+computes the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -143,39 +145,34 @@ the same bins, and `make perf` was not run again on the present RTL.
 | Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (RTL of `b8a7f51`, whose triangle tester the present RTL keeps) | `make test TESTS=tri` |
 | Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (RTL of `b8a7f51`) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `3017ce0`, present RTL) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `3017ce0`, present RTL) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `3017ce0`, 583 s on two cores). `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
-| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 with setup checked at WC and hold at BC only: the scheduler on the present RTL (commit `2ec484f`, WC +45.7 ps, BC +5.2 ps, proof 568 s), five on the RTL of `b8a7f51` (`tri`, `box`, `ncache`, `key`, `inst`), the sort-only bin manager at its full store on commit `016eb5b`, and seven on the motion blur RTL, whose files are unchanged but for the shared package | `make pnr-<unit>` |
-| Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (RTL of `b8a7f51`, whose key generator the present RTL keeps); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`, present RTL): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `ceb7b6a`, present RTL) | `make coverage` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `ceb7b6a`, present RTL) | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `ceb7b6a`, 598 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
+| Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (WC +29.1 ps, BC +9.7 ps, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (WC +45.7 ps, BC +5.2 ps) and the full build's bin manager (WC +26.6 ps, BC +7.8 ps) passed before those two checks were added (`doc/timing.rst`, Results) | `make pnr` |
+| Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL, in the `make pnr` run above); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`, present RTL), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
-whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). On the present
-RTL (run on commit `e746c43`) the full build has 1,164,879 cells, 210,137 registers and 239 macros in
-245,816 um2, and the sort-only build 668,593 cells, 80,106 registers and 45 macros in 138,538 um2. Both
-netlists as written meet 400 MHz (103 ps and 18 ps to spare, with no failing endpoint). The sort-only build
-meets it by synthesis's own figure too (2 ps), and the full build misses it there by 76 ps on the paths from
-`rst_n` to four outputs (see Known issues). Both netlists pass one short top-level test each and leave reset
-with every control output known (`make gls`, `make gls-reset`, run on those netlists), which refuse a netlist
+whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). `make synth` runs
+them all, and it passed on the present RTL (commit `ceb7b6a`). There the full build has 1,164,711 cells,
+210,137 registers and 239 macros in 245,711 um2, and the sort-only build 671,537 cells, 80,106 registers and
+45 macros in 138,604 um2. Both netlists as written meet 400 MHz (51 ps and 127 ps to spare, with no failing
+endpoint). The sort-only build meets it by synthesis's own figure too (8 ps), and the full build misses it
+there by 113 ps (see Known issues). Both netlists pass one short top-level test each and leave reset with
+every control output known (`make gls`, `make gls-reset`, run on those netlists), which refuse a netlist
 whose RTL hash differs from the tree's.
 
-`make pnr` lays out each unit on its own, with the unit budgets on its ports timed from the unit's clock
-tree, and proves each routed netlist equal to its RTL. A unit fails on negative setup or hold slack at
-either corner. Every unit routes clean, meets setup at the slow corner and hold at the fast corner, and its
-routed netlist is proved equal to its RTL (`doc/timing.rst`, Layout). Hold at the slow corner and setup at
-the fast corner were not checked in these runs. The scheduler was laid out on the present RTL (commit
-`2ec484f`, layout 412 s and proof 568 s on four cores beside unit simulations). The five other units
-that quantized triangle leaves changed (triangle tester, box tester, node cache, key generator and
-instance transformer) were laid out on the RTL of `b8a7f51`, whose files the present RTL keeps. The
-sort-only bin manager is laid out at its full store of 2,048 rays (commit `016eb5b`, whose bin manager
-RTL is the present one): layout 961 s and proof 1,602 s, with the checker at about 12.6 GB, so run it
-with no other layout or proof beside it. The other seven units were laid out on the motion blur RTL,
-whose files the present RTL keeps but for the shared package. The scheduler's proof held up to 7.4 GB
-on the motion blur RTL and 12.1 GB before it (`make pnr-eq-sched` reruns it on an existing layout). The
-layout reads a corrected abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too
-close to its pins for the router.
+`make pnr` lays out every unit on its own, each at its full size through its lint harness, with the unit
+budgets on its ports timed from the unit's clock tree, and proves each routed netlist equal to its RTL.
+Neither build is laid out whole, because each has far more than 40,000 cells, so the top's own logic (its
+reset register, the gates on its outputs and the wires between units) is timed only in synthesis. A unit
+fails on an unrouted or open net, a router DRC violation, negative setup or hold slack at either corner,
+a gap in its constraints or a proof that does not pass (`doc/timing.rst`, Layout). Two layouts run at a
+time on four cores each, the proofs one at a time, and the sort-only bin manager and the scheduler start
+first. It needs about 24 GB of memory and 65 GB of free disk. The layout reads a corrected
+abstract of the `fakeregfile_128x64` macro, whose stock power stripes lie too close to its pins for the
+router.
 
 Release 1.0 is commit `08ec434`. On its RTL, which is that of commit `e912f0c`, every unit passes
 `make pnr-<unit>`, and `make synth-full`, `make synth-sort`, `make gls` and `make gls-reset` pass (run on
@@ -211,7 +208,8 @@ tester's depth (see Known issues).
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
 - The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` took
-  50 minutes, while the stages beside it took 26. Its 30 models took 2,464 s
+  64 minutes with layouts on the other six cores, while the stages beside it took 25, so CI kept 22 of its
+  90 minutes in hand. Its 30 models took 2,464 s
   of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
   selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
@@ -228,11 +226,23 @@ tester's depth (see Known issues).
 - The sort-only bin manager's full-store layout ran beside unit simulations and proofs of mutant rows
   (load 5 to 22), though with no other layout, synthesis or proof. Its first run missed hold at the fast
   corner by 0.64 ps on one input path with 10 ps of hold margin, and the passing run keeps 20 ps.
-- Synthesis's own estimate for the full build (`make synth-full`) misses 400 MHz by 76 ps on the paths
-  from `rst_n` to `hit_valid`, `m_axi_rready`, `cand_valid` and `m_axi_awvalid`, which the estimate starts
-  522 ps late, after its clock tree. The path from the hit unit's candidate queue to `cand_data` misses by
-  13 ps there. The netlist as written meets the clock with 103 ps to spare, and the units' layouts meet
-  their port budgets (`doc/timing.rst`). Neither build has been laid out whole.
+- Synthesis's own estimate for the full build (`make synth-full`, present RTL) misses 400 MHz by 113 ps on
+  the paths from the hit unit's candidate queue to `cand_data`, by 50 ps and 39 ps on the paths from `rst_n`
+  to `hit_valid` and `m_axi_awvalid`, which it starts 459 ps late, after its clock tree, and by 18.5 ps
+  between two registers of a scheduler list queue. Before the picker change the same estimate missed by 76
+  ps, with 13 ps on `cand_data` and none between registers, though neither unit changed. The netlist as
+  written meets the clock with 51 ps to spare, and the layouts of the hit unit and the scheduler meet their
+  port budgets and clock (`doc/timing.rst`). Neither build has been laid out whole, so the top's own logic
+  is timed only in synthesis.
+- The release picker's new outputs were proved equal to the OR over its grants for every size up to the
+  full build's (896 requests, two picks, seven classes), but the proof at the sort-only build's size (2,048
+  requests, three picks, eight classes) gave no answer within 780 s. At that size the proof of the bin
+  manager's routed netlist against its RTL passes, and the bin manager's benches pass on both builds.
+- `make pnr` was not run as one command on the present commit. Its units ran in three calls of the same
+  targets (`doc/timing.rst`, Results), and the scheduler and the full build's bin manager were not laid out again after the open-net and constraint checks were added.
+- The layout checks cannot see a port that keeps its delays on `clk` but has lost those on the virtual
+  clock `clk_ports`, on which the feed-throughs are timed, and the open-net count takes only the wiring
+  check's opens, not its dead ends or rings.
 - Quantized triangles whose vertices dequantize to an infinity or a NaN always miss, so the tester's
   outputs cannot tell the two apart, and a fault that gives a NaN where the specification gives an
   infinity would pass its tests. FP32 records pass the dequantization adders with -0 as the second operand,
