@@ -992,8 +992,11 @@ bin manager ran as ``make pnr-bin_sort`` on commit ``e068a75``, which added its 
 final report after the corner report's present checks were in place. These twelve rows therefore passed
 every check of the present ``make pnr``, open nets and constraint gaps included, and each gave the figures
 of its earlier run on the same RTL to the cell and to the 0.1 ps. The scheduler and the full build's bin
-manager ran on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, before the open-net and
-constraint checks were added. These two were not laid out again after that. The proofs ran one at a time, beside other layouts.
+manager ran first on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, and again in one
+``make pnr`` on commit ``5f2826b``, whose layout scripts are the present ones. There both layouts passed
+every check with the same figures, and the bin manager's proof passed in 127 s. The scheduler's proof of
+that run had not ended after 1,200 s when this table was written, so its row gives the proof of the run
+on commit ``6c7c2f4``. The proofs ran one at a time, beside other layouts.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. Every row routes every signal net with no router DRC violation. The

@@ -149,7 +149,7 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `ceb7b6a`, present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `ceb7b6a`, 598 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (WC +29.1 ps, BC +9.7 ps, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (WC +45.7 ps, BC +5.2 ps) and the full build's bin manager (WC +26.6 ps, BC +7.8 ps) passed before those two checks were added (`doc/timing.rst`, Results) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (WC +29.1 ps, BC +9.7 ps, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (WC +45.7 ps, BC +5.2 ps) and the full build's bin manager (WC +26.6 ps, BC +7.8 ps) passed every layout check in one `make pnr` on commit `5f2826b`, and their proofs in the runs of commits `6c7c2f4` and `5f2826b` (`doc/timing.rst`, Results) | `make pnr` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL, in the `make pnr` run above); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`, present RTL), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
@@ -239,7 +239,8 @@ tester's depth (see Known issues).
   requests, three picks, eight classes) gave no answer within 780 s. At that size the proof of the bin
   manager's routed netlist against its RTL passes, and the bin manager's benches pass on both builds.
 - `make pnr` was not run as one command on the present commit. Its units ran in three calls of the same
-  targets (`doc/timing.rst`, Results), and the scheduler and the full build's bin manager were not laid out again after the open-net and constraint checks were added.
+  targets (`doc/timing.rst`, Results). The scheduler's proof in the last of them had not ended after 1,200 s when
+  the figures were written, and its passing proof is that of an earlier run with the same figures.
 - The layout checks cannot see a port that keeps its delays on `clk` but has lost those on the virtual
   clock `clk_ports`, on which the feed-throughs are timed, and the open-net count takes only the wiring
   check's opens, not its dead ends or rings.
