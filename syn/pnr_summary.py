@@ -57,12 +57,11 @@ def read_corners(path):
         if key in figures:
             raise ReportError(f"'{key}' twice in {path}")
         figures[key] = float(match.group(2))
-    for key in ("setup wns WC", "setup tns WC", "hold wns BC", "hold wns WC", "setup wns BC",
-                "unrouted nets") + FAULT_KEYS:
+    for key in SLACK_KEYS + COUNT_KEYS:
         if key not in figures:
             raise ReportError(f"no '{key}' in {path}")
     for key in SLACK_KEYS:
-        if key in figures and abs(figures[key]) >= NO_PATH_SLACK:
+        if abs(figures[key]) >= NO_PATH_SLACK:
             raise ReportError(f"no timed path for '{key}' in {path}")
     return figures
 
