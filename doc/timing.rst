@@ -873,13 +873,14 @@ write ports). ``memories.rpt`` of each target lists every memory that synthesis 
 Layout
 ------
 
-``make pnr`` lays out every unit of ``make help``'s lint list but the shared primitives and the FP32
-library, each through its lint harness, from one configuration (``syn/config.mk``) and the shared
-constraints with the unit budgets (see Unit budgets). Each unit is synthesized again with these budgets,
-taken through the stock OpenROAD flow to a routed GDS, and its routed netlist is proved equal to its RTL.
-``make pnr-<unit>`` does the same for one unit, such as ``make pnr-ctx``. ``make pnr-fp_add`` takes the
-FP32 adder on its own through the same steps, but it was not run with the present settings. The flow's folders are placed in ``build/syn/pnr/<unit>``, and
-``tools/README.rst`` lists the steps.
+``make pnr`` lays out every unit of ``make help``'s lint list but the shared primitives, the FP32 library and
+the bin manager's small formal size (``bin_small``), each through its lint harness, from one configuration
+(``syn/config.mk``) and the shared constraints with the unit budgets (see Unit budgets). Each unit is
+synthesized again with these budgets, taken through the stock OpenROAD flow to a routed GDS, and its routed
+netlist is proved equal to its RTL. ``make pnr-<unit>`` does the same for one unit, such as ``make pnr-ctx``.
+``make pnr-fp_add`` takes the FP32 adder on its own through the same steps, but it was not run with the
+present settings. The flow's folders are placed in ``build/syn/pnr/<unit>``, and ``tools/README.rst`` lists
+the steps.
 
 A unit passes when every signal net is routed, the router reports no DRC violation, the worst setup slack
 and the worst hold slack after the clock tree are not negative at either corner, slow (WC) or fast (BC),
@@ -887,7 +888,9 @@ at 2,500 ps with 50 ps of uncertainty, and the equivalence proof ends with a pas
 ``syn/pnr_summary.py``, which reads the flow's metrics and the corner report that
 ``syn/corner_report.tcl`` writes after the flow's final report. For each unit it prints the worst and
 total setup slack at WC, the worst hold slack at BC and at WC, and the worst setup slack at BC. A missing
-report or figure, or a line of the corner report that it cannot read, fails the unit.
+report or figure, or a line of the corner report that it cannot read or that appears twice, fails the
+unit. So do a slack so large that the corner times no path, and a violation listed in the router's
+report.
 
 The corner report also holds five counts, and each must be 0:
 
@@ -985,18 +988,20 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Every row was laid out from the start on the present RTL with the committed settings. Eleven rows ran
-in one ``make pnr`` with ``PNR_UNITS`` naming them, one layout at a time on two cores (``PNR_JOBS=1
-PNR_CORES=2``), on commit ``79f5249``, whose layout scripts are those of the present commit. The sort-only
-bin manager ran as ``make pnr-bin_sort`` on commit ``e068a75``, which added its pin group, and reached its
-final report after the corner report's present checks were in place. These twelve rows therefore passed
-every check of the present ``make pnr``, open nets and constraint gaps included, and each gave the figures
-of its earlier run on the same RTL to the cell and to the 0.1 ps. The scheduler and the full build's bin
-manager ran first on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, and again in one
-``make pnr`` on commit ``5f2826b``, whose layout scripts are the present ones. There both layouts passed
-every check with the same figures, and the bin manager's proof passed in 127 s. The scheduler's proof of
-that run had not ended after 1,200 s when this table was written, so its row gives the proof of the run
-on commit ``6c7c2f4``. The proofs ran one at a time, beside other layouts.
+Every row was laid out from the start on the present RTL with the committed settings. Eleven rows ran in one
+``make pnr`` with ``PNR_UNITS`` naming them, one layout at a time on two cores (``PNR_JOBS=1 PNR_CORES=2``),
+on commit ``79f5249``. Its layout scripts are the present ones, except that the present summary also requires
+the corner report's ``hold tns BC`` and ``signal nets`` lines, which every report of these runs holds. The
+sort-only bin manager ran as ``make pnr-bin_sort`` on commit ``e068a75``, which added its pin group, and
+reached its final report after the corner report's present checks were in place. These twelve rows therefore
+passed every check of the present ``make pnr``, open nets and constraint gaps included. Each of the eleven
+gave the figures of its run on commit ``6c7c2f4`` to the cell and to the 0.1 ps. The scheduler and the full
+build's bin manager ran first on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, and again in one
+``make pnr`` on commit ``5f2826b``, whose layout scripts are those of ``79f5249``. There both layouts passed
+every check with the same figures, and the bin manager's proof passed in 127 s. The scheduler's proof of that
+run was stopped after 1,200 s without an answer, so its row gives the proof of the run on commit ``6c7c2f4``.
+That run came before ``make pnr`` ran the proofs one at a time, and the scheduler's proof ran beside those of
+the node cache, the box tester and the triangle tester.
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. Every row routes every signal net with no router DRC violation. The
@@ -1171,7 +1176,7 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 0.0
      - 9.7
      - 27.7
-     - 29.1BC
+     - 161.2
      - 1,747 s
      - equivalent (1,661 s)
    * - Traversal scheduler
@@ -1315,7 +1320,7 @@ synthesis left and does not check that it matches the present RTL.
 What was not run
 ----------------
 
-- Layout of either build, and of the sort-only bin manager at full size beyond placement.
+- Layout of either build.
 - Equivalence of the synthesized netlists of the whole builds with their RTL.
 - Netlist simulation with timing (SDF), and of more than one short test per build.
 - Simulation of a netlist from random two-state values, as the random-initial-state tests do with the RTL.

@@ -130,7 +130,7 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.7% in Verilator's run of seed 1 (`.ci/run` of commit `3017ce0`, present RTL); 83.4% on the simulator's seed 1 (RTL of `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.7% in Verilator's run of seed 1 (`.ci/run` of commit `3017ce0`, before the release picker change); 83.4% on the simulator's seed 1 (RTL of `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (RTL of `e912f0c`; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
@@ -149,7 +149,7 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `ceb7b6a`, present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `ceb7b6a`, 598 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (WC +29.1 ps, BC +9.7 ps, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (WC +45.7 ps, BC +5.2 ps) and the full build's bin manager (WC +26.6 ps, BC +7.8 ps) passed every layout check in one `make pnr` on commit `5f2826b`, and their proofs in the runs of commits `6c7c2f4` and `5f2826b` (`doc/timing.rst`, Results) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (setup +29.1 ps at WC, hold +9.7 ps at BC, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (setup +45.7 ps, hold +5.2 ps) and the full build's bin manager (setup +26.6 ps, hold +7.8 ps) passed every layout check in one `make pnr` on commit `5f2826b`, and their proofs in the runs of commits `6c7c2f4` and `5f2826b` (`doc/timing.rst`, Results) | `make pnr`, and `make pnr-bin_sort` for the sort-only bin manager |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL, in the `make pnr` run above); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`, present RTL), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
@@ -208,7 +208,7 @@ tester's depth (see Known issues).
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
 - The Verilator coverage models are the largest part of CI: in the timed run above, `make coverage` took
-  64 minutes with layouts on the other six cores, while the stages beside it took 25, so CI kept 22 of its
+  64 minutes with layouts on the other six cores, while the stages beside it took 31, so CI kept 22 of its
   90 minutes in hand. Its 30 models took 2,464 s
   of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
@@ -223,9 +223,8 @@ tester's depth (see Known issues).
   on record avoid this while the
   sources are unchanged, but a change to a unit with equivalent rows brings the proofs back into CI until
   `make mutants-record` is run and its record committed.
-- The sort-only bin manager's full-store layout ran beside unit simulations and proofs of mutant rows
-  (load 5 to 22), though with no other layout, synthesis or proof. Its first run missed hold at the fast
-  corner by 0.64 ps on one input path with 10 ps of hold margin, and the passing run keeps 20 ps.
+- An earlier full-store layout of the sort-only bin manager missed hold at the fast corner by 0.64 ps on
+  one input path with 10 ps of hold margin, so the unit keeps 20 ps (`doc/timing.rst`, Settings).
 - Synthesis's own estimate for the full build (`make synth-full`, present RTL) misses 400 MHz by 113 ps on
   the paths from the hit unit's candidate queue to `cand_data`, by 50 ps and 39 ps on the paths from `rst_n`
   to `hit_valid` and `m_axi_awvalid`, which it starts 459 ps late, after its clock tree, and by 18.5 ps
@@ -234,13 +233,13 @@ tester's depth (see Known issues).
   written meets the clock with 51 ps to spare, and the layouts of the hit unit and the scheduler meet their
   port budgets and clock (`doc/timing.rst`). Neither build has been laid out whole, so the top's own logic
   is timed only in synthesis.
-- The release picker's new outputs were proved equal to the OR over its grants for every size up to the
-  full build's (896 requests, two picks, seven classes), but the proof at the sort-only build's size (2,048
+- The release picker's new outputs were proved equal to the OR over its grants at every size tried up to
+  the full build's (896 requests, two picks, seven classes), but the proof at the sort-only build's size (2,048
   requests, three picks, eight classes) gave no answer within 780 s. At that size the proof of the bin
   manager's routed netlist against its RTL passes, and the bin manager's benches pass on both builds.
 - `make pnr` was not run as one command on the present commit. Its units ran in three calls of the same
-  targets (`doc/timing.rst`, Results). The scheduler's proof in the last of them had not ended after 1,200 s when
-  the figures were written, and its passing proof is that of an earlier run with the same figures.
+  targets (`doc/timing.rst`, Results). The scheduler's proof in the last of them was stopped after 1,200 s without
+  an answer, and its passing proof is that of an earlier run with the same layout figures.
 - The layout checks cannot see a port that keeps its delays on `clk` but has lost those on the virtual
   clock `clk_ports`, on which the feed-throughs are timed, and the open-net count takes only the wiring
   check's opens, not its dead ends or rings.
