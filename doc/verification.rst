@@ -2264,9 +2264,9 @@ the model's bin in windows of 1,024 read 15.1% fewer (39,670). That is the cut t
 store's window, and the design comes within 0.2 points of it. The three runs read the same 5,631 distinct
 lines, 12.1% of the bypassed reads.
 
-That run used the RTL of commit ``e8a7e58``. On the present RTL, with the release chains' link writes
-registered and motion blur added, the same run gives 14.7% (39,791 against 46,671), and the presorted rays
-again 15.1% (39,641).
+That run used the RTL of commit ``e8a7e58``. On the RTL of commit ``e912f0c``, with the release chains'
+link writes registered and motion blur added, the same run gives 14.7% (39,791 against 46,671), and the
+presorted rays again 15.1% (39,641).
 
 .. list-table::
    :header-rows: 1
@@ -4171,9 +4171,9 @@ by name with its reason.
 Results
 ~~~~~~~
 
-These figures come from ``make coverage`` with ``COVERAGE_ENFORCE=1`` on a clean clone, run alone on eight
-jobs of a lightly loaded machine after the first stage of ``.ci/run``, which took 741 seconds. It built 30
-models and ran 80 tests, and all of them passed.
+These figures come from ``make coverage`` in ``.ci/run`` of commit ``ceb7b6a`` on a clean clone, with
+``COVERAGE_ENFORCE=1`` and two cores shared with the other stages of CI. It built 30 models and ran the
+first seed of 99 tests in 3,811 s, and all of them passed.
 
 .. list-table::
    :header-rows: 1
@@ -4185,37 +4185,117 @@ models and ran 80 tests, and all of them passed.
      - Goal
      - Cover points hit
    * - Full
-     - 63
-     - 3,550 of 3,568 (99.5%)
-     - 1,064 of 1,073 (99.2%)
+     - 78
+     - 3,821 of 3,840 (99.5%)
+     - 1,128 of 1,137 (99.2%)
      - Met
-     - 82 of 82
+     - 117 of 117
    * - Sort-only
-     - 59
-     - 1,931 of 1,940 (99.5%)
-     - 624 of 627 (99.5%)
+     - 65
+     - 2,068 of 2,077 (99.6%)
+     - 654 of 657 (99.5%)
      - Met
-     - 46 of 46
+     - 47 of 47
 
-The cover points hit fewer than ten times in a build are top-level ones: a reset in traffic
-(``top_reset_in_traffic``, twice in the full build and 3 times in the sort-only build), a ray in the first
-cycle after a reset (``top_ray_after_reset``, 6 and 3), a PSLVERR (``top_apb_error``, once and 3 times), the
-interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
-(``mem_b_decerr``, 5).
+.. list-table:: Lines and branches reached per unit, same run
+   :header-rows: 1
 
-Before the tests without a design module and the repeated runs were left out, the target built 32 models
-and ran 80 tests. The two repeated runs were run once more and merged with the rest, and the line, branch
-and cover point figures did not change. The three design-free tests have no point in the design files.
+   * - Unit
+     - Lines, full build
+     - Branches, full build
+     - Lines, sort-only build
+     - Branches, sort-only build
+   * - ``bin``
+     - 551 of 556
+     - 182 of 184
+     - 556 of 556
+     - 184 of 184
+   * - ``box``
+     - 313 of 313
+     - 71 of 71
+     -
+     -
+   * - ``common``
+     - 114 of 114
+     - 62 of 62
+     - 114 of 114
+     - 62 of 62
+   * - ``ctx``
+     - 321 of 321
+     - 104 of 104
+     - 321 of 321
+     - 104 of 104
+   * - ``fp``
+     - 327 of 327
+     - 88 of 88
+     - 327 of 327
+     - 88 of 88
+   * - ``hit``
+     - 358 of 358
+     - 116 of 116
+     - 358 of 358
+     - 116 of 116
+   * - ``inst``
+     - 98 of 98
+     - 28 of 28
+     -
+     -
+   * - ``key``
+     - 120 of 120
+     - 19 of 19
+     - 120 of 120
+     - 19 of 19
+   * - ``mem``
+     - 60 of 68
+     - 19 of 22
+     - 270 of 279
+     - 81 of 84
+   * - ``ncache``
+     - 520 of 525
+     - 187 of 191
+     -
+     -
+   * - ``sched``
+     - 793 of 794
+     - 210 of 210
+     -
+     -
+   * - ``setup``
+     - 69 of 69
+     - 10 of 10
+     -
+     -
+   * - ``top``
+     - 2 of 2
+     - none measured
+     - 2 of 2
+     - none measured
+   * - ``tri``
+     - 175 of 175
+     - 32 of 32
+     -
+     -
 
-Of the units, only ``bhr_mem`` is below 90% on its own, in the full build (60 of 68 lines, 19 of 22 branches). The lines it misses
-there are the packet writer's arms of the write arbitration, which the full build has no writer to take,
-and in the sort-only build the traversal's read arms, for the same reason. The packet writer is not
-instantiated in the full build, so it is measured only in the sort-only build. The other lines not
-reached are in the box tester (2), the node cache (5) and the scheduler (3). The missed points are
-listed in ``missed_full.txt`` and ``missed_sort.txt``.
+The cover points hit fewer than ten times in a build are a reset in traffic (``top_reset_in_traffic``, 6
+times in the full build and 3 times in the sort-only build), a ray in the first cycle after a reset
+(``top_ray_after_reset``, 4 times in the sort-only build), a PSLVERR (``top_apb_error``, once and 3 times),
+the interrupt of the full build (``top_irq``, twice) and the write errors of the sort-only build
+(``mem_b_slverr`` and ``mem_b_decerr``, 7 each).
+
+In an earlier run, before the tests without a design module and the repeated runs were left out, the target
+built 32 models and ran 80 tests. The two repeated runs were run once more and merged with the rest, and the
+line, branch and cover point figures did not change. The three design-free tests have no point in the design
+files.
+
+Of the units, only ``bhr_mem`` is below 90% on its own, in the full build. The lines it misses there are the
+packet writer's arms of the write arbitration, which the full build has no writer to take, and in the
+sort-only build the traversal's read arms, for the same reason. The packet writer is not instantiated in the
+full build, so it is measured only in the sort-only build. The other lines not reached are in the full
+build's bin manager (5), the node cache (5) and the scheduler (1). The missed points are listed in
+``missed_full.txt`` and ``missed_sort.txt``.
 
 Verilator measures only procedural code and conditional operators, so a continuous assignment without
-a conditional operator has no line point, and the lines measured (3,452 in the full build) are about a
+a conditional operator has no line point, and the lines measured (3,840 in the full build) are about a
 quarter of the code lines of the design files. Toggle coverage is not measured. The cover properties of
 the proof checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``) run
 only in the ``formal_*`` tests of the simulator and are not in these runs.
