@@ -575,3 +575,26 @@ The proof ``bhr_bin.chain`` checks the same properties with the model of ``bhr_b
 
 The checks after each scenario also compare the ``perf_age_release`` and ``perf_packet`` pulses with
 the scoreboard's counts and require ``flush_busy`` to be low.
+
+The release picker also has a testbench of its own (``bhr_bin_pick_tb``), which ``make test
+TESTS=bin_pick`` runs for seeds 1 to 3. It instantiates ``bhr_bin_pick`` at the sizes of both builds
+(896/2/7 and 2,048/3/8 as ``WIDTH``/``PICKS``/``SEGMENTS``), at 256/3/8 and at the small sizes 4/3/4,
+8/2/1, 8/1/2, 16/3/4, 24/3/3 and 64/2/8. A new request vector is applied every cycle, and every output
+is compared with a model that walks the requests from bit 0 and counts them. Each size gets these
+patterns:
+
+- no request, every request, and exactly 1 to ``PICKS`` + 2 requests at the bottom, at the top and at
+  random bits;
+- every vector of a picker up to 16 bits wide, and a single request at every bit up to 64 bits wide;
+- a single request at the first and the last bit of every segment;
+- runs of adjacent requests across every segment end, with 0 to ``PICKS`` + 1 of them at or below the
+  end and 0 to ``PICKS`` + 1 past it;
+- up to ``PICKS`` - 1 requests below a segment and one at its first or last bit;
+- more than ``PICKS`` requests inside one segment, with and without requests below it;
+- 20,000 random vectors, over the whole width or a random window, from one request in the window on
+  average to every bit set.
+
+A run fails unless every pick is seen granted and not granted, every pick is seen in every segment that
+it can reach, and every segment is seen with and without overflow where the size allows both. A
+mismatch is reported with the size, the pattern, its request count and lowest requests, the pick or
+segment, and the output that differs.

@@ -18,3 +18,9 @@ bin_sort_TOP := bhr_bin_tb
 bin_sort_SEEDS := $(BIN_SEEDS)
 bin_sort_RANDOM_INIT := $(BIN_RANDOM_INIT)
 bin_sort_ARGS := -GBUILD_SEL=1
+
+# The release picker alone, at small sizes and at the sizes of both builds
+TESTS += bin_pick
+bin_pick_F := dv/bin/bin_pick_tb.f
+bin_pick_TOP := bhr_bin_pick_tb
+bin_pick_SEEDS := 1 2 3
