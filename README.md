@@ -96,7 +96,7 @@ target would make:
   pre-step it runs only the first (`doc/verification.rst`, Coverage).
 - In CI, `make test` leaves to `make coverage` the runs that coverage makes, which it lists in
   `build/coverage/covered.tsv` (`TEST_COVERED`). These are the first seed of each test that coverage runs,
-  99 of the 238 runs of `make test`, and Verilator runs them with assertions and coverage on. The
+  100 of the 241 runs of `make test`, and Verilator runs them with assertions and coverage on. The
   simulator's four-state run of these seeds is dropped, so an unknown value that only the simulator would
   report goes unseen there. `make test` on its own runs every seed in the simulator.
 - Each mutant runs first the test and seed that killed it in the last recorded run (`dv/mutants/kills.tsv`)
