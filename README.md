@@ -236,7 +236,9 @@ tester's depth (see Known issues).
 - The release picker's new outputs were proved equal to the OR over its grants at every size tried up to
   the full build's (896 requests, two picks, seven classes), but the proof at the sort-only build's size (2,048
   requests, three picks, eight classes) gave no answer within 780 s. At that size the proof of the bin
-  manager's routed netlist against its RTL passes, and the bin manager's benches pass on both builds.
+  manager's routed netlist against its RTL passes, the bin manager's benches pass on both builds, and the
+  picker's own testbench passes against its counting model (`make test TESTS=bin_pick`), which is
+  simulation, not proof.
 - `make pnr` was not run as one command on the present commit. Its units ran in three calls of the same
   targets (`doc/timing.rst`, Results). The scheduler's proof in the last of them was stopped after 1,200 s without
   an answer, and its passing proof is that of an earlier run with the same layout figures.
