@@ -988,25 +988,17 @@ there is of it, but a real macro in its place must keep the same spacing.
 Results
 ~~~~~~~
 
-Every row was laid out from the start on the present RTL with the committed settings. Eleven rows ran in one
-``make pnr`` with ``PNR_UNITS`` naming them, one layout at a time on two cores (``PNR_JOBS=1 PNR_CORES=2``),
-on commit ``79f5249``. Its layout scripts are the present ones, except that the present summary also requires
-the corner report's ``hold tns BC`` and ``signal nets`` lines, which every report of these runs holds. The
-sort-only bin manager ran as ``make pnr-bin_sort`` on commit ``e068a75``, which added its pin group, and
-reached its final report after the corner report's present checks were in place. These twelve rows therefore
-passed every check of the present ``make pnr``, open nets and constraint gaps included. Each of the eleven
-gave the figures of its run on commit ``6c7c2f4`` to the cell and to the 0.1 ps. The scheduler and the full
-build's bin manager ran first on commit ``6c7c2f4`` and ``f008a86`` with the plain settings, and again in one
-``make pnr`` on commit ``5f2826b``, whose layout scripts are those of ``79f5249``. There both layouts passed
-every check with the same figures, and the bin manager's proof passed in 127 s. The scheduler's proof of that
-run was stopped after 1,200 s without an answer, so its row gives the proof of the run on commit ``6c7c2f4``.
-That run came before ``make pnr`` ran the proofs one at a time, and the scheduler's proof ran beside those of
-the node cache, the box tester and the triangle tester.
+Every row comes from one plain ``make synth`` and then one plain ``make pnr`` on a clean clone of commit
+``bdb8b56``, on eight cores with only short unit simulations beside it. Both passed: ``make synth`` in 7 minutes
+and ``make pnr`` in 77 minutes, with its default of two layouts at a time on four cores each and the proofs
+one at a time. The commits after ``bdb8b56`` change only documents and testbenches. Every unit gave the
+cells and slacks of its earlier runs on the same RTL to the cell and to the 0.1 ps, the sort-only bin manager
+those of its run with the pin group (commit ``e068a75``).
 
 Cells are those of the routed netlist without fill cells, area is that of the cells and macros in square
 micrometres, and slacks are in ps. Every row routes every signal net with no router DRC violation. The
-layout time follows synthesis, and the proof time is that of the proof alone. Both are from the runs with
-four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin managers).
+layout time follows synthesis, and the proof time is that of the proof alone, without its wait for the
+proof before it.
 
 .. list-table::
    :header-rows: 1
@@ -1033,8 +1025,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 7.3
      - 20.9
      - 277.2
-     - 123 s
-     - equivalent (17 s)
+     - 120 s
+     - equivalent (16 s)
    * - Key generator, both builds
      - ``make pnr-key``
      - 45,395
@@ -1045,8 +1037,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 14.2
      - 29.2
      - 156.5
-     - 120 s
-     - equivalent (27 s)
+     - 117 s
+     - equivalent (24 s)
    * - Ray setup
      - ``make pnr-setup``
      - 39,042
@@ -1057,7 +1049,7 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 8.8
      - 24.3
      - 830.6
-     - 100 s
+     - 86 s
      - equivalent (14 s)
    * - Instance transformer
      - ``make pnr-inst``
@@ -1069,8 +1061,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 6.5
      - 26.1
      - 750.9
-     - 214 s
-     - equivalent (46 s)
+     - 180 s
+     - equivalent (45 s)
    * - Hit unit, full build
      - ``make pnr-hit_full``
      - 76,262
@@ -1081,8 +1073,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 7.6
      - 22.4
      - 167.2
-     - 281 s
-     - equivalent (33 s)
+     - 232 s
+     - equivalent (36 s)
    * - Hit unit, sort-only build
      - ``make pnr-hit_sort``
      - 9,824
@@ -1093,7 +1085,7 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 7.8
      - 35.3
      - 162.2
-     - 69 s
+     - 68 s
      - equivalent (1 s)
    * - Memory port, full build
      - ``make pnr-mem_full``
@@ -1105,7 +1097,7 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 9.6
      - 28.7
      - 193.1
-     - 63 s
+     - 53 s
      - equivalent (1 s)
    * - Memory port, sort-only build
      - ``make pnr-mem_sort``
@@ -1117,8 +1109,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 8.6
      - 23.5
      - 146.8
-     - 90 s
-     - equivalent (5 s)
+     - 66 s
+     - equivalent (3 s)
    * - Node cache
      - ``make pnr-ncache``
      - 111,980
@@ -1129,8 +1121,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 6.3
      - 22.3
      - 317.8
-     - 229 s
-     - equivalent (49 s)
+     - 215 s
+     - equivalent (47 s)
    * - Box tester
      - ``make pnr-box``
      - 178,126
@@ -1141,8 +1133,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 13.5
      - 39.5
      - 755.8
-     - 313 s
-     - equivalent (90 s)
+     - 305 s
+     - equivalent (79 s)
    * - Triangle tester
      - ``make pnr-tri``
      - 135,010
@@ -1153,8 +1145,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 6.7
      - 27.3
      - 219.9
-     - 262 s
-     - equivalent (75 s)
+     - 221 s
+     - equivalent (58 s)
    * - Bin manager, full build
      - ``make pnr-bin_full``
      - 236,311
@@ -1165,8 +1157,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 7.8
      - 13.7
      - 118.6
-     - 601 s
-     - equivalent (160 s)
+     - 546 s
+     - equivalent (147 s)
    * - Bin manager, sort-only build
      - ``make pnr-bin_sort``
      - 608,883
@@ -1177,8 +1169,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 9.7
      - 27.7
      - 161.2
-     - 1,747 s
-     - equivalent (1,661 s)
+     - 1,520 s
+     - equivalent (1,685 s)
    * - Traversal scheduler
      - ``make pnr-sched``
      - 265,574
@@ -1189,8 +1181,8 @@ four cores (commit ``6c7c2f4``, and ``f008a86`` and ``e068a75`` for the bin mana
      - 5.2
      - 15.5
      - 124.6
-     - 571 s
-     - equivalent (891 s)
+     - 532 s
+     - equivalent (885 s)
 
 
 The worst setup paths are feed-throughs and paths from a register to an output, which keep their budgets
@@ -1226,7 +1218,8 @@ of its routed netlist ran out of its wall budget of 3,600 s (``EQ_WALL_S``) with
 bits of the pick valid register and one of the reason register, with no other layout or proof on the
 machine. The picker now gives each pick's valid bit and class from its running counts at the class ends,
 which are the same functions (``doc/bin.rst``, Timing). The proof of the synthesized netlist then passed
-in about 1,500 s beside a layout, and that of the routed netlist in 1,661 s.
+in about 1,500 s beside a layout, and that of the routed netlist in 1,685 s in the plain ``make pnr``
+of the Results.
 
 The checker first follows the stages that synthesis writes, from the netlist back to the RTL. This walk
 needs far more memory than the netlist suggests where the reference is large. In the traversal scheduler

@@ -149,13 +149,14 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `ceb7b6a`, present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `ceb7b6a`, 598 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL: the sort-only bin manager at its full store (setup +29.1 ps at WC, hold +9.7 ps at BC, proof 1,661 s) and eleven more units passed every present check, open nets and constraint gaps included (commits `e068a75` and `79f5249`); the scheduler (setup +45.7 ps, hold +5.2 ps) and the full build's bin manager (setup +26.6 ps, hold +7.8 ps) passed every layout check in one `make pnr` on commit `5f2826b`, and their proofs in the runs of commits `6c7c2f4` and `5f2826b` (`doc/timing.rst`, Results) | `make pnr`, and `make pnr-bin_sort` for the sort-only bin manager |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL, in one plain `make pnr` after a plain `make synth` on a clean clone of commit `bdb8b56` (77 minutes on eight cores), every check passed, open nets and constraint gaps included. Tightest units: the full build's bin manager (setup +26.6 ps at WC, hold +7.8 ps at BC), the sort-only bin manager at its full store (+29.1 ps, +9.7 ps, proof 1,685 s) and the scheduler (+45.7 ps, +5.2 ps, proof 885 s) (`doc/timing.rst`, Results) | `make pnr` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL, in the `make pnr` run above); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
 | `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`, present RTL), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). `make synth` runs
-them all, and it passed on the present RTL (commit `ceb7b6a`). There the full build has 1,164,711 cells,
+them all, and it passed on the present RTL (commit `ceb7b6a`, and again with the same figures on a clean
+clone of commit `bdb8b56`). There the full build has 1,164,711 cells,
 210,137 registers and 239 macros in 245,711 um2, and the sort-only build 671,537 cells, 80,106 registers and
 45 macros in 138,604 um2. Both netlists as written meet 400 MHz (51 ps and 127 ps to spare, with no failing
 endpoint). The sort-only build meets it by synthesis's own figure too (8 ps), and the full build misses it
@@ -239,9 +240,6 @@ tester's depth (see Known issues).
   manager's routed netlist against its RTL passes, the bin manager's benches pass on both builds, and the
   picker's own testbench passes against its counting model (`make test TESTS=bin_pick`), which is
   simulation, not proof.
-- `make pnr` was not run as one command on the present commit. Its units ran in three calls of the same
-  targets (`doc/timing.rst`, Results). The scheduler's proof in the last of them was stopped after 1,200 s without
-  an answer, and its passing proof is that of an earlier run with the same layout figures.
 - The layout checks cannot see a port that keeps its delays on `clk` but has lost those on the virtual
   clock `clk_ports`, on which the feed-throughs are timed, and the open-net count takes only the wiring
   check's opens, not its dead ends or rings.
