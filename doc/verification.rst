@@ -4171,9 +4171,9 @@ by name with its reason.
 Results
 ~~~~~~~
 
-These figures come from ``make coverage`` in ``.ci/run`` of commit ``ceb7b6a`` on a clean clone, with
-``COVERAGE_ENFORCE=1`` and two cores shared with the other stages of CI. It built 30 models and ran the
-first seed of 99 tests in 3,811 s, and all of them passed.
+These figures come from ``make coverage`` in ``.ci/run`` of commit ``d50e9bc`` on a clean clone, with
+``COVERAGE_ENFORCE=1`` and two cores shared with the other stages of CI. It built 31 models and ran the
+first seed of 100 tests in 3,529 s, and all of them passed.
 
 .. list-table::
    :header-rows: 1
@@ -4185,14 +4185,14 @@ first seed of 99 tests in 3,811 s, and all of them passed.
      - Goal
      - Cover points hit
    * - Full
-     - 78
-     - 3,821 of 3,840 (99.5%)
+     - 79
+     - 3,823 of 3,842 (99.5%)
      - 1,128 of 1,137 (99.2%)
      - Met
      - 117 of 117
    * - Sort-only
-     - 65
-     - 2,068 of 2,077 (99.6%)
+     - 66
+     - 2,070 of 2,079 (99.6%)
      - 654 of 657 (99.5%)
      - Met
      - 47 of 47
@@ -4206,9 +4206,9 @@ first seed of 99 tests in 3,811 s, and all of them passed.
      - Lines, sort-only build
      - Branches, sort-only build
    * - ``bin``
-     - 551 of 556
+     - 553 of 558
      - 182 of 184
-     - 556 of 556
+     - 558 of 558
      - 184 of 184
    * - ``box``
      - 313 of 313
@@ -4295,7 +4295,7 @@ build's bin manager (5), the node cache (5) and the scheduler (1). The missed po
 ``missed_full.txt`` and ``missed_sort.txt``.
 
 Verilator measures only procedural code and conditional operators, so a continuous assignment without
-a conditional operator has no line point, and the lines measured (3,840 in the full build) are about a
+a conditional operator has no line point, and the lines measured (3,842 in the full build) are about a
 quarter of the code lines of the design files. Toggle coverage is not measured. The cover properties of
 the proof checkers (``c_long_packet`` of ``bhr_bin_sva``, ``c_two_of_line`` of ``bhr_ncache_mshr_sva``) run
 only in the ``formal_*`` tests of the simulator and are not in these runs.
