@@ -209,7 +209,7 @@ tester's depth (see Known issues).
   in. The macro has no GDS, so a real macro in its place must keep that spacing (`doc/timing.rst`, Macro
   abstract).
 - The Verilator coverage models are the largest part of CI: in the latest timed run above, `make coverage`
-  took 59 minutes, while the stages beside it took 31, so CI kept 28 of its 90 minutes in hand. Its 30 models took 2,464 s
+  took 59 minutes, while the stages beside it took 31, so CI kept 28 of its 90 minutes in hand. In an earlier run its 30 models took 2,464 s
   of CPU time to build, before quantized triangle leaves, in a run alone on two cores (332 s of translation, 2,132 s of compile), the largest
   being the full build's top-level model (131 s and 587 s). One testbench function of that model, the test
   selection of `tb_top` with every test task inlined, is a single C++ file of 41 MB that takes 119 s and
