@@ -116,6 +116,12 @@ its record is read into a four-entry output buffer in front of the port. A trian
 port 6 cycles after its ``tri_res`` beat and a procedural one 5 cycles after its ``proc_req`` beat when
 nothing waits ahead of them. Candidates of different slots leave in any order.
 
+The output buffer (``bhr_hit_out_queue``) holds its oldest entry in a head register, so ``cand_data`` comes
+from a flop with no select behind it. An entry written into an empty buffer, or into one whose head leaves in
+that cycle with nothing behind it, goes straight to the head. Any other entry waits behind the head in a
+three-entry shift queue, and each pop moves the oldest of those into the head. Valid, ready and the count
+are those of a plain four-entry FIFO, and an entry is presented in the cycle after it is written.
+
 A verdict is taken into a one-entry register. It matches its slot if the slot's candidate had been taken on
 the candidate port before the verdict's own handshake and no earlier verdict for it is still in the register.
 The slot is looked up in the cycle after the handshake, in a registered copy of every slot's outstanding bit
@@ -165,11 +171,11 @@ Results and slot release
 ------------------------
 
 A ``finish`` beat marks the slot as ended. A round-robin pick over the ended slots reads the hit RAM and the
-slot's tag, context and epoch, formats the result into a four-entry buffer and offers it to the return
-arbiter, so the result is on the port 6 cycles after the beat when nothing waits. ST_HIT gives HIT with the
-closest hit, or MISS if the ray has none. ST_FAULT and ST_ABORTED give that status. Every status other than
-HIT carries zero ``t``, ``u``, ``v``, ``prim_id`` and ``front_face`` and an ``inst_id`` of 0xFFFFFFFF.
-Results of different slots leave in any order.
+slot's tag, context and epoch, formats the result into a four-entry buffer of the same kind and offers it
+to the return arbiter, so the result is on the port 6 cycles after the beat when nothing waits. ST_HIT gives
+HIT with the closest hit, or MISS if the ray has none. ST_FAULT and ST_ABORTED give that status. Every
+status other than HIT carries zero ``t``, ``u``, ``v``, ``prim_id`` and ``front_face`` and an ``inst_id`` of
+0xFFFFFFFF. Results of different slots leave in any order.
 
 ``slot_free`` carries the slot one cycle after its result is taken on the port. A ray that an abort ended
 while its candidate was on its way or outstanding owes a verdict, and its slot is released once both the
@@ -281,7 +287,8 @@ most three others served, and a presented result or candidate must hold until it
 ``bhr_hit_chk``, ``bhr_hit_update_chk``, ``bhr_hit_cand_chk`` and ``bhr_hit_result_chk`` hold the slot
 life cycle (admission after release, one result per admitted ray, release after the result), one candidate
 per slot, the port rules in reset, the stability of both output ports and the source inputs, and the order
-of the update pipeline.
+of the update pipeline. ``bhr_hit_out_queue_chk`` compares each output buffer's head, count and ready with a
+plain FIFO of the same depth kept in the checker.
 
 You run both builds from a random initial state with ``make test TESTS="hit_full hit_sort"`` and lint them
 with ``make lint-hit_full lint-hit_sort``.

@@ -354,7 +354,7 @@ module bhr_hit_cand
     end
   end
 
-  bhr_fifo #(
+  bhr_hit_out_queue #(
       .T    (cand_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (

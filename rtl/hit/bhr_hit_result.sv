@@ -163,7 +163,7 @@ module bhr_hit_result
     end
   end
 
-  bhr_fifo #(
+  bhr_hit_out_queue #(
       .T    (out_t),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
