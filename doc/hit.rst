@@ -80,10 +80,12 @@ before it acts on them, so every latency below counts that cycle. The closest ``
 flops together with a has-hit bit, and the rest of the closest hit (``u``, ``v``, ``prim_id``, ``inst_id``,
 ``front_face`` and a copy of ``t``) in the hit RAM. An update takes two stages. In the first, a triangle
 result or a verdict is compared with the slot's closest ``t``, and only an equal ``t`` reads the tie RAM,
-which holds a copy of primitive and instance, because they then decide. In the second, the order of the
-Closest hit section of the interface specification picks the winner, and the hit RAM, the tie RAM, the flops
-and ``leaf_done`` are written. Each RAM therefore takes one write per cycle, and the read port of the hit RAM
-belongs to the result path alone.
+which holds a copy of primitive and instance, because they then decide. The closest ``t`` is read and
+compared for the slot of the triangle result and for that of the verdict at once, and the event is chosen
+only after the compares, which keeps that choice off the start of the stage's longest path. In the second,
+the order of the Closest hit section of the interface specification picks the winner, and the hit RAM, the
+tie RAM, the flops and ``leaf_done`` are written. Each RAM therefore takes one write per cycle, and the read
+port of the hit RAM belongs to the result path alone.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +226,8 @@ Storage
      - Ports
    * - Closest ``t`` and has-hit bit
      - 256 x 33 flops
-     - read by the update stage, ``closest_t`` to the testers and the scheduler
+     - two reads of ``t`` and one of has-hit by the update stage, ``closest_t`` to the testers and the
+       scheduler
    * - Hit RAM
      - 256 x 161
      - 1R1W, written by the update stage, read by the result path

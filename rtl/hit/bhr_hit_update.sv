@@ -49,7 +49,7 @@ module bhr_hit_update
   localparam int TIE_W = $bits(proc_entry_t);
 
   // Per-slot state
-  fp32_t                         closest_t_q    [NUM_SLOTS];
+  fp32_t                         closest_t_q     [NUM_SLOTS];
   logic          [NUM_SLOTS-1:0] has_hit_q;
   logic          [NUM_SLOTS-1:0] term_first_q;
   logic          [NUM_SLOTS-1:0] cand_closer_q;
@@ -58,10 +58,19 @@ module bhr_hit_update
   logic                          s0_valid;
   logic          [   SLOT_W-1:0] s0_slot;
   fp32_t                         s0_t;
-  fp32_t                         s0_closest;
   logic                          s0_has_hit;
   logic                          s0_accepts;
+  logic                          s0_below;
+  logic                          s0_within;
   logic                          s0_tie_read;
+  fp32_t                         tri_closest;
+  logic                          tri_below;
+  logic                          tri_within;
+  logic                          tri_tie;
+  fp32_t                         verdict_closest;
+  logic                          verdict_below;
+  logic                          verdict_within;
+  logic                          verdict_tie;
 
   // Second stage
   logic                          s1_valid;
@@ -94,15 +103,28 @@ module bhr_hit_update
   assign s0_valid = tri_valid || verdict_valid;
   assign s0_slot = tri_valid ? tri_data.slot : verdict_slot;
   assign s0_t = tri_valid ? tri_data.t : verdict_distance;
-  assign s0_closest = closest_t_q[s0_slot];
   assign s0_has_hit = has_hit_q[s0_slot];
   assign s0_accepts = (verdict_kind == VERDICT_ACCEPT) || (verdict_kind == VERDICT_TERMINATE);
 
+  // Compare the triangle result and the verdict each with the closest t of its own slot, and select
+  // by tri_valid only after the compares. This keeps tri_valid, which fans out widely, off the front
+  // of the closest-t read and the compares.
+  assign tri_closest = closest_t_q[tri_data.slot];
+  assign tri_below = fp_lt(tri_data.t, tri_closest);
+  assign tri_within = !fp_is_nan(tri_data.t) && fp_le(tri_data.t, tri_closest);
+  assign tri_tie = tri_data.hit && fp_eq(tri_data.t, tri_closest);
+
+  assign verdict_closest = closest_t_q[verdict_slot];
+  assign verdict_below = fp_lt(verdict_distance, verdict_closest);
+  assign verdict_within = !fp_is_nan(verdict_distance) && fp_le(verdict_distance, verdict_closest);
+  assign verdict_tie = verdict_proc && s0_accepts && fp_eq(verdict_distance, verdict_closest);
+
+  assign s0_below = tri_valid ? tri_below : verdict_below;
+  assign s0_within = tri_valid ? tri_within : verdict_within;
+
   // Read primitive and instance of the closest hit on an equal t, where they decide. They have a RAM
   // of their own, so that the result path keeps the read port of the hit RAM.
-  assign s0_tie_read = s0_valid && s0_has_hit && fp_eq(
-      s0_t, s0_closest
-  ) && (tri_valid ? tri_data.hit : (verdict_proc && s0_accepts));
+  assign s0_tie_read = s0_valid && s0_has_hit && (tri_valid ? tri_tie : verdict_tie);
 
   // Keep the RAMs idle in reset, where the pipeline flops are not yet known
   bhr_ram_1r1w #(
@@ -149,9 +171,9 @@ module bhr_hit_update
       s1_proc        <= verdict_proc;
       s1_t           <= s0_t;
       s1_has_hit     <= s0_has_hit;
-      s1_below       <= fp_lt(s0_t, s0_closest);
+      s1_below       <= s0_below;
       s1_tie         <= s0_tie_read;
-      s1_within      <= !fp_is_nan(s0_t) && fp_le(s0_t, s0_closest);
+      s1_within      <= s0_within;
       s1_term_first  <= term_first_q[s0_slot];
       s1_cand_closer <= cand_closer_q[s0_slot];
     end

@@ -19,7 +19,7 @@ module bhr_hit_update_chk
     input logic  [NUM_SLOTS-1:0] parked,
     input logic               s0_valid,
     input logic  [SLOT_W-1:0] s0_slot,
-    input fp32_t              s0_closest,
+    input fp32_t              tri_closest,
     input logic               s1_valid,
     input logic  [SLOT_W-1:0] s1_slot,
     input logic               s1_update,
@@ -46,7 +46,7 @@ module bhr_hit_update_chk
   assert property (@(posedge clk) disable iff (!rst_n) tri_valid && tri_hit |-> !fp_is_nan(
       tri_t
   ) && fp_le(
-      tri_t, s0_closest
+      tri_t, tri_closest
   ))
   else $error("triangle hit of slot %0d beyond its closest t", tri_slot);
 
@@ -102,7 +102,7 @@ bind bhr_hit_update bhr_hit_update_chk u_hit_update_chk (
     .parked       (parked_q),
     .s0_valid     (s0_valid),
     .s0_slot      (s0_slot),
-    .s0_closest   (s0_closest),
+    .tri_closest  (tri_closest),
     .s1_valid     (s1_valid),
     .s1_slot      (s1_slot),
     .s1_update    (s1_update),
