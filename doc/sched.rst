@@ -136,6 +136,12 @@ others). The slots of one cycle go to consecutive positions and therefore to dif
 held in a register, which a bank read refills in the cycle after a pop and a push into an empty queue loads
 directly. The event queue also keeps, beside each slot, whether its event makes a fault record.
 
+The refill lane decides its pop from the slot state at the head, through a select over all 256 slots, so
+the pop arrives late in the cycle. The queue therefore forms its fill count, occupancy and read position
+for both outcomes ahead of the pop, and the pop only chooses between them. The issue and spill lanes
+derive their pops from the queue's fill and their own registers, and the event lane also reads the fault
+mark kept beside the head, so none of them reads slot state for its pop.
+
 In each cycle the issue logic sends at most one box step and one leaf step, and they go to different banks.
 It takes the pairing that sends the most steps and alternates between the two pairings on a tie. A queue is
 ready when it is not empty and its bank's skid buffer has room. Each ready queue counts the cycles in which

@@ -56,12 +56,31 @@ module bhr_sched_queue
   logic [ WIDTH-1:0] out_slot;
   logic [BANK_W-1:0] read_bank;
   logic              taken;
+  logic              load;
+  logic              advance;
   logic              bypass;
   logic              fetch;
 
-  assign taken  = pop && out_valid;
-  assign fetch  = stored != '0 && (!out_valid || pop);
-  assign bypass = stored == '0 && (!out_valid || pop) && pushes != '0;
+  assign taken   = pop && out_valid;
+  assign load    = !out_valid || pop;
+  assign fetch   = stored != '0 && load;
+  assign bypass  = stored == '0 && load && pushes != '0;
+  assign advance = load && (stored != '0 || pushes != '0);
+
+  // Form the sums for both outcomes ahead of pop, and pick with gates rather than a multiplexer.
+  // The consumer derives pop from the head through a slot select, and synthesis turns a plain
+  // choice between the two sums back into a subtract after pop.
+  logic [FILL_W-1:0] stored_kept;
+  logic [FILL_W-1:0] stored_left;
+  logic [FILL_W-1:0] count_kept;
+  logic [FILL_W-1:0] count_left;
+  logic [ POS_W-1:0] read_next;
+
+  assign stored_kept = stored + FILL_W'(pushes);
+  assign stored_left = stored_kept - 1'b1;
+  assign count_kept  = count + FILL_W'(pushes);
+  assign count_left  = count_kept - 1'b1;
+  assign read_next   = read_pos + 1'b1;
 
   // Bank b takes the push whose position falls on it, so the pushes of a cycle never share a bank
   logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
@@ -117,11 +136,11 @@ module bhr_sched_queue
       out_fresh <= 1'b0;
     end else begin
       write_pos <= write_pos + POS_W'(pushes);
-      read_pos  <= read_pos + POS_W'(fetch || bypass);
-      stored    <= stored + FILL_W'(pushes) - FILL_W'(fetch || bypass);
-      count     <= count + FILL_W'(pushes) - FILL_W'(taken);
+      read_pos  <= ({POS_W{advance}} & read_next) | ({POS_W{!advance}} & read_pos);
+      stored    <= ({FILL_W{advance}} & stored_left) | ({FILL_W{!advance}} & stored_kept);
+      count     <= ({FILL_W{taken}} & count_left) | ({FILL_W{!taken}} & count_kept);
       out_fresh <= fetch;
-      if (fetch || bypass) begin
+      if (advance) begin
         out_valid <= 1'b1;
       end else if (taken) begin
         out_valid <= 1'b0;
