@@ -75,7 +75,7 @@ Storage
    * - MSHRs
      - 32
      - flops, reset
-     - Busy and failed flags, line, blocked contexts, head and tail of the waiting list
+     - Busy and failed flags, line, blocked contexts, head, second slot and tail of the waiting list
    * - Fill buffers
      - 4 x 32 x 128 bits
      - 1R1W RAM
@@ -88,10 +88,14 @@ Storage
      - 2 x 256 entries
      - 1R1W RAM
      - Context, level, kind, record line, triangle pick and line of each slot's lookup, read for its replay
+   * - Pending links
+     - one per bank
+     - flops, reset
+     - Link write of the bank's merge in the previous cycle
    * - Replay lists
      - one per bank
      - flops, reset
-     - Head and tail
+     - Head, second slot and tail
    * - Install queues
      - one per bank, 32 entries
      - flops, reset
@@ -198,7 +202,17 @@ MSHRs and merging
 
 In the search stage a miss compares its line with the 32 MSHRs. A busy MSHR of the same line matches unless it
 has failed or is blocked for the lookup's context (see Contexts and commits). Of several matches, the
-lowest-numbered MSHR is taken. A match appends the slot to the MSHR's waiting list with one next-slot write.
+lowest-numbered MSHR is taken. A match appends the slot to the MSHR's waiting list: the MSHR's tail is
+updated at once, and the link from the old tail to the slot is registered and written to the next-slot array
+one cycle later, which keeps the MSHR search out of the decode of the 256 links. The first merge into an
+MSHR also records the slot as the MSHR's second slot.
+
+The late write is never seen. A merge into an MSHR takes the search stage of the MSHR's bank, so the MSHR's
+install can follow in the next cycle at the earliest. That install takes the head's link from the MSHR's
+second slot, not from the array, and the replay that reads the link comes a cycle later, when it has been
+written. If the MSHR's read fails in the merge's cycle, its fault walk reads the head's link two cycles
+later, because the fault queue is registered. The MSHR checker asserts that no replay or fault walk reads a
+link while its write is pending.
 
 Without a match the miss allocates a free MSHR (bank 0 takes the lowest free one and bank 1 the highest),
 which sends a 4-beat read with the MSHR number as its AXI ID. The MSHR is busy from the next cycle, so two
@@ -217,6 +231,11 @@ reads the tags after the install and hits. A replay is a new lookup of the same 
 stage on, with its request read from the stored requests one cycle ahead. It normally hits. It misses if the
 line was evicted or invalidated since the install, or if the install did not set the bit of its context, and
 it then searches the MSHRs like any other miss.
+
+Each replay list holds its second slot in a register, read from the next-slot array a cycle ahead, so a pop
+at issue only chooses between registers. When an install splices a waiting list onto the replay list, the
+link is written even if a pop empties the list in the same cycle. The popped slot is then in the pipeline,
+and its link is written again before anything reads it.
 
 Fills and installs
 ------------------
@@ -551,6 +570,8 @@ What the models leave out
 - They have 2 or 3 slots, 2 or 3 lines, 2 of the 4 contexts, 1 or 2 MSHRs, reads of 1 or 2 beats instead of
   4, and at most 2 commits in a run. The pipeline model with 3 slots, 2 ways, 2 beats and 2 commits was run
   once outside ``make model`` and ran past five minutes, so it is left out.
+- A merge writes its link in its own step. The RTL writes it a cycle later and keeps the second slot of each
+  list in registers, which the models leave out.
 - Tester credits and queues, the box queue, the skid buffers, the stored requests, the scheduler, abort, reset
   and address-channel backpressure are not modeled. DECERR is handled as SLVERR, and memory contents are a
   version number.
@@ -641,9 +662,10 @@ Limitations
   16,384 flops where the architecture plans register-file macros.
 - A held miss stops replays and new lookups of its bank until an MSHR frees. A miss stream above the read
   port's 16 bytes per cycle therefore holds the bank on the MSHRs, as it must.
-- ``make synth-ncache`` (the cache behind its lint harness, slow corner, layout estimate) gives 111,487 cells,
-  26,874 of them registers, and meets the 2,500 ps clock with 5 ps to spare. The worst path runs from the
+- ``make synth-ncache`` (the cache behind its lint harness, slow corner, layout estimate) gives 115,436 cells,
+  27,339 of them registers, and meets the 2,500 ps clock with 19 ps to spare. The worst path runs from the
   box queue's select flop (``box_from_ram``), through its fanout to 521 multiplexers, to the harness's
-  ``box_data`` output, which the output delay constrains. Register to register the estimate leaves 121 ps.
+  ``box_data`` output, which the output delay constrains. Register to register the estimate leaves 259 ps, on the
+  bank's path from ``compare_op`` to ``data_tags``.
   No layout has been run.
 - The box queue's two RAMs hold 4,168 bits each, so the RAM wrapper maps them to register-file macros.

@@ -48,6 +48,8 @@ module bhr_ncache_mshr
   logic     [    NUM_MSHR-1:0] failed;
   slot_t                       head                 [ NUM_MSHR];
   slot_t                       tail                 [ NUM_MSHR];
+  slot_t                       second               [ NUM_MSHR];
+  logic     [    NUM_MSHR-1:0] head_linked;
   slot_t                       next_slot            [NUM_SLOTS];
 
   // Search and allocation
@@ -76,6 +78,18 @@ module bhr_ncache_mshr
   slot_t                       replay_last_next     [NUM_BANKS];
   logic     [   NUM_BANKS-1:0] replay_link;
   stored_t                     stored               [NUM_BANKS];
+
+  // Second slot of each replay list, read a cycle ahead of its pop. Its link is kept as a net of its
+  // own, so that synthesis reads it before the late pop and does not fold the pop into the read.
+  slot_t                       replay_second        [NUM_BANKS];
+  slot_t                       replay_second_next   [NUM_BANKS];
+  (* keep *)
+  slot_t                       replay_third         [NUM_BANKS];
+
+  // Link writes of the merges, one cycle behind the merge
+  logic     [   NUM_BANKS-1:0] link_valid;
+  slot_t                       link_at              [NUM_BANKS];
+  slot_t                       link_to              [NUM_BANKS];
 
   // Failed MSHRs with their responses, and the walk of their waiting lists
   typedef struct packed {
@@ -181,13 +195,15 @@ module bhr_ncache_mshr
   // that its response is still there for each of them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy   <= '0;
-      failed <= '0;
+      busy        <= '0;
+      failed      <= '0;
+      head_linked <= '0;
       for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
         mshr_line[mshr]    <= '0;
         mshr_blocked[mshr] <= '0;
         head[mshr]         <= '0;
         tail[mshr]         <= '0;
+        second[mshr]       <= '0;
       end
     end else begin
       for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
@@ -202,9 +218,16 @@ module bhr_ncache_mshr
           mshr_blocked[alloc_id[bank]] <= commit;
           head[alloc_id[bank]]         <= search_op[bank].request.slot;
           tail[alloc_id[bank]]         <= search_op[bank].request.slot;
+          head_linked[alloc_id[bank]]  <= 1'b0;
         end
         if (merge[bank]) begin
-          tail[match_id[bank]] <= search_op[bank].request.slot;
+          tail[match_id[bank]]        <= search_op[bank].request.slot;
+          head_linked[match_id[bank]] <= 1'b1;
+        end
+        for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+          if (merge[bank] && (match_id[bank] == MSHR_W'(mshr)) && !head_linked[mshr]) begin
+            second[mshr] <= search_op[bank].request.slot;
+          end
         end
         if (install_done[bank]) begin
           busy[search_op[bank].mshr] <= 1'b0;
@@ -257,21 +280,61 @@ module bhr_ncache_mshr
     end
   end
 
-  // Replay lists: pop at issue, splice an installed MSHR's waiters at the tail
+  // Replay lists: pop at issue, splice an installed MSHR's waiters at the tail. The pop is decided
+  // late in the issue stage, so each next value is formed for both outcomes from registers and the
+  // pop only selects between them.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      logic keeps;
-      keeps = replay_nonempty[bank] &&
-          !(replay_pop[bank] && (replay_first[bank] == replay_last[bank]));
-      replay_link[bank] = install_done[bank] && keeps;
-      replay_nonempty_next[bank] = keeps || install_done[bank];
+      logic  single;
+      slot_t installed_head;
+      slot_t installed_second;
+      slot_t stay_first;
+      slot_t stay_second;
+      slot_t pop_first;
+      slot_t pop_second;
+
+      single = (replay_first[bank] == replay_last[bank]);
+      replay_third[bank] = next_slot[replay_second[bank]];
+      installed_head = head[search_op[bank].mshr];
+      installed_second = second[search_op[bank].mshr];
+
+      // Write the splice link whether or not the pop empties the list. The popped tail is in the
+      // pipeline then, and its link is written again before anything reads it.
+      replay_link[bank] = install_done[bank] && replay_nonempty[bank];
       replay_last_next[bank] = install_done[bank] ? tail[search_op[bank].mshr] : replay_last[bank];
-      if (!keeps && install_done[bank]) begin
-        replay_first_next[bank] = head[search_op[bank].mshr];
-      end else if (replay_pop[bank]) begin
-        replay_first_next[bank] = next_slot[replay_first[bank]];
+
+      // Without a pop
+      if (!replay_nonempty[bank] && install_done[bank]) begin
+        stay_first  = installed_head;
+        stay_second = installed_second;
+      end else if (install_done[bank] && single) begin
+        stay_first  = replay_first[bank];
+        stay_second = installed_head;
       end else begin
-        replay_first_next[bank] = replay_first[bank];
+        stay_first  = replay_first[bank];
+        stay_second = replay_second[bank];
+      end
+
+      // With a pop
+      if (single) begin
+        pop_first  = installed_head;
+        pop_second = installed_second;
+      end else if (install_done[bank] && (replay_second[bank] == replay_last[bank])) begin
+        pop_first  = replay_second[bank];
+        pop_second = installed_head;
+      end else begin
+        pop_first  = replay_second[bank];
+        pop_second = replay_third[bank];
+      end
+
+      if (replay_pop[bank]) begin
+        replay_nonempty_next[bank] = !single || install_done[bank];
+        replay_first_next[bank] = pop_first;
+        replay_second_next[bank] = pop_second;
+      end else begin
+        replay_nonempty_next[bank] = replay_nonempty[bank] || install_done[bank];
+        replay_first_next[bank] = stay_first;
+        replay_second_next[bank] = stay_second;
       end
     end
   end
@@ -280,14 +343,16 @@ module bhr_ncache_mshr
     if (!rst_n) begin
       replay_nonempty <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        replay_first[bank] <= '0;
-        replay_last[bank]  <= '0;
+        replay_first[bank]  <= '0;
+        replay_second[bank] <= '0;
+        replay_last[bank]   <= '0;
       end
     end else begin
       replay_nonempty <= replay_nonempty_next;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        replay_first[bank] <= replay_first_next[bank];
-        replay_last[bank]  <= replay_last_next[bank];
+        replay_first[bank]  <= replay_first_next[bank];
+        replay_second[bank] <= replay_second_next[bank];
+        replay_last[bank]   <= replay_last_next[bank];
       end
     end
   end
@@ -375,7 +440,27 @@ module bhr_ncache_mshr
   assign fill_fault.valid = fault_active;
   assign fill_fault.data  = '{slot: fault_slot, resp: fault_resp};
 
-  // Links of the waiting lists, written at the old tails
+  // Register each merge's link and write it at the old tail a cycle later, which keeps the MSHR
+  // search out of the next-slot decode. An install of the merged MSHR in the next cycle takes the
+  // head's link from second instead, and every read of next_slot comes two cycles after the merge
+  // or later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_valid <= '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        link_at[bank] <= '0;
+        link_to[bank] <= '0;
+      end
+    end else begin
+      link_valid <= merge;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        link_at[bank] <= tail[match_id[bank]];
+        link_to[bank] <= search_op[bank].request.slot;
+      end
+    end
+  end
+
+  // Links of the waiting lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -383,8 +468,8 @@ module bhr_ncache_mshr
       end
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (merge[bank]) begin
-          next_slot[tail[match_id[bank]]] <= search_op[bank].request.slot;
+        if (link_valid[bank]) begin
+          next_slot[link_at[bank]] <= link_to[bank];
         end
         if (replay_link[bank]) begin
           next_slot[replay_last[bank]] <= head[search_op[bank].mshr];

@@ -17,6 +17,17 @@ module bhr_ncache_mshr_chk
     input logic      [NUM_BANKS-1:0] replay_pop,
     input logic      [NUM_BANKS-1:0] replay_nonempty,
     input logic      [   SLOT_W-1:0] replay_first   [NUM_BANKS],
+    input logic      [   SLOT_W-1:0] replay_second  [NUM_BANKS],
+    input logic      [   SLOT_W-1:0] replay_last    [NUM_BANKS],
+    input logic      [NUM_BANKS-1:0] replay_link,
+    input logic      [NUM_BANKS-1:0] link_valid,
+    input logic      [   SLOT_W-1:0] link_at        [NUM_BANKS],
+    input logic      [   SLOT_W-1:0] link_to        [NUM_BANKS],
+    input logic      [   SLOT_W-1:0] head           [ NUM_MSHR],
+    input logic      [   SLOT_W-1:0] tail           [ NUM_MSHR],
+    input logic      [   SLOT_W-1:0] second         [ NUM_MSHR],
+    input logic      [ NUM_MSHR-1:0] head_linked,
+    input logic      [   SLOT_W-1:0] next_slot      [NUM_SLOTS],
     input logic                      done_valid,
     input mshr_id_t                  done_mshr,
     input logic                      done_failed,
@@ -178,6 +189,70 @@ module bhr_ncache_mshr_chk
     end
   end
 
+  // No read of the links hits a merge's link write that is still pending, and the registers that
+  // hold the second slot of a list agree with its link
+  logic early_read;
+  logic links_clash;
+  logic second_stale;
+  string link_problem;
+  logic [SLOT_W-1:0] link;
+
+  always_comb begin
+    early_read   = 1'b0;
+    links_clash  = 1'b0;
+    second_stale = 1'b0;
+    link_problem = "";
+    link         = '0;
+    for (int writer = 0; writer < NUM_BANKS; writer++) begin
+      if (link_valid[writer]) begin
+        if (fault_active && fault_slot == link_at[writer]) begin
+          early_read   = 1'b1;
+          link_problem = $sformatf("fault walk at slot %0d before its link", fault_slot);
+        end
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (replay_pop[bank] && replay_first[bank] != replay_last[bank] &&
+              replay_second[bank] == link_at[writer]) begin
+            early_read = 1'b1;
+            link_problem = $sformatf("bank %0d replay read slot %0d before its link", bank,
+                                     replay_second[bank]);
+          end
+          if (replay_link[bank] && replay_last[bank] == link_at[writer]) links_clash = 1'b1;
+        end
+      end
+    end
+    if (link_valid == '1 && link_at[0] == link_at[1]) links_clash = 1'b1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (replay_nonempty[bank] && replay_first[bank] != replay_last[bank] &&
+          replay_second[bank] != next_slot[replay_first[bank]]) begin
+        second_stale = 1'b1;
+      end
+    end
+    for (int mshr = 0; mshr < NUM_MSHR; mshr++) begin
+      link = next_slot[head[mshr]];
+      if (busy[mshr]) begin
+        for (int writer = 0; writer < NUM_BANKS; writer++) begin
+          if (link_valid[writer] && link_at[writer] == head[mshr]) link = link_to[writer];
+        end
+        if (head_linked[mshr] != (head[mshr] != tail[mshr]) ||
+            (head_linked[mshr] && second[mshr] != link)) begin
+          second_stale = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_link_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_read)
+  else $error("%s", link_problem);
+
+  a_link_writes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !links_clash)
+  else $error("two link writes to one slot in a cycle");
+
+  a_replay_second_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_stale)
+  else $error("the register of a list's second slot differs from its link");
+
   a_slot_in_place :
   assert property (@(posedge clk) disable iff (!rst_n) !misplaced)
   else $error("%s", problem);
@@ -238,6 +313,17 @@ bind bhr_ncache_mshr bhr_ncache_mshr_chk u_mshr_chk (
     .replay_pop     (replay_pop),
     .replay_nonempty(replay_nonempty),
     .replay_first   (replay_first),
+    .replay_second  (replay_second),
+    .replay_last    (replay_last),
+    .replay_link    (replay_link),
+    .link_valid     (link_valid),
+    .link_at        (link_at),
+    .link_to        (link_to),
+    .head           (head),
+    .tail           (tail),
+    .second         (second),
+    .head_linked    (head_linked),
+    .next_slot      (next_slot),
     .done_valid     (done_valid),
     .done_mshr      (done_mshr),
     .done_failed    (done_failed),
