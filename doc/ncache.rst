@@ -403,8 +403,54 @@ TESTS=ncache_<name>`` runs one test, on three seeds except ``ncache_perf``, whic
        context's lines under traffic, resets, and changing tester and address-channel rates. Instance
        lookups name a random record line, which must reach ``inst_out`` unchanged through hits, merges and
        replays, and the run must deliver lines 0 and 1 of motion records
+   * - ``ncache_fault_merge``
+     - a lookup merges into a failing read from 3 cycles before to 5 cycles after its last beat, behind one,
+       two and eight waiters, in both banks, with SLVERR on the last beat and DECERR or SLVERR on a random
+       beat. Every waiter gets exactly one fault with the response as received, the faults come in merge
+       order in consecutive cycles, and every lookup that searched before the last beat faults
+   * - ``ncache_splice_merge``
+     - a lookup merges into an OKAY read 1 to 4 cycles before its install, behind one and four waiters, alone
+       and with a second line of the bank read 1 to 3 cycles ahead, so that its list is spliced behind six
+       waiters that still wait on the replay list. Every waiter gets its line once, the waiters of a list in
+       merge order, and a list spliced earlier first
+   * - ``ncache_merge_run``
+     - a lookup of one line in every cycle for 17 or 24 cycles, or in every cycle from the miss on, up to the
+       completion of a failing read and of an OKAY read, in both banks
    * - ``ncache_perf``
      - the figures below
+
+The three merge tests place each lookup by the cycle in which it is taken. At the start they measure,
+with one lookup per bank, the cycles from a taken lookup to its search, to its read's last beat and to the
+install, at a fixed latency, with the address channel always ready and the beats of due reads taken in turn
+by ID. A lookup's search edge is the cycle in which ``u_ncache_stats`` counts it, and an install's likewise.
+The distance of the last merge is measured in every round and printed, and a test fails when a case is
+never met: distances 0, 1 and 2 before the last beat for each list length and bank, and 1, 2 and 3 before
+the install for each bank, with the replay list empty and holding waiters. The replay list counts as
+holding waiters when fewer replays than the other line's waiters have searched two cycles after the
+splice. Timing does not depend on the seed, which draws only the lookup kinds and the random error beat.
+
+Measured with ``make test TESTS="ncache_fault_merge ncache_splice_merge ncache_merge_run"``, on every seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - Cycles from a taken lookup to its search, miss or hit
+     - 3
+   * - Cycles from a taken hit to its tester
+     - 5
+   * - Cycles from a read's last beat to its install's search
+     - 5
+   * - Searches after the last beat of a failing read that still merge and fault
+     - up to 2 cycles after it. From 3 cycles after, the lookup reads the line again.
+   * - First fault on ``fill_fault`` after the last beat
+     - 4 cycles
+   * - Distances of the last merge met, before the last beat of a failing read
+     - every distance from 3 before to 5 after, placed exactly
+   * - Distances of the last merge met, before the install of an OKAY read
+     - 1 to 4 placed exactly when alone. With a second line 1 cycle ahead, the two installs take the issue
+       slots of a merge placed 1 before, which then searches after the install and hits.
 
 Measured with ``make test TESTS=ncache_perf``:
 

@@ -136,6 +136,9 @@ module bhr_ncache_tb;
   int                          error_permille;
   longint                      bursts_done;
   longint                      beats_sent;
+  int                          error_beat_pick;
+  logic                        beat_round_robin;
+  int                          last_beat_id;
 
   // Testers
 
@@ -152,6 +155,45 @@ module bhr_ncache_tb;
   // Occupancy
   longint occupancy_sum;
   longint occupancy_cycles;
+
+  // Timing probes of the merge tests. Edges are numbered by the cycle count at the clock edge that
+  // samples the event, and the search edge of a lookup or install is the edge at which the
+  // statistics module counts it.
+  typedef struct {
+    int        bank;
+    int        slot;
+    line_ptr_t line;
+    longint    taken;
+    longint    search;
+    logic      hit;
+    int        answers;
+    logic      faulted;
+    axi_resp_e resp;
+    longint    answer_edge;
+  } probe_t;
+
+  typedef struct {
+    line_ptr_t line;
+    axi_id_t   id;
+    longint    ar_edge;
+    longint    last_edge;
+    longint    install_edge;
+    axi_resp_e resp;
+  } read_rec_t;
+
+  logic      probe_on = 1'b0;
+  probe_t    probes       [$];
+  int        probe_of_slot[NUM_SLOTS];
+  int        to_search    [NUM_BANKS] [$];
+  read_rec_t reads        [$];
+  int        read_of_id   [NUM_MSHR];
+  int        to_install   [NUM_BANKS] [$];
+  longint    replay_edges [NUM_BANKS] [$];
+  longint    stat_lookups [NUM_BANKS];
+  longint    stat_hits    [NUM_BANKS];
+  longint    stat_replays [NUM_BANKS];
+  longint    stat_installs[NUM_BANKS];
+  int        covered      [string];
 
   // Line contents, a hash of the line pointer, the word and the version
 
@@ -184,6 +226,99 @@ module bhr_ncache_tb;
     errors++;
     if (errors <= SHOW_ERRORS) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
+
+  // Record a lookup as it is taken
+  function automatic void probe_taken(int bank, int slot);
+    probe_of_slot[slot] = probes.size();
+    to_search[bank].push_back(probes.size());
+    probes.push_back('{bank: bank, slot: slot, line: slots[slot].line, taken: cycle, search: -1,
+                       hit: 1'b0, answers: 0, faulted: 1'b0, resp: AXI_OKAY, answer_edge: -1});
+  endfunction
+
+  // Count every answer, so that a second one for a lookup shows
+  function automatic void probe_answer(int slot, logic fault, axi_resp_e resp);
+    int index;
+    index = probe_of_slot[slot];
+    if (index < 0) return;
+    probes[index].answers++;
+    if (probes[index].answers == 1) begin
+      probes[index].faulted = fault;
+      probes[index].resp = resp;
+      probes[index].answer_edge = cycle;
+    end
+  endfunction
+
+  // Note the edge of a read's last beat; an OKAY read then waits for its install
+  function automatic void probe_last_beat(burst_t burst, longint sampled);
+    int index;
+    index = read_of_id[burst.id];
+    if (index < 0) return;
+    reads[index].last_edge = sampled;
+    reads[index].resp = (burst.error_beat >= 0) ? burst.error_resp : AXI_OKAY;
+    if (burst.error_beat < 0) to_install[int'(burst.line[0])].push_back(index);
+  endfunction
+
+  // Serve the due burst whose ID comes next after the last beat's ID
+  function automatic int next_in_turn(int ready_bursts[$]);
+    int best;
+    int best_gap;
+    best = ready_bursts[0];
+    best_gap = 2 * NUM_MSHR;
+    foreach (ready_bursts[index]) begin
+      int gap;
+      gap = (int'(bursts[ready_bursts[index]].id) - last_beat_id - 1 + 2 * NUM_MSHR) % (2 * NUM_MSHR);
+      if (gap < best_gap) begin
+        best_gap = gap;
+        best = ready_bursts[index];
+      end
+    end
+    return best;
+  endfunction
+
+  // Give each new lookup its search edge and each OKAY read its install edge, from the statistics
+  // counters. New lookups of a bank reach the search stage in the order they were taken, and
+  // installs follow the order in which their reads completed.
+  always @(negedge clk) begin
+    if (rst_n && probe_on) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        longint lookups;
+        longint hits;
+        longint replays;
+        longint installs;
+        lookups  = longint'(u_dut.u_ncache_stats.lookups[bank]);
+        hits     = longint'(u_dut.u_ncache_stats.hits[bank]);
+        replays  = longint'(u_dut.u_ncache_stats.replays[bank]);
+        installs = longint'(u_dut.u_ncache_stats.installs[bank]);
+        if (lookups - stat_lookups[bank] > 1 || installs - stat_installs[bank] > 1) begin
+          fail($sformatf("bank %0d counted two lookups or two installs in one cycle", bank));
+        end
+        if (lookups != stat_lookups[bank]) begin
+          if (to_search[bank].size() == 0) begin
+            fail($sformatf("bank %0d searched a lookup that was never taken", bank));
+          end else begin
+            int index;
+            index = to_search[bank].pop_front();
+            probes[index].search = cycle - 1;
+            probes[index].hit = (hits != stat_hits[bank]);
+          end
+        end
+        for (longint count = stat_replays[bank]; count < replays; count++) begin
+          replay_edges[bank].push_back(cycle - 1);
+        end
+        if (installs != stat_installs[bank]) begin
+          if (to_install[bank].size() == 0) begin
+            fail($sformatf("bank %0d installed with no complete read", bank));
+          end else begin
+            reads[to_install[bank].pop_front()].install_edge = cycle - 1;
+          end
+        end
+        stat_lookups[bank]  = lookups;
+        stat_hits[bank]     = hits;
+        stat_replays[bank]  = replays;
+        stat_installs[bank] = installs;
+      end
+    end
+  end
 
   // Cycle count
   always @(posedge clk) begin
@@ -234,6 +369,7 @@ module bhr_ncache_tb;
           slots[slot].ctx    = lookup_data[bank].ctx;
           slots[slot].issued = cycle;
           outstanding++;
+          if (probe_on) probe_taken(bank, slot);
         end
         if (free) begin
           if (wants[bank].size() != 0 && free_slots.size() != 0) begin
@@ -279,6 +415,7 @@ module bhr_ncache_tb;
     step_kind_e expected_kind;
     logic matched;
     int oldest;
+    if (probe_on) probe_answer(slot, 1'b0, AXI_OKAY);
     if (!slots[slot].busy) begin
       fail($sformatf("answer for idle slot %0d", slot));
       return;
@@ -349,6 +486,7 @@ module bhr_ncache_tb;
     if (rst_n && fill_fault.valid) begin
       int slot;
       slot = int'(fill_fault.data.slot);
+      if (probe_on) probe_answer(slot, 1'b1, fill_fault.data.resp);
       if (!slots[slot].busy) begin
         fail($sformatf("fault for idle slot %0d", slot));
       end else begin
@@ -402,13 +540,18 @@ module bhr_ncache_tb;
         burst.error_resp = AXI_SLVERR;
         if (inject_error.exists(line) && inject_error[line].size() != 0) begin
           burst.error_resp = inject_error[line].pop_front();
-          burst.error_beat = $urandom_range(3);
+          burst.error_beat = (error_beat_pick >= 0) ? error_beat_pick : $urandom_range(3);
         end else if ($urandom_range(999) < error_permille) begin
           burst.error_beat = $urandom_range(3);
           burst.error_resp = $urandom_range(1) ? AXI_SLVERR : AXI_DECERR;
         end
         fetches[line] = fetches.exists(line) ? fetches[line] + 1 : 1;
         bursts.push_back(burst);
+        if (probe_on) begin
+          read_of_id[fill_rd.ar_id] = reads.size();
+          reads.push_back('{line: line, id: fill_rd.ar_id, ar_edge: cycle, last_edge: -1,
+                            install_edge: -1, resp: AXI_OKAY});
+        end
       end
       fill_rd.ar_ready <= ($urandom_range(99) < ar_ready_percent);
     end
@@ -428,8 +571,10 @@ module bhr_ncache_tb;
       if (ready_bursts.size() != 0) begin
         int index;
         int beat;
-        index = ready_bursts[$urandom_range(ready_bursts.size()-1)];
-        beat  = bursts[index].sent;
+        if (beat_round_robin) index = next_in_turn(ready_bursts);
+        else index = ready_bursts[$urandom_range(ready_bursts.size()-1)];
+        beat = bursts[index].sent;
+        last_beat_id = int'(bursts[index].id);
         fill_rd.r_valid <= 1'b1;
         fill_rd.r_id <= bursts[index].id;
         fill_rd.r_data <= bursts[index].data[beat*AXI_DATA_W+:AXI_DATA_W];
@@ -441,6 +586,7 @@ module bhr_ncache_tb;
           if (bursts[index].error_beat >= 0) begin
             failures[bursts[index].line].push_back('{cycle + 1, bursts[index].error_resp});
           end
+          if (probe_on) probe_last_beat(bursts[index], cycle + 1);
           id_busy[bursts[index].id] = 1'b0;
           bursts_done++;
           bursts.delete(index);
@@ -1245,6 +1391,411 @@ module bhr_ncache_tb;
     wait_idle(100000);
   endtask
 
+
+  // Merges in the last cycles before a fill completes. Each lookup is placed by the cycle in which
+  // it is taken, from a calibration of the time from a lookup to its read's last beat, its search
+  // and its install. The distance of a merge is measured from its search edge, so the placement
+  // only has to come close, and each case must be met at least once.
+
+  int     probe_tag = 0;
+  longint to_last_beat [NUM_BANKS] [int];
+  longint to_search_edge[NUM_BANKS];
+  longint to_install_edge[NUM_BANKS];
+  int     outcomes     [string];
+
+  function automatic line_ptr_t fresh_line(int bank);
+    probe_tag++;
+    return make_line(bank, probe_tag % 64, 6000 + probe_tag);
+  endfunction
+
+  function automatic int find_read(line_ptr_t line, int from);
+    for (int index = from; index < reads.size(); index++) begin
+      if (reads[index].line == line) return index;
+    end
+    return -1;
+  endfunction
+
+  task automatic probe_start();
+    probe_on = 1'b1;
+    beat_round_robin = 1'b1;
+    ar_ready_percent = 100;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      stat_lookups[bank]  = longint'(u_dut.u_ncache_stats.lookups[bank]);
+      stat_hits[bank]     = longint'(u_dut.u_ncache_stats.hits[bank]);
+      stat_replays[bank]  = longint'(u_dut.u_ncache_stats.replays[bank]);
+      stat_installs[bank] = longint'(u_dut.u_ncache_stats.installs[bank]);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Wait for the falling edge before the one at which a lookup pushed now is taken
+  task automatic at_edge(longint target_edge);
+    @(negedge clk);
+    while (cycle < target_edge - 1) @(negedge clk);
+  endtask
+
+  task automatic push_lookups(int bank, line_ptr_t line, int count, logic any_kind);
+    for (int index = 0; index < count; index++) want(bank, line, any_kind ? random_kind() : STEP_BOX);
+  endtask
+
+  // Time from a lookup to its read's last beat, to its search and from the last beat to the install
+  task automatic calibrate(int bank, int latency);
+    line_ptr_t line;
+    int first;
+    int read;
+    longint start;
+    line = fresh_line(bank);
+    latency_min = latency;
+    latency_max = latency;
+    first = probes.size();
+    start = cycle + 4;
+    at_edge(start);
+    want(bank, line);
+    wait_idle();
+    read = find_read(line, 0);
+    if (read < 0 || probes.size() != first + 1 || probes[first].search < 0) begin
+      fail($sformatf("bank %0d: calibration lookup not seen", bank));
+      return;
+    end
+    if (probes[first].taken != start) fail($sformatf("bank %0d: calibration lookup taken late", bank));
+    to_last_beat[bank][latency] = reads[read].last_edge - probes[first].taken;
+    to_search_edge[bank] = probes[first].search - probes[first].taken;
+    to_install_edge[bank] = reads[read].install_edge - reads[read].last_edge;
+    want(bank, line);
+    wait_idle();
+    $display("calibrate: bank %0d, latency %0d: a miss searches %0d cycles after it is taken, %s",
+             bank, latency, to_search_edge[bank],
+             $sformatf("its last beat comes after %0d and its install %0d cycles later,",
+                       to_last_beat[bank][latency], to_install_edge[bank]));
+    $display("calibrate: bank %0d, latency %0d: a hit searches %0d and answers %0d cycles after it is taken",
+             bank, latency, probes[first+1].search - probes[first+1].taken,
+             probes[first+1].answer_edge - probes[first+1].taken);
+  endtask
+
+  // Every probe of a round answered exactly once, after its search
+  function automatic logic answered_once(int first, string label);
+    logic good;
+    good = 1'b1;
+    for (int index = first; index < probes.size(); index++) begin
+      if (probes[index].answers != 1 || probes[index].search < 0) begin
+        fail($sformatf("%s: lookup in slot %0d taken at %0d answered %0d times, search edge %0d", label,
+                       probes[index].slot, probes[index].taken, probes[index].answers,
+                       probes[index].search));
+        good = 1'b0;
+      end
+      if (index > first && probes[index].search <= probes[index-1].search) begin
+        fail($sformatf("%s: lookups of one bank searched out of order", label));
+        good = 1'b0;
+      end
+    end
+    return good;
+  endfunction
+
+  // A failing read with merges up to its last beat. The round takes early lookups back to back from
+  // the first, then late ones back to back up to the last merge, which is placed target cycles before
+  // the last beat. A late count of -1 fills every cycle between the first lookup and the last merge.
+  task automatic fault_round(string name, int bank, int early, int late, int target, axi_resp_e resp,
+                             int beat, int latency);
+    line_ptr_t line;
+    int first;
+    int reads_before;
+    int read;
+    int last;
+    int data_answers;
+    longint start;
+    longint last_edge;
+    longint last_taken;
+    longint distance;
+    longint first_fault;
+    longint previous_fault;
+    logic merged;
+    logic data_seen;
+    string label;
+    line = fresh_line(bank);
+    latency_min = latency;
+    latency_max = latency;
+    inject_error[line].push_back(resp);
+    error_beat_pick = beat;
+    first = probes.size();
+    reads_before = reads.size();
+    start = cycle + 4;
+    last_taken = start + to_last_beat[bank][latency] - to_search_edge[bank] - target;
+    if (late < 0) late = int'(last_taken - start) - early + 1;
+    at_edge(start);
+    push_lookups(bank, line, early, 1'b1);
+    at_edge(last_taken - late + 1);
+    push_lookups(bank, line, late, 1'b1);
+    wait_idle();
+    error_beat_pick = -1;
+
+    label = $sformatf("%s bank %0d, %0d+%0d lookups, %s", name, bank, early, late, resp.name());
+    read = find_read(line, reads_before);
+    if (read < 0 || !answered_once(first, label)) begin
+      fail($sformatf("%s: round not measured", label));
+      return;
+    end
+    last_edge = reads[read].last_edge;
+    if (reads[read].resp != resp) fail($sformatf("%s: read returned %s", label, reads[read].resp.name()));
+
+    // Faults carry the response as received, every lookup that searched before the last beat
+    // faults, no lookup taken after it does, and the walk goes in merge order, one a cycle
+    data_seen = 1'b0;
+    data_answers = 0;
+    first_fault = -1;
+    previous_fault = -1;
+    for (int index = first; index < probes.size(); index++) begin
+      if (probes[index].faulted) begin
+        if (probes[index].resp != reads[read].resp) begin
+          fail($sformatf("%s: fault with %s for a read that returned %s", label,
+                         probes[index].resp.name(), reads[read].resp.name()));
+        end
+        if (data_seen) fail($sformatf("%s: a fault follows a lookup that read the line again", label));
+        if (probes[index].taken > last_edge) begin
+          fail($sformatf("%s: lookup taken at %0d faulted by a read that ended at %0d", label,
+                         probes[index].taken, last_edge));
+        end
+        if (previous_fault >= 0 && probes[index].answer_edge != previous_fault + 1) begin
+          fail($sformatf("%s: faults at %0d and %0d, not in merge order in consecutive cycles", label,
+                         previous_fault, probes[index].answer_edge));
+        end
+        if (first_fault < 0) first_fault = probes[index].answer_edge;
+        previous_fault = probes[index].answer_edge;
+      end else begin
+        data_seen = 1'b1;
+        data_answers++;
+        if (probes[index].search < last_edge) begin
+          fail($sformatf("%s: lookup searched at %0d, before the last beat at %0d, was not faulted",
+                         label, probes[index].search, last_edge));
+        end
+      end
+    end
+    if (fetch_count(line) != 1 + int'(data_answers != 0)) begin
+      fail($sformatf("%s: line read %0d times, %0d lookups answered with data", label,
+                     fetch_count(line), data_answers));
+    end
+
+    last = probes.size() - 1;
+    merged = probes[last].faulted;
+    distance = last_edge - probes[last].search;
+    outcomes[$sformatf("%s %s distance %0d", name, merged ? "merged" : "read again", distance)]++;
+    if (merged) covered[$sformatf("%s bank %0d early %0d distance %0d", name, bank, early, distance)]++;
+    $display("%s: last lookup searched %0d cycles before the last beat (placed for %0d), %s%s", label,
+             distance, target, merged ? "faulted" : "read the line again",
+             merged ? $sformatf(", first fault %0d cycles after that search", first_fault -
+                                probes[last].search) : "");
+  endtask
+
+  // An OKAY read with merges up to its install, whose search splices the waiting list into the
+  // replay list. With a gap, a second line of the bank is read first, gap cycles ahead, so that its
+  // six waiters are spliced just before and can still be on the replay list. Round robin beats put
+  // the first line's last beat 4 - gap cycles later than alone.
+  task automatic splice_round(string name, int bank, int early, int late, int target, int latency,
+                              int gap);
+    localparam int OTHER_WAITERS = 6;
+    line_ptr_t line;
+    line_ptr_t other;
+    int first;
+    int reads_before;
+    int replays_before;
+    int read;
+    int other_read;
+    int last;
+    int replays_ahead;
+    longint start;
+    longint install;
+    longint last_taken;
+    longint distance;
+    longint previous_answer;
+    longint last_other_answer;
+    longint first_answer;
+    logic merged;
+    logic queued;
+    string label;
+    line  = fresh_line(bank);
+    other = fresh_line(bank);
+    latency_min = latency;
+    latency_max = latency;
+    first = probes.size();
+    reads_before = reads.size();
+    replays_before = replay_edges[bank].size();
+    start = cycle + 4 + gap;
+    install = start + to_last_beat[bank][latency] + to_install_edge[bank];
+    if (gap > 0 && gap < 4) install += 4 - gap;
+    last_taken = install - target - to_search_edge[bank];
+    if (late < 0) late = int'(last_taken - start) - early + 1;
+    if (gap > 0) begin
+      at_edge(start - gap);
+      want(bank, other);
+    end
+    at_edge(start);
+    push_lookups(bank, line, early, 1'b0);
+    if (gap > 0) push_lookups(bank, other, OTHER_WAITERS - 1, 1'b0);
+    at_edge(last_taken - late + 1);
+    push_lookups(bank, line, late, 1'b0);
+    wait_idle();
+
+    label = $sformatf("%s bank %0d, %0d+%0d lookups, %s", name, bank, early, late,
+                      gap > 0 ? $sformatf("another line %0d cycles ahead", gap) : "alone");
+    read = find_read(line, reads_before);
+    other_read = find_read(other, reads_before);
+    if (read < 0 || (gap > 0 && other_read < 0) || !answered_once(first, label)) begin
+      fail($sformatf("%s: round not measured", label));
+      return;
+    end
+    install = reads[read].install_edge;
+    if (fetch_count(line) != 1 || (gap > 0 && fetch_count(other) != 1)) begin
+      fail($sformatf("%s: lines read %0d and %0d times", label, fetch_count(line),
+                     fetch_count(other)));
+    end
+
+    // Waiters answer once each in merge order, a list spliced earlier answers first, and a lookup
+    // that searches after the install hits
+    previous_answer = -1;
+    last_other_answer = -1;
+    first_answer = -1;
+    for (int index = first; index < probes.size(); index++) begin
+      if (probes[index].faulted) fail($sformatf("%s: fault on an OKAY read", label));
+      if (probes[index].line == other) begin
+        if (probes[index].answer_edge <= last_other_answer) begin
+          fail($sformatf("%s: waiters of the other line answered out of merge order", label));
+        end
+        last_other_answer = probes[index].answer_edge;
+      end else if (probes[index].search < install) begin
+        if (probes[index].answer_edge <= previous_answer) begin
+          fail($sformatf("%s: waiters answered out of merge order", label));
+        end
+        if (first_answer < 0) first_answer = probes[index].answer_edge;
+        previous_answer = probes[index].answer_edge;
+      end else if (!probes[index].hit) begin
+        fail($sformatf("%s: lookup searched after the install at %0d missed", label, install));
+      end
+    end
+    if (gap > 0 && reads[other_read].install_edge < install && last_other_answer >= first_answer) begin
+      fail($sformatf("%s: a waiter answered ahead of the list spliced before it", label));
+    end
+
+    // The replay list held waiters of the other line at the splice when fewer than all of them had
+    // searched two cycles after it, because a replay searches two cycles after its issue
+    replays_ahead = 0;
+    for (int index = replays_before; index < replay_edges[bank].size(); index++) begin
+      if (replay_edges[bank][index] <= install + 2) replays_ahead++;
+    end
+    queued = gap > 0 && reads[other_read].install_edge < install && replays_ahead < OTHER_WAITERS;
+    if (gap > 0 && reads[other_read].install_edge > install) queued = 1'b0;
+
+    last = probes.size() - 1;
+    merged = probes[last].search < install;
+    distance = install - probes[last].search;
+    outcomes[$sformatf("%s %s replay list %s distance %0d", name, queued ? "queued" : "empty",
+                       merged ? "merged" : "hit", distance)]++;
+    if (merged) begin
+      covered[$sformatf("%s bank %0d %s distance %0d", name, bank, queued ? "queued" : "empty",
+                        distance)]++;
+    end
+    $display("%s: last lookup searched %0d cycles before the install (placed for %0d) and %0d %s",
+             label, distance, target, reads[read].last_edge - probes[last].search,
+             $sformatf("before the last beat, %s, replay list %s", merged ? "merged" : "hit",
+                       queued ? $sformatf("held %0d of %0d waiters", OTHER_WAITERS - replays_ahead,
+                                          OTHER_WAITERS) : "empty"));
+  endtask
+
+  // Fail the run for a case that no round met
+  task automatic require(string key);
+    if (!covered.exists(key)) fail($sformatf("cover: %s never met", key));
+    else $display("cover: %s met %0d times", key, covered[key]);
+  endtask
+
+  task automatic show_outcomes();
+    foreach (outcomes[key]) $display("outcome: %s in %0d rounds", key, outcomes[key]);
+  endtask
+
+  // Merges into a failing read from one, two and eight waiters up to its last beat
+  task automatic test_fault_merge();
+    int early_counts[3] = '{1, 2, 8};
+    $display("fault_merge: lookups from 5 cycles after to 3 cycles before a failing read's last beat");
+    probe_start();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      calibrate(bank, 60);
+      calibrate(bank, 131);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      foreach (early_counts[count]) begin
+        for (int target = -5; target <= 3; target++) begin
+          for (int round = 0; round < 2; round++) begin
+            fault_round("fault_merge", bank, early_counts[count], 1, target,
+                        (round == (target & 1)) ? AXI_SLVERR : AXI_DECERR, round ? -1 : 3,
+                        round ? 131 : 60);
+          end
+        end
+      end
+    end
+    show_outcomes();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      foreach (early_counts[count]) begin
+        for (int distance = 0; distance <= 2; distance++) begin
+          require($sformatf("fault_merge bank %0d early %0d distance %0d", bank, early_counts[count],
+                            distance));
+        end
+      end
+    end
+  endtask
+
+  // Merges one to four cycles before the install, onto an empty replay list and behind another list
+  task automatic test_splice_merge();
+    int early_counts[2] = '{1, 4};
+    $display("splice_merge: a merge 1 to 4 cycles before the install splices its list");
+    probe_start();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      calibrate(bank, 60);
+      calibrate(bank, 131);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int gap = 0; gap <= 3; gap++) begin
+        foreach (early_counts[count]) begin
+          for (int target = 1; target <= 4; target++) begin
+            for (int round = 0; round < 2; round++) begin
+              splice_round("splice_merge", bank, early_counts[count], 1, target, round ? 131 : 60, gap);
+            end
+          end
+        end
+      end
+    end
+    show_outcomes();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int distance = 1; distance <= 3; distance++) begin
+        require($sformatf("splice_merge bank %0d empty distance %0d", bank, distance));
+        require($sformatf("splice_merge bank %0d queued distance %0d", bank, distance));
+      end
+    end
+  endtask
+
+  // A merge in every cycle for 17, 24 or all cycles up to the completion, failing or not
+  task automatic test_merge_run();
+    int runs[3] = '{17, 24, -1};
+    $display("merge_run: a merge in every cycle up to the completion of the read");
+    probe_start();
+    for (int bank = 0; bank < NUM_BANKS; bank++) calibrate(bank, 60);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      foreach (runs[run]) begin
+        for (int target = -1; target <= 3; target++) begin
+          fault_round("merge_run", bank, 1, runs[run], target,
+                      (run == (target & 1)) ? AXI_SLVERR : AXI_DECERR, (run == 1) ? -1 : 3, 60);
+        end
+        for (int target = 1; target <= 4; target++) begin
+          splice_round("merge_run", bank, 1, runs[run], target, 60, 0);
+        end
+      end
+    end
+    show_outcomes();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int distance = 0; distance <= 2; distance++) begin
+        require($sformatf("merge_run bank %0d early 1 distance %0d", bank, distance));
+      end
+      for (int distance = 1; distance <= 3; distance++) begin
+        require($sformatf("merge_run bank %0d empty distance %0d", bank, distance));
+      end
+    end
+  endtask
   // Sequence
 
   initial begin
@@ -1264,6 +1815,11 @@ module bhr_ncache_tb;
     latency_max = 200;
     ar_ready_percent = 70;
     error_permille = 0;
+    error_beat_pick = -1;
+    beat_round_robin = 1'b0;
+    last_beat_id = 0;
+    foreach (probe_of_slot[slot]) probe_of_slot[slot] = -1;
+    foreach (read_of_id[id]) read_of_id[id] = -1;
     for (int tester = 0; tester < NUM_TESTERS; tester++) pop_percent[tester] = 100;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       slots[slot].busy = 1'b0;
@@ -1293,6 +1849,9 @@ module bhr_ncache_tb;
       "reset": test_reset();
       "random": test_random(20000);
       "perf": test_perf();
+      "fault_merge": test_fault_merge();
+      "splice_merge": test_splice_merge();
+      "merge_run": test_merge_run();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

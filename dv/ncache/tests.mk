@@ -1,7 +1,7 @@
 # Tests of the node cache. They start from reset only: under a random initial state the RAM
 # checkers report a read mismatch at the first clock edge, because their read-check flop starts set.
 NCACHE_TESTS := basic same_line install_window fill_hit_set siblings tri_pick commit slverr fault_window \
-  hold box_pair plru reuse_blocked ctx_lines reset random
+  hold box_pair plru reuse_blocked ctx_lines reset random fault_merge splice_merge merge_run
 
 define ncache_test
 TESTS += ncache_$(1)
