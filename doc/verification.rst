@@ -1170,8 +1170,12 @@ Bus-functional models
      - hit return, candidate, verdict
      - Takes results and candidates with random ready, checks that a presented result or candidate does not
        change until it is taken, and answers every candidate with the verdict of the shared
-       ``bhr_verdict_policy`` after a random delay, in any order. Verdicts of a context can be held back.
-       It can hold ``hit_ready`` and ``cand_ready`` high and present a stray verdict through a reset.
+       ``bhr_verdict_policy`` after a random delay, in any order. Verdicts of a context can be held back,
+       and a set share of IGNORE verdicts goes out as kind 3. It can hold ``hit_ready`` and ``cand_ready``
+       high and present a stray verdict through a reset. Each ready is random at a set percentage or
+       follows a fixed pattern: always low, low for ``low_stretch`` cycles and high for ``high_stretch``,
+       high on alternate cycles, high only in the cycle after a new result or candidate first appears,
+       or always high.
    * - ``bhr_axi_mem_bfm``
      - AXI4 master
      - Slave over a ``bhr_mem_image`` that the model shares. Each burst gets a latency of 60 to 200 cycles.
@@ -1223,6 +1227,13 @@ model gives it when it loads the scene, so that no ray turns invalid by accident
   more cycles into an abort is ABORTED;
 - HIT and MISS match the model (``allows``) bit for bit, every candidate is one that the ray can present
   (``allows_candidate``), and every ray aimed at a shared edge or vertex that float64 hits returns HIT;
+- a candidate is taken only when neither its ray nor its slot has a candidate taken whose verdict has not
+  yet been taken (Interface specification, Candidate and verdict formats), and a ray presents a candidate
+  no more often than the model's ``offered`` list holds it. To show that this check fires, a deliberate
+  test bug was applied to a scratch copy of the testbench, never to the design: the candidate port as the
+  testbench sees it showed a taken candidate once more in the next cycle, one time in twenty.
+  ``full_port_stall`` and ``full_verdicts`` failed on both seeds, ``full_verdicts`` seed 1 first on the
+  sink's rule that a presented candidate does not change;
 - FAULT only after an injected error (sort-only: only for a ray written into an entry after an error on its
   context's writes, and always for a ray of an entry whose write failed). In the full build the model records
   every line that a ray's traversal may read (every box it hits against [``tmin``, ``tmax``], with its
@@ -1521,6 +1532,21 @@ Tests
        ABORT write (the interface specification, Candidate and verdict formats and Abort); the test prints
        the worst of both and the longest run of results
      - An abort while rays await verdicts under full traversal load; the verdict bound
+   * - ``full_port_stall``
+     - The mixed scene on four contexts, half of the warps forced non-opaque, 1% invalid, with policy
+       shares of 50% ACCEPT, 20% TERMINATE and 30% IGNORE, of which 30% go out as kind 3. Sixteen phases
+       pair each ready pattern of the hit port with each of the candidate port: low for 300 cycles and high
+       for 4, high on alternate cycles, high only in the cycle after a new item appears, and always high.
+       Every phase holds both readies low for 400 cycles first, so that it starts on full queues, and runs
+       its patterns for 5,000 cycles. Then both ports are held low for 600 cycles and the block is reset
+       while both present, with both readies high through the reset and in the first cycle after it, and
+       the four patterns run once more on both ports. The test prints, for every phase and port, the
+       cycles with valid high and ready low, the longest such stretch, the results taken in consecutive
+       cycles and the intake stall cycles. It fails when a pattern other than always high leaves a port
+       without a stall in its phase, when low stretches hold a port for fewer than 150 cycles, when a
+       verdict kind is never taken, and when PERF_1 differs from the results taken since the reset
+     - Valid and data held while ready is low; every ray one result; each candidate once per suspension;
+       reset while the hit and candidate ports hold full queues
    * - ``full_deep_load``
      - Context 3 traverses a spine of 16 box nodes built by the testbench (child 0 of every node is the
        next node, the other three are triangle leaves, all boxes equal), so that every ray makes 65 lookups
@@ -1622,6 +1648,15 @@ the accounting of the free list and the lists in every run.
 
 Some checks are weaker than the rules they stand for:
 
+- ``full_port_stall`` cannot see the queues behind the hit and candidate ports. That they fill is inferred
+  from the port. Under the long low stretches every 4-cycle window of ready high takes 4 items, and in the
+  always-high phases after a hold the longest run of items taken in consecutive cycles is 12 to 82 results and
+  2 to 26 candidates in seeds 1 and 2 (``make test TESTS=full_port_stall``). The intake stalls in every phase,
+  the always-high ones included, because the traffic outruns traversal, so the intake stall does not single
+  out the port stall. A push into an empty queue in the cycle its head leaves is counted only as its trace at
+  the port (an item that came alone, was taken at once and had the next one right behind it). The test has no
+  FAULT results, no abort, and no candidate awaiting its verdict at its reset. ``full_reset`` resets with
+  verdicts pending.
 - In the full build, the ports do not show which rays wait on a line read, so a FAULT is accepted from any
   ray whose lines include the failed line while it was open, and only the existence of one such FAULT is
   checked for each failed read. A ray that read the line before the error, or reads it again after it,

@@ -35,4 +35,14 @@ package bhr_bfm_pkg;
     longint cycle;
   } taken_cand_t;
 
+  // Ready of a sink port: random at a percentage, or a fixed pattern
+  typedef enum int {
+    READY_RANDOM,
+    READY_LOW,
+    READY_LONG_LOW,
+    READY_ALTERNATE,
+    READY_AFTER_NEW,
+    READY_HIGH
+  } ready_pattern_e;
+
 endpackage

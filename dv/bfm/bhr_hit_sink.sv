@@ -34,6 +34,11 @@ module bhr_hit_sink
   int unsigned hold_release[NUM_CTX];
   logic ready_in_reset = 1'b0;
   logic verdict_in_reset = 1'b0;
+  ready_pattern_e hit_pattern = READY_RANDOM;
+  ready_pattern_e cand_pattern = READY_RANDOM;
+  int unsigned low_stretch = 300;
+  int unsigned high_stretch = 4;
+  int unsigned kind3_percent = 0;
 
   // State
   longint cycle;
@@ -52,6 +57,12 @@ module bhr_hit_sink
   logic [HIT_W-1:0] hit_last;
   logic [CAND_W-1:0] cand_last;
 
+  // Position of each port in its long-low period, and the pattern of the cycle before
+  int unsigned hit_stretch_count;
+  int unsigned cand_stretch_count;
+  ready_pattern_e hit_pattern_last = READY_RANDOM;
+  ready_pattern_e cand_pattern_last = READY_RANDOM;
+
   initial begin
     cycle = 0;
     hold_verdicts = '0;
@@ -60,6 +71,22 @@ module bhr_hit_sink
 
   function automatic logic chance(int unsigned percent);
     return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  // Ready for the next cycle. AFTER_NEW raises ready only in the cycle after a new result or
+  // candidate first appears, so every one waits exactly one cycle, and held is the port's own
+  // valid and not ready of the cycle before. An item held when the pattern begins counts as new
+  // in its first cycle, or it would never be taken.
+  function automatic logic next_ready(ready_pattern_e pattern, int unsigned percent, logic ready,
+                                      logic valid, logic held, int unsigned count, logic begun);
+    case (pattern)
+      READY_LOW: return 1'b0;
+      READY_LONG_LOW: return (count % (low_stretch + high_stretch)) >= low_stretch;
+      READY_ALTERNATE: return !ready;
+      READY_AFTER_NEW: return valid && (!held || begun);
+      READY_HIGH: return 1'b1;
+      default: return chance(percent);
+    endcase
   endfunction
 
   // Verdict that is not tied to a candidate, for the discard rule
@@ -93,6 +120,8 @@ module bhr_hit_sink
     taken_cand_t taken_cand;
 
     cycle <= cycle + 1;
+    hit_pattern_last <= hit_pattern;
+    cand_pattern_last <= cand_pattern;
     if (!rst_n) begin
       // readies and a stray verdict may be held through reset, to show that nothing is taken
       verdicts.delete();
@@ -102,6 +131,8 @@ module bhr_hit_sink
       verdict_data <= '0;
       hit_held <= 1'b0;
       cand_held <= 1'b0;
+      hit_stretch_count <= 0;
+      cand_stretch_count <= 0;
     end else begin
       // a presented result or candidate stays unchanged until taken
       if (hit_held && (!hit_valid || (hit_data != hit_last))) begin
@@ -131,6 +162,12 @@ module bhr_hit_sink
         taken_cand.cycle = cycle;
         cands.push_back(taken_cand);
         entry.verdict = policy.answer(taken_cand.cand);
+        // draw only when asked, so that the other runs keep their random sequence
+        if (kind3_percent != 0) begin
+          if ((entry.verdict.kind == VERDICT_IGNORE) && chance(kind3_percent)) begin
+            entry.verdict.kind = verdict_kind_e'(2'd3);
+          end
+        end
         entry.ctx = taken_cand.cand.ctx;
         entry.due = cycle + longint'($urandom_range(verdict_delay_max, verdict_delay_min));
         verdicts.push_back(entry);
@@ -151,8 +188,26 @@ module bhr_hit_sink
         end
       end
 
-      hit_ready  <= chance(hit_ready_percent);
-      cand_ready <= chance(cand_ready_percent);
+      hit_ready <= next_ready(
+          hit_pattern,
+          hit_ready_percent,
+          hit_ready,
+          hit_valid,
+          hit_held,
+          hit_stretch_count,
+          hit_pattern != hit_pattern_last
+      );
+      cand_ready <= next_ready(
+          cand_pattern,
+          cand_ready_percent,
+          cand_ready,
+          cand_valid,
+          cand_held,
+          cand_stretch_count,
+          cand_pattern != cand_pattern_last
+      );
+      hit_stretch_count <= (hit_pattern == READY_LONG_LOW) ? hit_stretch_count + 1 : 0;
+      cand_stretch_count <= (cand_pattern == READY_LONG_LOW) ? cand_stretch_count + 1 : 0;
     end
   end
 

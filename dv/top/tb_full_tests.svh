@@ -1976,6 +1976,7 @@
       "full_motion_steps": full_motion_steps();
       "full_motion_reset": full_motion_reset();
       "full_quota_small": full_quota_small();
+      "full_port_stall": full_port_stall();
       default: run_qtri_test(name);
     endcase
   endtask

@@ -1543,6 +1543,7 @@ module tb_top;
   `include "tb_motion_tests.svh"
   `include "tb_qtri_tests.svh"
   `include "tb_quota_tests.svh"
+  `include "tb_stall_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
