@@ -7,12 +7,12 @@ the platform's fakeram and fakeregfile macros. Both shipped builds synthesize at
 flow's 4,096-bit memory limit, with 239 macros in the full build on commit ``35cddc9`` (221 before motion
 blur) and 45 in the sort-only build.
 
-In their latest runs (commit ``ceb7b6a``, the present RTL) both builds meet 400 MHz on the netlist as
-written, the sort-only build with 127 ps and the full build with 51 ps to spare, since the bin manager's
-release chains register their link writes (see Whole builds). Before that change both missed only in the
-release chains, by 301 and 266 ps. The full build's own figure misses by 113 ps, on the hit unit's paths to
-``cand_data``. Every unit is laid out on its own with the unit budgets on its ports
-(see Layout). Neither build has been laid out whole.
+In their latest runs, on the present RTL, both builds meet 400 MHz on the netlist as written, the full build
+with 159 ps and the sort-only build with 127 ps to spare, and the layout estimate meets it between registers
+in both (see Whole builds). The full build's own figure misses by 128 ps, on the paths from ``rst_n`` to the
+port controls. Every unit is laid out on its own with the unit budgets on its ports (see Layout), the hit
+unit, the scheduler and the node cache on the RTL before their latest change. Neither build has been laid
+out whole.
 
 Running synthesis
 -----------------
@@ -332,14 +332,14 @@ inverters to 56 loads before the output's select. The same path had 2 ps to spar
 unit's own layout times this port with its budget (see Layout). The estimate's worst path between registers
 misses by 1 ps.
 
-Both builds were synthesized again on the present RTL (commit ``ceb7b6a``), whose release picker gives
+Both builds were synthesized again on the RTL of commit ``ceb7b6a``, whose release picker gives
 each pick's valid bit and reason from its counts, by ``make synth`` with ``JOBS=3`` beside two layouts.
 Their netlists passed ``make gls`` and ``make gls-reset``. On the RTL before that change (commit
 ``e746c43``) the full build had 1,164,879 cells in 245,816 um2, -76 ps by its own figure, 34 ps by the
 estimate between registers and 103 ps on the netlist as written, and the sort-only build 668,593 cells,
 2 ps and 18 ps.
 
-.. list-table:: Both builds on the present RTL (commit ``ceb7b6a``)
+.. list-table:: Both builds on the RTL of commit ``ceb7b6a``
    :header-rows: 1
 
    * - Figure
@@ -383,6 +383,69 @@ tree. Its worst register-to-register path runs between two registers of a list q
 (-18.5 ps). Neither unit changed, and on commit ``e746c43`` the same estimate gave -13 ps on ``cand_data``
 and met between registers, so the difference is synthesis's choice of structure in the whole build. The
 layouts of the hit unit and the scheduler time these paths with their budgets and meet them (see Layout).
+
+The present RTL mends those paths in the units. The hit unit's output buffers hold their head in a register,
+so ``cand_data`` leaves a flop, and its update stage compares a triangle result and a verdict each with the
+closest t of its own slot before ``tri_valid`` chooses. The scheduler's slot queues form their next fill,
+occupancy and read position for both outcomes before the pop arrives. In the node cache a merge writes its
+link a cycle after the search, and each replay list reads its second slot a cycle ahead of its pop. Both
+builds were synthesized on it with ``make synth-full`` and ``make synth-sort`` (``SYNTH_THREADS=3``) beside
+simulations, and their netlists passed ``make gls`` and ``make gls-reset``.
+
+.. list-table:: Both builds on the present RTL
+   :header-rows: 1
+
+   * - Figure
+     - Full build
+     - Sort-only build
+   * - Target
+     - ``make synth-full``
+     - ``make synth-sort``
+   * - Cells
+     - 1,174,384
+     - 671,537
+   * - Registers
+     - 210,473
+     - 80,106
+   * - Macros
+     - 239
+     - 45
+   * - Area
+     - 246,876
+     - 138,604
+   * - Worst slack, synthesis's own
+     - -128
+     - 8
+   * - Estimate, register to register
+     - 70
+     - 9
+   * - Netlist, worst slack
+     - 159
+     - 127
+   * - Netlist, register to register
+     - 279
+     - 127
+   * - Failing endpoints, in all and between registers
+     - 0, 0
+     - 0, 0
+
+On the RTL before the mends (commit ``226d014``) the same run of the full build gave -113, -18, 51 and 51 ps,
+with ``cand_data`` at -113 ps, ``rst_n`` to ``hit_valid`` at -50 ps, a scheduler list queue at -18.5 ps and
+the hit unit's ``tri_q_valid`` to ``u_update.s1_below`` at -6.9 ps by the estimate, and the node cache's
+``next_slot`` links at 51 ps on the netlist as written. On the present RTL the estimate's paths from
+``cand_data``'s buffer start at a register, the queue path and the update path are no longer among its worst
+four between registers, and the netlist's worst endpoint under 200 ps is an input path of the context
+manager (159 ps from ``ray_data``). The sort-only build's figures did not change.
+
+The full build's own figure now misses only on the paths from ``rst_n`` to the port controls (-128 ps to
+``m_axi_wvalid``). Each is the input buffer, two inverters and the port's gate, 168 ps, but the estimate starts
+``rst_n`` 600 ps after the edge at the registers, because it takes the input as read all over the die. Its
+500 ps arrival less the clock tree would give about 190 ps. The start was 459 ps on commit ``226d014``, 588 and
+600 ps in runs whose RTL differed from it only inside the units, and 475 ps in the trial below, so the figure
+follows where the estimate places the port gates. A trial that took the units' reset out of the eleven port controls and gated them at
+the top with ``rst_n`` and a register of their own left only the gate behind the input buffer and missed by
+35 ps. It changes the reset rule at the ports of the context manager, key generator, memory port and hit unit
+and their benches, and was not kept.
 
 In the sort-only build the latest path by the layout estimate runs from the reset register to
 ``m_axi_rready`` (8 ps). A run of that
@@ -989,9 +1052,10 @@ Results
 ~~~~~~~
 
 Every row comes from one plain ``make synth`` and then one plain ``make pnr`` on a clean clone of commit
-``bdb8b56``, on eight cores with only short unit simulations beside it. Both passed: ``make synth`` in 7 minutes
-and ``make pnr`` in 77 minutes, with its default of two layouts at a time on four cores each and the proofs
-one at a time. The commits after ``bdb8b56`` change only documents and testbenches. Every unit gave the
+``bdb8b56``. The present RTL changes the hit unit, the scheduler and the node cache, which were not laid out
+again, so their rows are of that commit's RTL. The runs were made on eight cores with only short unit
+simulations beside them. Both passed: ``make synth`` in 7 minutes and ``make pnr`` in 77 minutes, with its default of two layouts at a time on four cores each and the proofs
+one at a time. The commits after ``bdb8b56`` up to ``226d014`` change only documents and testbenches. Every unit gave the
 cells and slacks of its earlier runs on the same RTL to the cell and to the 0.1 ps, the sort-only bin manager
 those of its run with the pin group (commit ``e068a75``).
 
@@ -1301,7 +1365,7 @@ The table's runs used the netlists of ``make synth-full`` and ``make synth-sort`
 ``e8a7e58`` with seed 1, and the same tests and seed on the RTL in the simulator gave the same cycle counts.
 On commit ``26b94e6`` (the registered link writes of the release chains) all four runs passed again on the
 netlists of that commit, with the RTL hash checked before each run, and with the same cycle counts (3,864,
-546, 2,819 and 1,058). On the present RTL (commit ``ceb7b6a``) all four runs passed on the netlists of
+546, 2,819 and 1,058). On the RTL of commit ``ceb7b6a`` all four runs passed on the netlists of
 that commit, with the RTL hash checked before each run. ``full_scene`` then ran 3,818 cycles and compared 31
 closest hits, ``sort_basic`` ran 2,565 cycles, and the two reset runs 546 and 1,058 cycles, with the
 testbench of that commit. The times

@@ -120,17 +120,18 @@ A figure given with the RTL of a commit was last written into this table on that
 RTL is given for it unless its row says so. The bin manager's grouped release order came with commit
 `e8a7e58`, the registered link writes of the release chains with `bd34550`, motion blur with `2c83b90`, and
 quantized triangle leaves and the adder's rounding mode read without a stage copy with `b8a7f51`, and the
-scheduler's admission of a packet larger than its context's quota with `2ec484f`. The present RTL is that of
-commit `f008a86`, which changes against `b8a7f51` only the scheduler's offer decision and its bound checker,
-and the bin manager's release picker, which now gives each pick's valid bit and reason from its counts. The
-picker's outputs are the same functions as before (`doc/bin.rst`, Timing). A figure of a unit other than the
-scheduler and the bin manager on the RTL of `b8a7f51` holds for the present RTL. The sorting figures are of
+scheduler's admission of a packet larger than its context's quota with `2ec484f`. The present RTL changes
+against that of `f008a86` only the hit unit (its two output buffers present their head from a register, and
+the closest-hit compare reads each event's slot on its own), the scheduler's slot queues (their next fill,
+occupancy and read position are formed ahead of the pop) and the node cache's MSHRs (a merge writes its link
+a cycle later and each replay list reads its second slot ahead), each the same at the unit's ports cycle for
+cycle. A figure of another unit on the RTL of `b8a7f51` holds for the present RTL. The sorting figures are of
 the RTL of `e912f0c`, whose bin manager picks the same lists as the present one and whose key generator
 computes the same bins, and `make perf` was not run again on the present RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.7% in Verilator's run of seed 1 (`.ci/run` of commit `d50e9bc`, present RTL, and of commit `3017ce0`); 83.4% on the simulator's seed 1 (RTL of `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
+| Box tester busy, 256 slots, 100-cycle memory, 20,000 cycles | at least 75% | 83.7% in Verilator's run of seed 1 (`.ci/run` of commit `d50e9bc`, and of commit `3017ce0`); 83.4% on the simulator's seed 1 (RTL of `016eb5b`); 84.0% in Verilator's run of seed 1, whose random draws differ from the simulator's (`.ci/run` of commit `08ec434`); 79.7% on the simulator's seed 1 (RTL of `e8a7e58`) | `make test TESTS=full_perf_box` |
 | Node-line reads cut by sorting, team scene, one-bounce diffuse rays, centre 64 x 64 pixels of a 1,920 x 1,080 frame, with the driver's setting chosen on two tuning regions of the frame (hash mask 0x01F000, octant and face) | at least 30% | 14.7% (39,791 against 46,671 reads); the same rays presorted by the model's bin: 15.1% (RTL of `e912f0c`; 14.9% and 15.1% on the RTL of `e8a7e58`) | `make perf` |
 | The same with the earlier setting (hash mask 0x1FF000) | at least 30% | -4.3% (sorting reads more); presorted: -1.9% (RTL of `e8a7e58`) | `make perf` |
 | The same setting on the two tuning regions, left and right, a diagnostic | at least 30% | 35.3% and 21.9%; best presorted cut of any key tried: 34.2% and 20.7% (RTL of `e8a7e58`) | `make perf PERF_WORKLOAD=tune_left` and `tune_right`, with `+perf_sweep` |
@@ -145,24 +146,25 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 | Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (RTL of `b8a7f51`, whose triangle tester the present RTL keeps) | `make test TESTS=tri` |
 | Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (RTL of `b8a7f51`) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `d50e9bc`, present RTL) | `make coverage` |
-| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `d50e9bc`, present RTL) | `make formal` |
-| Mutants | survivors proved equivalent, at most two waived | 113 rows on the present sources: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `d50e9bc`, 727 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `d50e9bc`) | `make coverage` |
+| Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `d50e9bc`, and `make formal` on the present RTL) | `make formal` |
+| Mutants | survivors proved equivalent, at most two waived | On the present sources the 24 rows in the files of the hit unit, the scheduler, the node cache and the FIFO: 22 killed, 2 equivalent by the proofs of `m045` and `m111` recorded again (`make mutants MUTANT_IDS=...` with those rows). On the sources of commit `d50e9bc`, 113 rows: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `d50e9bc`, 727 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 730 s in `.ci/run` of commit `d50e9bc`; 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
-| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the present RTL, in one plain `make pnr` after a plain `make synth` on a clean clone of commit `bdb8b56` (77 minutes on eight cores), every check passed, open nets and constraint gaps included. Tightest units: the full build's bin manager (setup +26.6 ps at WC, hold +7.8 ps at BC), the sort-only bin manager at its full store (+29.1 ps, +9.7 ps, proof 1,685 s) and the scheduler (+45.7 ps, +5.2 ps, proof 885 s) (`doc/timing.rst`, Results) | `make pnr` |
+| Units laid out with every net routed, no router DRC violation, no negative setup or hold slack at either corner (WC, BC) and the routed netlist proved equal to the RTL | all 14 | 14 of 14 on the RTL of `bdb8b56`, whose hit unit, scheduler and node cache the present RTL changes (not laid out again), in one plain `make pnr` after a plain `make synth` on a clean clone of commit `bdb8b56` (77 minutes on eight cores), every check passed, open nets and constraint gaps included. Tightest units: the full build's bin manager (setup +26.6 ps at WC, hold +7.8 ps at BC), the sort-only bin manager at its full store (+29.1 ps, +9.7 ps, proof 1,685 s) and the scheduler (+45.7 ps, +5.2 ps, proof 885 s) (`doc/timing.rst`, Results) | `make pnr` |
 | Key generator's hold slack at the fast corner after routing | above zero | 14.2 ps with a hold repair margin of 20 ps (present RTL, in the `make pnr` run above); 1.2 ps with 10 ps (RTL of `e912f0c`) | `make pnr-key` |
-| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 3,715 s (62 minutes), 316 passed, 0 failed (commit `d50e9bc`, present RTL), with no other heavy work on the machine: `make formal` 176 s, then `make lint elab` 270 s, `make test` 854 s and `make mutants` 730 s beside `make coverage`, which took 3,529 s. 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
+| `.ci/run` on a clean clone, two cores (`taskset -c 0,1`), empty HOME | within 90 minutes | 3,715 s (62 minutes), 316 passed, 0 failed (commit `d50e9bc`), with no other heavy work on the machine: `make formal` 176 s, then `make lint elab` 270 s, `make test` 854 s and `make mutants` 730 s beside `make coverage`, which took 3,529 s. 4,060 s (68 minutes), 313 passed, 0 failed (commit `ceb7b6a`), with layouts and proofs on the other six cores throughout: `make formal` 237 s, then `make lint elab` 372 s, `make test` 873 s and `make mutants` 601 s beside `make coverage`, which took 3,811 s. 3,176 s (53 minutes), 313 passed, 0 failed (commit `3017ce0`): `make formal` 161 s, then `make lint elab` 264 s, `make test` 730 s and `make mutants` 586 s beside `make coverage`, which took 3,007 s; no other heavy work ran on the machine. 2,434 s on commit `81ecfbf` | `.ci/run` |
 
 The units were synthesized and timed at the slow ASAP7 corner one by one (`make synth-<unit>`), and the
 whole builds with `make synth-full` and `make synth-sort` (figures in `doc/timing.rst`). `make synth` runs
-them all, and it passed on the present RTL (commit `ceb7b6a`, and again with the same figures on a clean
-clone of commit `bdb8b56`). There the full build has 1,164,711 cells,
-210,137 registers and 239 macros in 245,711 um2, and the sort-only build 671,537 cells, 80,106 registers and
-45 macros in 138,604 um2. Both netlists as written meet 400 MHz (51 ps and 127 ps to spare, with no failing
-endpoint). The sort-only build meets it by synthesis's own figure too (8 ps), and the full build misses it
-there by 113 ps (see Known issues). Both netlists pass one short top-level test each and leave reset with
-every control output known (`make gls`, `make gls-reset`, run on those netlists), which refuse a netlist
-whose RTL hash differs from the tree's.
+them all, and it passed on the RTL of commit `ceb7b6a` (and again on a clean clone of commit `bdb8b56`). On
+the present RTL only `make synth-full` and `make synth-sort` were run. There the full build has 1,174,384
+cells, 210,473 registers and 239 macros in 246,876 um2, and the sort-only build 671,537 cells, 80,106
+registers and 45 macros in 138,604 um2. Both netlists as written meet 400 MHz (159 ps and 127 ps to spare,
+with no failing endpoint), and so does the layout estimate between registers (70 ps and 9 ps). The
+sort-only build meets it by synthesis's own figure too (8 ps), and the full build misses it there by 128 ps
+on the paths from `rst_n` to the port controls (see Known issues). Both netlists pass one short top-level
+test each and leave reset with every control output known (`make gls`, `make gls-reset`, run on those
+netlists), which refuse a netlist whose RTL hash differs from the tree's.
 
 `make pnr` lays out every unit on its own, each at its full size through its lint harness, with the unit
 budgets on its ports timed from the unit's clock tree, and proves each routed netlist equal to its RTL.
@@ -225,14 +227,17 @@ tester's depth (see Known issues).
   `make mutants-record` is run and its record committed.
 - An earlier full-store layout of the sort-only bin manager missed hold at the fast corner by 0.64 ps on
   one input path with 10 ps of hold margin, so the unit keeps 20 ps (`doc/timing.rst`, Settings).
-- Synthesis's own estimate for the full build (`make synth-full`, present RTL) misses 400 MHz by 113 ps on
-  the paths from the hit unit's candidate queue to `cand_data`, by 50 ps and 39 ps on the paths from `rst_n`
-  to `hit_valid` and `m_axi_awvalid`, which it starts 459 ps late, after its clock tree, and by 18.5 ps
-  between two registers of a scheduler list queue. Before the picker change the same estimate missed by 76
-  ps, with 13 ps on `cand_data` and none between registers, though neither unit changed. The netlist as
-  written meets the clock with 51 ps to spare, and the layouts of the hit unit and the scheduler meet their
-  port budgets and clock (`doc/timing.rst`). Neither build has been laid out whole, so the top's own logic
-  is timed only in synthesis.
+- Synthesis's own estimate for the full build (`make synth-full`, present RTL) misses 400 MHz by 128 ps on
+  the paths from `rst_n` to the port controls (`m_axi_wvalid`, `m_axi_arvalid`, `ray_ready` and others).
+  Each is the input buffer, two inverters of the fan-out tree and the gate of the port, but the estimate
+  starts `rst_n` 600 ps after the edge at the registers, where its 500 ps arrival at the port would give
+  about 190 ps, because the input is read all over the die. That start moved between 459 and 600 ps in
+  runs of RTL that differs only inside the units (`doc/timing.rst`, Whole builds). Between registers the
+  estimate meets the clock with 70 ps, and the netlist as written with 159 ps (`doc/timing.rst`, Whole
+  builds). Neither build has been laid out whole, so the top's own logic is timed only in synthesis.
+- The hit unit, the scheduler and the node cache were not laid out again on the present RTL. Their layouts
+  and proofs in the table above and in `doc/timing.rst` are of the RTL of `bdb8b56`, and `make synth` and
+  `make pnr` were not run on the present RTL.
 - The release picker's new outputs were proved equal to the OR over its grants at every size tried up to
   the full build's (896 requests, two picks, seven classes), but the proof at the sort-only build's size (2,048
   requests, three picks, eight classes) gave no answer within 780 s. At that size the proof of the bin
