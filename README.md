@@ -146,7 +146,7 @@ computes the same bins, and `make perf` was not run again on the present RTL.
 | Triangle tester rate, FP32 records and quantized triangles mixed at the closest spacing | one triangle per cycle | 17,939 triangles in 17,939 cycles over 71 steady bursts, each seed of 1 to 3 (RTL of `b8a7f51`, whose triangle tester the present RTL keeps) | `make test TESTS=tri` |
 | Node-line reads cut by sorting, quantized frame (the measurement's frame with every BLAS leaf quantized), a diagnostic | none (diagnostic) | 14.7% (25,133 against 29,479 reads), presorted 15.0%; 5.21 reads per quantized line read sorted and 5.76 bypassed; the FP32 frame reads 39,791 sorted and 46,671 bypassed (RTL of `b8a7f51`) | `make perf PERF_WORKLOAD=frame_qtri` |
 | Instance transformer rate, static records / motion instances (line 0 and line 1) | one per 3 / one per 4 cycles | 3.00 / 4.00 cycles, every record answered 43 cycles after its pop (seed 1, motion RTL of `2c83b90`) | `make test TESTS=inst` |
-| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `d50e9bc`) | `make coverage` |
+| Line and branch coverage, full build / sort-only build | 90% | lines 99.5% / 99.6%, branches 99.2% / 99.5%; 117 of 117 / 47 of 47 test-plan cover points hit, the 16 of quantized triangle leaves and the 2 of quota admission among them (`.ci/run` of commit `d50e9bc`); on the present RTL lines 99.5% / 99.6%, branches 99.2% / 99.6%, every cover point hit, with `ncache_splice_merge` and `ncache_merge_run` known to fail under Verilator (`make coverage`, eight cores) | `make coverage` |
 | Formal proofs | every proof passes | 30 of 30 tasks pass (`.ci/run` of commit `d50e9bc`, and `make formal` on the present RTL) | `make formal` |
 | Mutants | survivors proved equivalent, at most two waived | On the present sources the 24 rows in the files of the hit unit, the scheduler, the node cache and the FIFO: 22 killed, 2 equivalent by the proofs of `m045` and `m111` recorded again (`make mutants MUTANT_IDS=...` with those rows). On the sources of commit `d50e9bc`, 113 rows: 99 killed, 12 equivalent by the proofs on record, 2 waived (`m103`, `m117`), no survivor (`.ci/run` of commit `d50e9bc`, 727 s on two cores). The proofs of `m058`, `m064`, `m082`, `m084` and `m087` were recorded again for the present picker. `m132` and `m133` come from the scheduler's offer decision, and `m133` is killed by the reset case of `sched_reset` added for it. `m116` to `m127` come from the quantized triangle decode and the adder, and `m128` to `m131` from the release chains' tail group compare, one of them killed by the bin benches' `tail_taken` case added for it. `m117` survived its tests and is waived after its equivalence proof gave no answer within 1,800 s | `make mutants` |
 | Mutant stage on two cores, a share of the CI run | within 90 minutes for the whole CI run | 730 s in `.ci/run` of commit `d50e9bc`; 601 s in `.ci/run` of commit `ceb7b6a`; 586 s in `.ci/run` of commit `3017ce0` (two cores, beside the coverage builds), 113 rows; 467 s for 111 rows in `.ci/run` of commit `81ecfbf`; 235 s for 95 rows in `.ci/run` of commit `08ec434` | `make mutants` |
@@ -235,6 +235,9 @@ tester's depth (see Known issues).
   runs of RTL that differs only inside the units (`doc/timing.rst`, Whole builds). Between registers the
   estimate meets the clock with 70 ps, and the netlist as written with 159 ps (`doc/timing.rst`, Whole
   builds). Neither build has been laid out whole, so the top's own logic is timed only in synthesis.
+- `ncache_splice_merge` and `ncache_merge_run` fail in Verilator's coverage run, where the bench's placement
+  of merges by cycle lands off from the simulator's and some required cases of their cover checks are never
+  met. Every seed of both passes in the simulator (`make test`). Both are listed in `dv/known_issues.list`.
 - The hit unit, the scheduler and the node cache were not laid out again on the present RTL. Their layouts
   and proofs in the table above and in `doc/timing.rst` are of the RTL of `bdb8b56`, and `make synth` and
   `make pnr` were not run on the present RTL.
