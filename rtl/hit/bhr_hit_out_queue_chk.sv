@@ -15,7 +15,6 @@ module bhr_hit_out_queue_chk #(
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
     input logic [COUNT_W-1:0] count,
-    input logic [COUNT_W-1:0] free,
     input logic               rest_push,
     input logic               rest_pop,
     input logic [COUNT_W-1:0] rest_count
@@ -25,16 +24,12 @@ module bhr_hit_out_queue_chk #(
 
   logic               push;
   logic               pop;
-  logic               stalled;
-  logic [COUNT_W-1:0] next_count;
   logic [  WIDTH-1:0] model       [DEPTH];
   logic [  PTR_W-1:0] model_write;
   logic [  PTR_W-1:0] model_read;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
-  assign stalled = out_valid && !out_ready;
-  assign next_count = count + COUNT_W'(push) - COUNT_W'(pop);
 
   initial begin
     if (DEPTH < 2) begin
@@ -63,19 +58,7 @@ module bhr_hit_out_queue_chk #(
     end
   end
 
-  // Occupancy, as a plain FIFO of this depth gives it
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= DEPTH)
-  else $error("count %0d above depth %0d", count, DEPTH);
-
-  a_free :
-  assert property (@(posedge clk) disable iff (!rst_n) free == COUNT_W'(DEPTH) - count)
-  else $error("free %0d does not match count %0d", free, count);
-
-  a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> count == $past(next_count))
-  else $error("count moved by other than push minus pop");
-
+  // Ready and valid, as a plain FIFO of this depth gives them
   a_ready :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready == (count != COUNT_W'(DEPTH) || out_ready))
   else $error("in_ready differs from that of a plain FIFO");
@@ -102,22 +85,10 @@ module bhr_hit_out_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rest_pop |-> out_valid && out_ready)
   else $error("entry moved to the head without a pop");
 
-  // Order and output handshake
+  // Order
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data === model[model_read])
   else $error("head differs from the oldest entry");
-
-  a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stalled |=> !rst_n || out_valid)
-  else $error("output valid dropped while stalled");
-
-  a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stalled |=> !rst_n || $stable(out_data))
-  else $error("output data changed while stalled");
-
-  a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({in_ready, out_valid, count}))
-  else $error("unknown control output");
 
 endmodule
 
@@ -134,9 +105,24 @@ bind bhr_hit_out_queue bhr_hit_out_queue_chk #(
     .out_ready (out_ready),
     .out_data  (out_data),
     .count     (count),
-    .free      (free),
     .rest_push (rest_push),
     .rest_pop  (rest_pop),
     .rest_count(COUNT_W'(rest_count))
+);
+
+// The occupancy and output handshake rules of a plain FIFO hold here too
+bind bhr_hit_out_queue bhr_fifo_chk #(
+    .WIDTH($bits(T)),
+    .DEPTH(DEPTH)
+) u_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count),
+    .free     (free)
 );
 `endif
